@@ -1,0 +1,268 @@
+Design
+======
+
+Pamiers-PHY trains and tracks the 13 phase interpolators of a x32 DDR3L PHY.
+It runs on the controller clock ``clk`` and on a free-running calibration
+tone ``tone_clk`` that is asynchronous to it. The analog interpolators, the
+samplers, the phase detectors, the DRAM and the memory controller are
+outside the block. What is seen at the ports and registers is specified in
+the interface note. This note describes the units and the contracts between
+them, which the unit testbenches check.
+
+All training works in linear phase index. Only the calibration sweep works
+in raw codes. The table converts an index to a raw code and the stepper
+walks the raw code there.
+
+Clock and reset domains
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - domain
+     - clock
+     - reset
+     - contents
+   * - controller
+     - ``clk``
+     - ``rst_n`` and ``por_n``
+     - engines, APB registers, table, steppers
+   * - output stage
+     - ``clk``
+     - ``por_n``
+     - code, pending and strobe registers of each interpolator
+   * - tone
+     - ``tone_clk``
+     - ``tone_rst_n`` and ``por_n``
+     - code-density counters, frequency windows, activity divider
+
+Each reset is synchronized in ``pmr_reset_sync`` (asynchronous assert,
+synchronous release over two flops). The controller reset is the AND of
+``rst_n`` and ``por_n`` before its synchronizer, and so is the tone reset
+with ``tone_rst_n``.
+
+The output stage sits outside the ``rst_n`` domain so that a reset never
+cuts an update in half. The stepper drives it with a one-cycle step request
+and a direction register that has no reset. The output stage passes the
+request, ``init_done`` and ``maint_req`` through its own two-flop
+synchronizers before it uses them. An ``rst_n`` that asserts while the
+request falls therefore reaches one flop only, which resolves to a step or
+to none, and the code change and the pending flag both follow that one
+flop. The next gray code is computed from the stage's own code register.
+
+Every crossing sits behind ``pmr_sync_bit``.
+
+* The calibration handshake is four-phase. The controller raises
+  ``cc_req`` with ``cc_cmd`` and ``cc_log2`` held stable, and the tone side
+  raises ``cc_ack`` with all 13 pairs of counts held stable until the
+  request falls. The count registers have no reset, so a reset on either
+  side never changes data that the other side is sampling.
+* The frequency windows are levels (``cc_gate_short``, ``cc_gate_long``).
+  The controller counts ``clk`` cycles while the synchronized gate is high,
+  clearing the count on its rising edge, so both edges see the same
+  synchronizer delay and the count is within one of the true value.
+* Tone activity is bit 3 of a free-running tone counter, watched by a
+  ``clk`` counter.
+* The tone domain's synchronized reset is passed into the controller
+  domain. Its low time lasts at least two tone cycles, so it is always seen.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - domain
+     - job
+   * - ``pmr_cal_counter``
+     - tone
+     - 13 code-density channels, frequency windows, activity divider, tone
+       side of the handshake
+   * - ``pmr_cal_ctrl``
+     - controller
+     - calibration sweep, controller side of the handshake, result stream
+   * - ``pmr_tone_mon``
+     - controller
+     - lost-tone watchdog, window counts, band and ratio verdicts
+   * - ``pmr_lin_builder``
+     - controller
+     - phase conversion, unwrap, streaming table build, table checks
+   * - ``pmr_table``
+     - controller
+     - SRAM wrapper, port arbiter, parity, valid flags
+   * - ``pmr_stepper`` (x13)
+     - controller
+     - raw and linear moves, gray walk, settle, working and last-good codes
+   * - ``pmr_pi_out`` (x13)
+     - output stage
+     - code register, pending strobe, window gate
+   * - ``pmr_move_mux``
+     - controller
+     - move port of each stepper from its owner
+   * - ``pmr_train_port``
+     - controller
+     - training command issue, read tracking, per-lane compare
+   * - ``pmr_wl_engine``
+     - controller
+     - write leveling of four lanes in parallel
+   * - ``pmr_eye_trainer``
+     - controller
+     - read eye and write eye of four lanes in parallel
+   * - ``pmr_supervisor``
+     - controller
+     - boot order, ownership of steppers and the command port
+   * - ``pmr_apb_regs``
+     - controller
+     - APB slave, register map, sticky status, interrupt
+
+Calibration path
+----------------
+
+Handshake commands
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cc_cmd``
+     - tone side
+   * - MEASURE (0)
+     - clears all 26 counters, counts 2^``cc_log2`` samples of the
+       synchronized ``pd_xor`` and ``pd_early`` of every channel, stores
+       the counts and raises ``cc_ack``
+   * - SHORT (1)
+     - raises ``cc_gate_short`` for exactly 2^16 tone cycles, and raises
+       ``cc_ack`` two tone cycles after the gate falls
+   * - LONG (2)
+     - raises ``cc_gate_long`` for exactly 2^(``cc_log2`` + 7) tone cycles
+       and raises ``cc_ack`` at once; the window runs on by itself
+
+The tone side drops ``cc_ack`` once it sees ``cc_req`` low. If the request
+falls before the command has finished, the tone side abandons it and returns
+to idle. The two-cycle gap before the SHORT acknowledge keeps the gate's
+fall ahead of the acknowledge through the two synchronizers.
+
+Sweep
+~~~~~
+
+On ``cal_start_short`` the controller runs the SHORT command. On
+``cal_start_sweep`` it moves every interpolator to raw code 0 (``MV_RAW``),
+runs the LONG command, and then for each code 0 to 127 waits until every
+stepper is settled, runs MEASURE, and streams the 13 results on the result
+stream in interpolator order 0 to 12 while the acknowledge holds the counts.
+It moves every stepper to the next code once the stream of the current code
+is out, and ``res_last`` marks code 127 of interpolator 12. ``cal_done``
+pulses at the end. ``cal_abort`` drops the request and ends the operation.
+
+The per-code overhead is about 20 tone cycles of handshake and the settle of
+one update, so a sweep at 16,384 samples takes about 2,110,000 tone cycles
+after the 65,536-cycle short window.
+
+Tone monitor
+~~~~~~~~~~~~
+
+``pmr_tone_mon`` captures the short count at the fall of the synchronized
+short gate, runs the band and ratio checks and pulses ``tm_short_done`` with
+``tm_band_ok`` and ``tm_ratio_ok``. At the fall of the long gate it runs the
+ratio check with ``QMAX`` and K = L + 7 and pulses ``tm_long_done``
+(``tm_band_ok`` is then 1). The ratio check tests one order per cycle with
+a registered multiplier, so a check of 256 orders takes under 300 cycles.
+``tm_lost`` is high while the activity toggle has not changed for more than
+``cfg_lost_limit`` cycles or while the tone domain is in reset.
+
+Table build
+~~~~~~~~~~~
+
+``pmr_lin_builder`` keeps a state per interpolator: the previous measured
+phase, the unwrapped phase, the highest phase so far and a window of eight
+pending grid points, each with the best code, its phase and its distance so
+far. A new code updates every pending grid point in one cycle. Grid point k
+is final once no later code can come nearer, which holds when the highest
+phase so far minus the monotonic tolerance is at least ``g_k`` plus its best
+distance. Final points are written in index order. After ``res_last`` the
+wrap code (code 0 at 65,536 units) is offered to every pending grid point
+and the rest are written. The checks are those of the interface note.
+
+The builder takes one result per cycle and may hold ``res_ready`` low while
+it writes final entries. ``lb_done`` pulses once the last write has been
+taken, and the outcome vectors stay until the next ``lb_start``.
+
+Table
+~~~~~
+
+An entry is 16 bits: the raw code in [6:0], the residue in [14:7] and even
+parity over both in [15]. One SRAM word holds the entries of an even index
+(bits 15:0) and of the next odd index (bits 31:16), so the word address is
+``pi*64 + index[6:1]``. The bit mask writes one entry at a time.
+
+The table port takes one access per cycle: a builder write first, then a
+debug read, then lookups in round robin over the 14 requesters. A lookup
+holds ``lk_req`` until its one-cycle ``lk_ack``, which carries the code,
+residue and parity error. A requester is not granted again from its grant
+until the cycle after its acknowledge. The SRAM reads in one cycle and the
+parity check is registered, so ``lk_ack`` follows the grant by two cycles
+and lookups are pipelined. A lookup of an invalid table returns code equal
+to the index, residue 0 and no parity error through the same pipeline.
+
+Code stepper
+------------
+
+A stepper accepts one move when it is idle (``mv_ready``). A move is one of
+``MV_RAW`` (to a raw code; index becomes the code and residue 0),
+``MV_LIN`` (look up the index; index and residue come from the table),
+``MV_WORK`` and ``MV_GOOD`` (raw moves to the saved raw code, restoring its
+index and residue). A lookup that returns a parity error pulses ``mv_err``
+instead of walking, and the code stays. Every other move ends with
+``mv_done`` when the walk is over and the settle time of its last update has
+expired, which is also when ``st_settled`` rises. A move to the current code
+ends at once.
+
+The walk goes the shorter way. For each step the stepper sets ``step_dir``,
+pulses ``step_req``, waits until ``out_code`` has changed and
+``out_pending`` is low (the strobe has gone out), and then counts
+``cfg_settle`` cycles. ``save_work`` copies the current raw code, index and
+residue into the working code. ``save_good`` copies the working code, as
+updated by a ``save_work`` in the same cycle, into the last-good code. Both
+start at raw code 0, index 0, residue 0.
+
+The output stage takes the synchronized step request, sets its code to the
+next gray code in ``step_dir`` and sets pending. While pending and with the
+window open in that cycle it raises ``pi_update`` for one cycle and clears
+pending at the same edge. Three cycles pass from ``step_req`` to the code
+change and at least one more to the strobe.
+
+Training path
+-------------
+
+``pmr_train_port`` is the only issuer of commands. An engine hands it one
+command per ``tp_cmd_valid``/``tp_cmd_ready`` transfer. The port keeps
+``trn_req`` and ``trn_cmd`` in registers, keeps a queue of up to four
+unretired reads and pulses with the cycle of acceptance, matches the bursts
+of each lane to the queue in order within the arrival window and compares
+them. Every retired read gives ``tp_res_valid`` for its lane with the pass
+flag, the leveling feedback and the failing DQ bits, in command order. A
+pattern write counts as in flight for ``WR_LAT`` cycles after it is taken.
+``tp_idle`` is high when no command waits, no read is unretired and no
+write burst is still to leave. ``tp_abort`` stops the port from taking new
+commands while reads drain.
+
+The engines run the four lanes in parallel. At a point they move the
+interpolators of every lane in training, wait until all of them are
+settled, send the point's commands, and end the point only when
+``tp_idle`` is high. The supervisor gives every stepper to one owner at a
+time and the command port to one engine at a time, in boot order.
+
+Supervisor
+----------
+
+The supervisor runs the boot states of the interface note. In TONE and CAL
+it gives every stepper to the calibration controller, in START to itself,
+in WL to the leveling engine and in RDEYE and WREYE to the eye trainer.
+``cal_abort`` follows ``tm_lost`` during TONE, CAL and FINE. In FINE it
+sets the valid flag of each interpolator whose table passed, when the short
+and the long tone checks passed and the tone was not lost. At the end of
+START and of each training state it waits until every stepper is settled
+and then pulses ``save_work`` and ``save_good`` for all 13. FINISH waits
+until every stepper is settled and the command port is idle before it
+raises ``init_done``.

@@ -1,0 +1,650 @@
+Interface
+=========
+
+This note specifies what is seen at the ports and registers of ``pmr_top``.
+It is written so that the block can be verified from it alone. Every number
+that a test needs is given here once. Where two requests can meet on one
+resource, the outcome is stated.
+
+Conventions
+-----------
+
+* ``clk`` is the controller clock (80 MHz in the reference flow). Every
+  controller, APB and training port is synchronous to it. A cycle is a
+  ``clk`` cycle unless a tone cycle is named.
+* A transfer on a valid/ready pair happens in a cycle in which both are high
+  at the rising edge of ``clk``.
+* Interpolators are numbered lane-major. Lane L (0 to 3) owns interpolator 3L
+  (write DQS), 3L+1 (write DQ) and 3L+2 (read DQS). Interpolator 12 drives
+  CK/CA. A bus of one field per interpolator or lane puts item n at bits
+  ``n*W`` to ``n*W+W-1``.
+* One period of the DRAM clock is 65,536 phase units. One step, the
+  nominal distance between raw codes, is 1/128 period (512 units).
+* A raw code is the interpolator's own 7-bit code, shown in binary in
+  registers and in gray code on ``pi_code``. A linear index (0 to 127) is a
+  point of the ideal grid at index times 512 units. The table maps an index
+  to a raw code.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - controller clock
+   * - ``rst_n``
+     - in
+     - 1
+     - controller reset, asynchronous, active low
+   * - ``por_n``
+     - in
+     - 1
+     - power-on reset, asynchronous, active low; also resets everything that
+       ``rst_n`` and ``tone_rst_n`` reset
+   * - ``tone_clk``
+     - in
+     - 1
+     - calibration tone, asynchronous to ``clk``
+   * - ``tone_rst_n``
+     - in
+     - 1
+     - tone domain reset, asynchronous, active low
+   * - ``pi_code``
+     - out
+     - 13x7
+     - gray-coded code of each interpolator
+   * - ``pi_update``
+     - out
+     - 13
+     - update strobe, one ``clk`` cycle high; the interpolator takes
+       ``pi_code`` on its rising edge
+   * - ``pd_xor``
+     - in
+     - 13
+     - XOR of each interpolator output against the reference clock,
+       asynchronous
+   * - ``pd_early``
+     - in
+     - 13
+     - early/late sign of each phase detector, asynchronous
+   * - ``dq_smp``
+     - in
+     - 4x64
+     - sampled DQ of each lane, bit ``beat*8+dq`` for 8 beats of 8 bits
+   * - ``dqs_smp``
+     - in
+     - 4x8
+     - sampled DQS of each lane, bit ``beat``
+   * - ``smp_valid``
+     - in
+     - 4
+     - one burst of the lane is present in this cycle
+   * - ``trn_req``
+     - out
+     - 1
+     - training command request
+   * - ``trn_cmd``
+     - out
+     - 8
+     - training command, ``[3:0]`` opcode, ``[7:4]`` pattern select
+   * - ``trn_gnt``
+     - in
+     - 1
+     - the controller takes the command in a cycle with ``trn_req`` high
+   * - ``maint_req``
+     - out
+     - 1
+     - maintenance window request
+   * - ``maint_ack``
+     - in
+     - 1
+     - maintenance window granted
+   * - ``init_done``
+     - out
+     - 1
+     - the block has finished its boot and the DRAM is free for traffic
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error, valid with ``pready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of the enabled sticky status bits
+
+Interpolator interface
+----------------------
+
+``pi_code`` of an interpolator changes only at a rising edge of ``clk``,
+and only in gray code steps of exactly one bit, between codes that are
+neighbours modulo 128 (127 and 0 are neighbours). After a code change,
+``pi_update`` rises at a later rising edge, stays high for one cycle, and
+``pi_code`` stays constant from the change until after ``pi_update`` has
+fallen. Every code change is followed by exactly one strobe before the next
+change, so the interpolator sees every raw code on a walk and never a
+two-bit change between strobes.
+
+A strobe may rise only in a permitted window. The window is open in a cycle
+when ``init_done`` is low, or when ``maint_req`` and ``maint_ack`` are both
+high. ``pi_update`` rises at an edge only if the window was open in the
+cycle before that edge, with ``maint_ack`` taken as it is at that edge. A
+strobe withheld because the window is closed stays pending and is the first
+update once the window opens again. ``init_done`` and ``maint_req`` pass a
+two-flop synchronizer into the output stage, so a change of either takes
+effect on the strobe two cycles later. The block drops ``maint_req`` and
+raises ``init_done`` only when no strobe is pending, so this delay never
+lets a strobe out of a window.
+
+Between updates of one interpolator at least ``SETTLE`` cycles pass after the
+strobe. A walk from raw code a to raw code b goes the shorter way round
+(up when ``(b - a) mod 128`` is 64 or less, otherwise down) and passes
+through every code in between.
+
+The output stage is reset by ``por_n`` only. ``por_n`` sets every code to 0
+with no strobe pending, which matches an interpolator that ``por_n`` also
+resets to code 0. ``rst_n`` leaves every code bus, pending strobe and
+strobe in progress alone, so a walk cut by ``rst_n`` leaves each interpolator
+on a code that it has taken, or with one last strobe still to come, and the
+next boot walks on from there.
+
+Phase detector interface
+------------------------
+
+Let theta be the phase of an interpolator's output clock against the
+reference clock, in [0, 1) of a period. ``pd_xor`` is the XOR of the two
+square waves, so its duty is ``2*theta`` for theta up to one half and
+``2 - 2*theta`` above. ``pd_early`` is high when theta lies in (0, 1/2).
+Both inputs are asynchronous and are sampled on ``tone_clk`` after a
+two-flop synchronizer.
+
+Calibration
+-----------
+
+Calibration runs at the start of a boot for all 13 interpolators at once.
+The steps below are those of the reference model.
+
+Tone check
+~~~~~~~~~~
+
+The block counts ``clk`` cycles N_S over a window of exactly 2^16 tone
+cycles. The tone is in band when ``BAND_MIN <= N_S <= BAND_MAX``. The ratio
+r of the DRAM clock (four times ``clk``) to the tone is ``4*N/2^K`` for a
+count N over 2^K tone cycles. The check works on s = 2r, kept as the 24-bit
+fraction ``F = (N << (27-K)) mod 2^24``. For q from 1 to a maximum Q, with
+``A_q = (q*F) mod 2^24`` and ``D_q = min(A_q, 2^24 - A_q)``, the tone is
+rejected when
+
+``q * D_q < RATIO_LIMIT * 2^8 + q*q * 2^(27-K)``
+
+for any q. The second term widens the limit by the change that one count of
+N makes at that order. The short window uses K = 16 and
+Q = ``QMAX_SHORT``. A tone that fails the band or this check, or that is
+lost, is not used for calibration.
+
+Sweep and counts
+~~~~~~~~~~~~~~~~
+
+The sample count is n = 2^L with L = ``SAMPLE_LOG2`` (4 to 14). The block
+walks every interpolator to raw code 0 and then up to 127. At each code, with
+every interpolator settled, the tone side counts over n tone cycles how many
+of the synchronized ``pd_xor`` samples (X) and ``pd_early`` samples (E) were
+high. Codes never change during a count. A second frequency window of
+exactly ``128*n`` tone cycles starts before the count of code 0 and gives
+the count N_L, with K = L + 7. Before any table is marked valid, N_L passes
+the ratio check with Q = ``QMAX``.
+
+Phase of a code
+~~~~~~~~~~~~~~~
+
+For each code the folded phase is ``f = X << (15-L)`` (0 to 32,768 units).
+The measured phase m is f when ``E > n/2`` and ``(65536 - f) mod 65536``
+otherwise. The phases are unwrapped step by step from code 0: ``p_0 = 0``
+and ``p_c = p_{c-1} + d_c``, where d_c is ``m_c - m_{c-1}`` taken as a
+signed 16-bit value. So p_c is the phase of code c relative to code 0, and
+linear index 0 is raw code 0. Code 0 taken again after 127 has the phase
+``p_128 = 65536``.
+
+Table build
+~~~~~~~~~~~
+
+Index k (0 to 127) has the grid point ``g_k = 512*k``. Its entry is the raw
+code c in 0 to 128 (128 standing for code 0 after the wrap) whose phase p_c
+is nearest g_k, the lowest c winning a tie. Codes whose phase runs
+backwards are candidates like any other. The stored code is ``c mod 128``.
+The residue of the entry is
+``(p_c - g_k + 8) >>> 4``, clamped to -128 to 127, in 1/32 step.
+
+Table checks
+~~~~~~~~~~~~
+
+A table fails, and stays invalid, when any of these holds.
+
+* Monotonic: a code c in 1 to 127 has ``p_c < M_{c-1} - T``, where
+  ``M_{c-1}`` is the highest phase of codes 0 to c-1 and T is
+  ``MONO_TOL * 16`` units (reset value 2 steps).
+* Gap: two consecutive indices k and k+1 hold entries of different raw
+  code whose phases differ by more than 1,536 units (three steps), or the
+  phase of the entry of index 127 lies more than 1,536 units below 65,536.
+* Span: ``|p_127 + 512 - 65536| > 1024`` (one period within two steps).
+
+A table is valid only when all three checks pass, the short and the long
+tone checks passed and the tone was not lost from the start of the boot to
+the end of the sweep. ``TABLE_VALID`` shows the flags. Otherwise the table
+is invalid and its lookups return the raw code equal to the index, with
+residue 0. The builder holds at most eight pending grid points of one
+interpolator. A table that passes the monotonic check never needs more.
+Where it would, the table fails the gap check.
+
+Boot
+----
+
+A boot starts when 1 is written to ``CTRL.BOOT`` and runs these states,
+shown in ``STATUS.STATE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - value
+     - work
+   * - IDLE
+     - 0
+     - no boot since reset
+   * - TONE
+     - 1
+     - short frequency window and its check
+   * - CAL
+     - 2
+     - sweep of all 13 interpolators and table build
+   * - FINE
+     - 3
+     - long window check, valid flags set
+   * - START
+     - 4
+     - linear moves of all 13 interpolators to ``START_CODE``
+   * - WL
+     - 5
+     - write leveling, when ``CTRL.WL_EN``
+   * - RDEYE
+     - 6
+     - read eye, when ``CTRL.RDEYE_EN``
+   * - WREYE
+     - 7
+     - write eye, when ``CTRL.WREYE_EN``
+   * - FINISH
+     - 8
+     - wait until every interpolator is settled
+   * - DONE
+     - 9
+     - ``init_done`` high
+
+At boot start every table is marked invalid. A tone that fails the short
+check skips CAL and FINE; a tone lost during TONE, CAL or FINE ends
+calibration at once. In both cases the boot goes on at START with invalid
+tables and raises the sticky bit of the cause (``TONE_BAND``,
+``TONE_RATIO``, ``TONE_LOST``). A table failing its checks raises
+``TABLE_FAIL`` and the reason in ``FAIL_MONO``, ``FAIL_GAP`` or
+``FAIL_SPAN``. The start codes, and at the end of each later state the
+trained codes, become the working and last-good codes of the
+interpolators. DONE raises ``init_done`` and the sticky bit ``BOOT_DONE``.
+
+A write of ``CTRL.BOOT`` while a boot is running (``STATUS.BUSY``) is
+ignored. A write in DONE drops ``init_done`` in the next cycle and starts a
+new boot.
+
+The calibration boot time, from the ``CTRL.BOOT`` write to the end of FINE,
+must not exceed 2,300,000 tone cycles at a sample count of 16,384. The time
+from the start of WL to the end of WREYE must not exceed 300,000 cycles.
+
+Training commands
+-----------------
+
+The block is the only issuer of training commands. ``trn_req`` and
+``trn_cmd`` stay unchanged from the cycle ``trn_req`` rises until the command
+is taken in a cycle with ``trn_gnt`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - response
+   * - 1
+     - WL_ENTER
+     - none
+   * - 2
+     - WL_PULSE
+     - one burst per lane, leveling feedback
+   * - 3
+     - WL_EXIT
+     - none
+   * - 4
+     - MPR_ENTER
+     - none
+   * - 5
+     - MPR_READ
+     - one burst per lane, MPR pattern
+   * - 6
+     - MPR_EXIT
+     - none
+   * - 7
+     - PAT_WRITE
+     - write burst of the selected pattern leaves ``WR_LAT`` cycles after
+       the command is taken
+   * - 8
+     - PAT_READ
+     - one burst per lane, the pattern last written
+
+Pattern writes and reads address one DRAM location that the controller
+reserves for training and excludes from application traffic. The block
+sends no address, so the controller maps every PAT_WRITE and PAT_READ to
+that location. The patterns are listed below, bit ``beat*8+dq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - select
+     - pattern
+   * - MPR
+     - ``0xFF00FF00FF00FF00``
+   * - 0
+     - ``0xAA55AA5555AA55AA``
+   * - 1
+     - ``0x0F0FF0F0C3C33C3C``
+   * - 2
+     - ``0xFE01FD02FB04F708``
+   * - 3
+     - ``0x01FE02FD04FB08F7``
+
+Every read burst is expected with ``dqs_smp = 0x55``. A read passes on a
+lane when the lane's burst equals the expected pattern and DQS pattern. The
+leveling feedback of a lane is bit 0 of its ``dq_smp`` (DQ0, beat 0).
+
+Arrival windows
+~~~~~~~~~~~~~~~
+
+A read or leveling pulse taken in cycle a expects one burst per lane in a
+cycle t with ``LAT_MIN <= t - a <= LAT_MAX``. Bursts of one lane are matched
+in command order to the oldest unretired read whose window holds t. A burst
+that meets no open window is dropped and raises ``PROTO``. A read whose
+window closes without a burst retires as a fail on that lane and raises
+``PROTO``. At most four reads and pulses are unretired at once. A sweep
+point ends only when every read has retired and every write burst has left,
+and no interpolator of a lane is strobed while a transfer of that lane is
+in flight.
+
+Write leveling
+--------------
+
+For each point P of the sweep (``SWEEP_FIRST`` plus 0 to
+``SWEEP_COUNT - 1``, modulo 128), the write DQS interpolators of all four
+lanes move to index P. Once they are settled the block sends ``WL_VOTES``
+pulses (odd, reset value 5). The vote of a lane at P is 1 when more than half
+of its feedback bits were 1; a pulse that expired counts as 0. The edge is a
+point E whose vote is 1, whose predecessor in the sweep has vote 0 (for a
+full-circle sweep, the predecessor of the first point is the last), and
+which is followed by a run of ones of at least ``WL_CONFIRM`` points
+including E. Of several such points the one with the longest run wins, then
+the earliest in sweep order. Write DQS then moves to E and write DQ to
+``(E + 32) mod 128``, a quarter period later. A lane with no edge raises
+``WL_FAIL`` and both its write interpolators return to their last-good
+codes.
+
+Eye training
+------------
+
+The read eye sweeps the read DQS of all four lanes over the sweep points
+inside MPR_ENTER and MPR_EXIT, with ``READS`` MPR reads per point. The
+write eye sweeps write DQ with read DQS at its trained code. At sweep
+position i (0 first) it sends one PAT_WRITE of pattern ``i mod 4`` and then
+``READS`` PAT_READs of it, so data left by the previous point cannot pass.
+A point passes when all its reads pass. The eye is the longest run of
+passing points in sweep order, taken circularly when the sweep covers all
+128 points, with the earliest start winning a tie. Its left edge L and right
+edge R are its first and last points. With the residues of L and R taken
+from the table, ``c = (512*L + 16*res_L + 512*L' + 16*res_R) >>> 1``,
+where L' is R unwrapped past L (R, or R + 128 when the eye straddles the
+wrap), and the center index is ``((c + 256) >> 9) mod 128``. The
+interpolator moves to the center. A lane with no passing point raises
+``EYE_FAIL`` and returns to its last-good code.
+
+Mission
+-------
+
+``maint_req`` stays low in this release, because drift tracking is not
+built. ``maint_ack`` is used only by the window rule above.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset alone
+     - effect
+   * - ``por_n``
+     - everything, including the output stages: codes 0, no strobe pending,
+       ``init_done`` low
+   * - ``rst_n``
+     - every controller-domain register, table valid flags, APB registers
+       to reset values. Output stages keep their codes and complete a
+       pending strobe once the window is open (``init_done`` low opens it
+       two cycles after reset). The tone side sees the request fall and
+       returns to idle. The table SRAM keeps its contents but no table is
+       valid. ``pready`` is low while the synchronized reset is asserted
+       and for the two cycles of its release.
+   * - ``tone_rst_n``
+     - the tone domain: counts, frequency windows and the activity divider.
+       The controller sees the tone as lost. If a boot is in TONE, CAL or
+       FINE it ends calibration with ``TONE_LOST`` and goes on to START with
+       invalid tables. At any other time it only shows in
+       ``STATUS.TONE_LOST`` and the sticky bit.
+
+The tone is lost while its activity toggle (one edge every 8 tone cycles)
+has not changed for more than ``LOST_LIMIT`` cycles, or while the tone
+domain is in reset.
+
+Shared resources
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - requests that can meet
+     - outcome
+   * - table port
+     - builder write, APB debug read, 13 stepper lookups, engine lookup
+     - one access per cycle, in this priority: builder write, debug read,
+       lookups in round robin among the requesters; a lookup of an invalid
+       table never reaches the SRAM and is answered in the same pipeline
+   * - stepper move port
+     - a move while a walk or lookup is in progress
+     - ``mv_ready`` is low until the stepper is idle; the move is taken
+       then, and its first update waits for the settle time of the last
+   * - command port
+     - engines
+     - one engine owns it at a time (write leveling, then eye training), in
+       boot order
+   * - ``CTRL.BOOT``
+     - a boot write during a boot
+     - ignored
+   * - APB access during reset
+     - any
+     - held with ``pready`` low until the reset has been released
+
+Registers
+---------
+
+All registers are 32 bits. Unlisted bits read 0 and ignore writes. An
+access to an unlisted address completes with ``pslverr`` high, reads 0 and
+changes nothing. Every access completes with ``pready`` high in its first
+access cycle, except reads of ``TBL_ENTRY``, which insert wait states until
+the SRAM read returns. Writes to read-only registers are ignored without
+error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - offset
+     - name
+     - access
+     - fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - ``0x504D5201``
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] BOOT, write 1 to start a boot, reads 0; [8] WL_EN (1);
+       [9] RDEYE_EN (1); [10] WREYE_EN (1)
+   * - 0x008
+     - STATUS
+     - RO
+     - [4:0] STATE; [8] BUSY; [9] INIT_DONE; [10] TONE_LOST (live);
+       [11] TONE_OK, the last tone check passed
+   * - 0x00C
+     - STICKY
+     - W1C
+     - [0] BOOT_DONE; [1] TONE_BAND; [2] TONE_RATIO; [3] TONE_LOST;
+       [4] TABLE_FAIL; [5] PARITY; [6] PROTO; [7] WL_FAIL; [8] EYE_FAIL
+       (all 0). An event in the cycle of a clearing write keeps its bit set.
+   * - 0x010
+     - IRQ_EN
+     - RW
+     - bits as STICKY (0)
+   * - 0x014
+     - SETTLE
+     - RW
+     - [7:0] cycles after each strobe before the next update (4)
+   * - 0x018
+     - CAL_CFG
+     - RW
+     - [3:0] SAMPLE_LOG2 (14), values below 4 act as 4 and above 14 as 14;
+       [14:8] MONO_TOL in 1/32 step (64)
+   * - 0x01C
+     - BAND_MIN
+     - RW
+     - [16:0] lowest N_S (62,415, a tone of 84 MHz)
+   * - 0x020
+     - BAND_MAX
+     - RW
+     - [16:0] highest N_S (74,898, a tone of 70 MHz)
+   * - 0x024
+     - RATIO_QMAX
+     - RW
+     - [8:0] QMAX for the long window (256); [24:16] QMAX_SHORT (8)
+   * - 0x028
+     - RATIO_LIMIT
+     - RW
+     - [15:0] limit in 2^-16 (655, about 0.01)
+   * - 0x02C
+     - LOST_LIMIT
+     - RW
+     - [15:0] cycles without tone activity (64)
+   * - 0x030
+     - TONE_SHORT
+     - RO
+     - [16:0] N_S of the last short window
+   * - 0x034
+     - TONE_LONG
+     - RO
+     - [23:0] N_L of the last long window
+   * - 0x038
+     - TABLE_VALID
+     - RO
+     - [12:0] valid flag per interpolator
+   * - 0x03C
+     - FAIL_MONO
+     - RO
+     - [12:0] monotonic check failed in the last build
+   * - 0x040
+     - FAIL_GAP
+     - RO
+     - [12:0] gap check failed in the last build
+   * - 0x044
+     - FAIL_SPAN
+     - RO
+     - [12:0] span check failed in the last build
+   * - 0x048 to 0x054
+     - START_CODE0 to 3
+     - RW
+     - start index of interpolator n in bits ``[8*(n%4)+6 : 8*(n%4)]`` of
+       word n/4 (0)
+   * - 0x058
+     - TBL_SEL
+     - RW
+     - [3:0] interpolator of ``TBL_ENTRY`` reads (0)
+   * - 0x05C
+     - PARITY_PI
+     - W1C
+     - [12:0] interpolators that met a parity error (0)
+   * - 0x080
+     - TRN_CFG
+     - RW
+     - [3:0] WL_VOTES (5); [11:8] WL_CONFIRM (4); [19:16] READS (4)
+   * - 0x084
+     - TRN_LAT
+     - RW
+     - [7:0] LAT_MIN (4); [15:8] LAT_MAX (32); [23:16] WR_LAT (8)
+   * - 0x088
+     - SWEEP
+     - RW
+     - [6:0] SWEEP_FIRST (0); [15:8] SWEEP_COUNT, 1 to 128 (128)
+   * - 0x0C0 to 0x0CC
+     - LANE_RD0 to 3
+     - RO
+     - [6:0] WL_EDGE; [14:8] RD_LEFT; [22:16] RD_RIGHT; [30:24] RD_CENTER
+   * - 0x0D0 to 0x0DC
+     - LANE_WR0 to 3
+     - RO
+     - [6:0] WR_LEFT; [14:8] WR_RIGHT; [22:16] WR_CENTER; [24] WL_OK;
+       [25] RD_OK; [26] WR_OK
+   * - 0x100 to 0x130
+     - CODE0 to 12
+     - RO
+     - [6:0] raw code (binary); [14:8] index; [23:16] residue;
+       [24] BUSY; [25] SETTLED
+   * - 0x800 to 0x9FC
+     - TBL_ENTRY0 to 127
+     - RO
+     - entry of index k of interpolator ``TBL_SEL``: [6:0] code;
+       [15:8] residue; [16] stored parity bit; [17] parity error. A read
+       with ``TBL_SEL`` above 12 completes with ``pslverr``.
+
+Table entries are kept with even parity over code and residue. A lookup
+that finds a parity error leaves the code where it is, fails the move of the
+engine that asked for it, raises ``PARITY`` and sets the interpolator's bit
+in ``PARITY_PI``.
+
+``irq`` is high while any bit of ``STICKY & IRQ_EN`` is set.

@@ -1,0 +1,41 @@
+// Shared constants of the block, included inside every module body
+// (no include guard, because localparams are module scoped)
+
+// INTERPOLATORS AND LANES
+localparam PI_NUM = 13;             // interpolators
+localparam PI_W = 4;                // interpolator number
+localparam LANE_NUM = 4;
+localparam LANE_W = 2;
+localparam PI_OFS_WDQS = 0;         // lane-major numbering, 3 per lane
+localparam PI_OFS_WDQ = 1;
+localparam PI_OFS_RDQS = 2;
+localparam PI_PER_LANE = 3;
+localparam PI_CKCA = 12;
+
+// CODES AND PHASE UNITS
+localparam CODE_W = 7;              // raw code and linear index
+localparam CODE_NUM = 128;
+localparam CODE_MAX = 7'd127;
+localparam PHASE_W = 16;            // 65,536 units per period
+localparam STEP_UNITS = 512;
+localparam STEP_SHIFT = 9;
+localparam UPHASE_W = 18;           // unwrapped phase, signed
+localparam RES_W = 8;               // residue, signed, 1/32 step
+localparam RES_SHIFT = 4;           // phase units per residue LSB = 16
+
+// STEPPER MOVE KINDS
+localparam MV_KIND_W = 2;
+localparam MV_RAW = 2'd0;           // to a raw code, index follows the code
+localparam MV_LIN = 2'd1;           // to a linear index through the table
+localparam MV_WORK = 2'd2;          // back to the working code
+localparam MV_GOOD = 2'd3;          // back to the last-good code
+
+// STEPPER OWNERS
+localparam OWN_W = 2;
+localparam OWN_SUP = 2'd0;
+localparam OWN_CAL = 2'd1;
+localparam OWN_WL = 2'd2;
+localparam OWN_EYE = 2'd3;
+
+// SETTLE
+localparam SETTLE_W = 8;

@@ -1,0 +1,16 @@
+// Linearization table entry and word layout
+
+// ENTRY
+localparam ENTRY_W = 16;
+localparam ENT_CODE_LSB = 0;        // [6:0] raw code
+localparam ENT_RES_LSB = 7;         // [14:7] residue
+localparam ENT_PAR_BIT = 15;        // even parity over [14:0]
+
+// WORD
+localparam RAM_ADDR_W = 10;
+localparam RAM_DATA_W = 32;
+localparam RAM_WORDS_USED = 832;    // 13 interpolators x 64 words
+
+// LOOKUP REQUESTERS
+localparam LK_NUM = 14;             // 13 steppers and one engine port
+localparam LK_ENGINE = 13;
