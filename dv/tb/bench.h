@@ -1,0 +1,91 @@
+// Top-level bench: clocks, resets, APB driver and model agents around Vpmr_top
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+class Vpmr_top;
+class Bench;
+
+// A model hooked to the bench. Inputs are set in the "before" calls, outputs
+// are read in the "after" calls.
+struct Agent {
+  virtual ~Agent() {}
+  virtual void clk_before_edge(Bench &) {}
+  virtual void clk_after_edge(Bench &) {}
+  virtual void tone_before_edge(Bench &) {}
+  virtual void tone_after_edge(Bench &) {}
+  virtual void on_por(Bench &) {}
+};
+
+struct BenchConfig {
+  uint64_t seed = 1;
+  double clk_mhz = 80.0;
+  double tone_mhz = 76.984;
+  double tone_jitter_ps = 0.0;  // rms, on tone edges
+  bool random_init = true;      // random initial state of every flop
+};
+
+class Bench {
+ public:
+  explicit Bench(const BenchConfig &cfg);
+  ~Bench();
+
+  Vpmr_top *top;
+  BenchConfig cfg;
+  std::mt19937_64 rng;
+
+  double now_ps = 0.0;          // time of the last evaluated edge
+  uint64_t clk_cycles = 0;      // rising clk edges since construction
+  uint64_t tone_cycles = 0;     // rising tone edges since construction
+  bool tone_running = true;     // false stops tone_clk (lost tone)
+
+  void add_agent(Agent *agent);
+
+  // advance to the next clock edge of either clock
+  void step();
+  // n rising clk edges
+  void run_clk(uint64_t n);
+  // run until cond() is true after a rising clk edge; false on timeout
+  bool run_until(const std::function<bool()> &cond, uint64_t max_clk_cycles);
+
+  // resets, asynchronous to both clocks: applied at the current time
+  void set_por_n(bool v);
+  void set_rst_n(bool v);
+  void set_tone_rst_n(bool v);
+  // por_n, rst_n and tone_rst_n low for a few cycles, then released
+  void power_on();
+
+  // APB transfers, blocking; return the number of cycles taken
+  uint32_t apb_read(uint32_t addr, bool *slverr = nullptr);
+  void apb_write(uint32_t addr, uint32_t data, bool *slverr = nullptr);
+
+  // failure bookkeeping: a test passes when errors() is zero at its end
+  void error(const char *fmt, ...);
+  void info(const char *fmt, ...);
+  unsigned errors() const { return error_count; }
+
+ private:
+  std::vector<Agent *> agents;
+  double next_clk_ps, next_tone_ps;
+  bool clk_level = false, tone_level = false;
+  unsigned error_count = 0;
+};
+
+// Test registry
+struct TestArgs {
+  uint64_t seed = 1;
+  std::string name;
+  bool quick = false;  // shorter runs for smoke tests
+};
+typedef int (*TestFn)(const TestArgs &);  // returns number of errors
+struct TestReg {
+  TestReg(const char *name, TestFn fn);
+};
+#define PMR_TEST(name)                                  \
+  static int name(const TestArgs &);                    \
+  static TestReg reg_##name(#name, name);               \
+  static int name(const TestArgs &args)

@@ -1,0 +1,18 @@
++incdir+rtl/include
+rtl/common/pmr_sync_bit.v
+rtl/common/pmr_reset_sync.v
+rtl/cal/pmr_cal_counter.v
+rtl/cal/pmr_cal_ctrl.v
+rtl/cal/pmr_tone_mon.v
+rtl/table/pmr_lin_builder.v
+rtl/table/pmr_table_ram.v
+rtl/table/pmr_table.v
+rtl/step/pmr_stepper.v
+rtl/step/pmr_pi_out.v
+rtl/ctrl/pmr_move_mux.v
+rtl/ctrl/pmr_supervisor.v
+rtl/ctrl/pmr_apb_regs.v
+rtl/train/pmr_train_port.v
+rtl/train/pmr_wl_engine.v
+rtl/train/pmr_eye_trainer.v
+rtl/top/pmr_top.v
