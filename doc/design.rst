@@ -140,7 +140,14 @@ Handshake commands
 
 The tone side drops ``cc_ack`` once it sees ``cc_req`` low. If the request
 falls before the command has finished, the tone side abandons it and returns
-to idle. The two-cycle gap before the SHORT acknowledge keeps the gate's
+to idle. After a request that fell without an acknowledge (an abort or a
+controller reset) the controller keeps ``cc_req`` low for 31 cycles, so a late
+acknowledge of the old command is never taken for the next one. A LONG
+command that finds an earlier long window still open closes it and holds the
+gate low for four tone cycles before the new window starts, so the monitor
+never counts across two windows. The monitor then reports a verdict for the
+cut window, and the supervisor uses only the long verdict that follows the
+end of the current sweep. The two-cycle gap before the SHORT acknowledge keeps the gate's
 fall ahead of the acknowledge through the two synchronizers.
 
 Sweep
@@ -266,3 +273,25 @@ START and of each training state it waits until every stepper is settled
 and then pulses ``save_work`` and ``save_good`` for all 13. FINISH waits
 until every stepper is settled and the command port is idle before it
 raises ``init_done``.
+
+Drift tracking
+--------------
+
+Drift tracking is not built in this release and ``maint_req`` stays low.
+The rules below bind the tracker when it is built, because they came out of
+the review of the plan.
+
+* Estimates are made in measured phase (grid point plus residue). Where the
+  neighbouring index holds the same raw code as the working index, the
+  tracker compares the center with the next index in that direction that
+  holds a different raw code, and still moves the working index by at most
+  one per window. Otherwise a run of repeated codes would hold the working
+  code for good.
+* A window must fit its interval. At reset settings one update costs about
+  eight cycles (two synchronizer cycles, the code and strobe cycles and a
+  settle of four), so a probe excursion of 26 codes out and back costs over
+  400 cycles per edge. The tracker must therefore overlap the read DQS and
+  write DQ excursions, take one or two reads per probe point and accumulate
+  pass fractions over windows, and keep all four edges in every window.
+  The window length at reset settings will be stated here and measured by
+  the drift test.
