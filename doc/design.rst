@@ -146,8 +146,10 @@ acknowledge of the old command is never taken for the next one. A LONG
 command that finds an earlier long window still open closes it and holds the
 gate low for four tone cycles before the new window starts, so the monitor
 never counts across two windows. The monitor then reports a verdict for the
-cut window, and the supervisor uses only the long verdict that follows the
-end of the current sweep. The two-cycle gap before the SHORT acknowledge keeps the gate's
+cut window soon after the new LONG command. The real long window always
+closes before the last code of the sweep has been measured, so the
+supervisor keeps the last long verdict that arrives during CAL and, if none
+has arrived when CAL ends, waits for it in FINE. The two-cycle gap before the SHORT acknowledge keeps the gate's
 fall ahead of the acknowledge through the two synchronizers.
 
 Sweep

@@ -8,7 +8,15 @@
 #include <vector>
 
 class Vpmr_top;
+class VerilatedContext;
 class Bench;
+
+// Thrown when the clk cycles of one test pass its watchdog bound
+struct WatchdogHit {};
+// bound on the clk cycles of all benches of the running test
+void pmr_set_watchdog(uint64_t clk_cycles);
+// errors of all benches since the last pmr_set_watchdog
+unsigned pmr_total_errors();
 
 // A model hooked to the bench. Inputs are set in the "before" calls, outputs
 // are read in the "after" calls.
@@ -62,6 +70,7 @@ class Bench {
   // APB transfers, blocking; return the number of cycles taken
   uint32_t apb_read(uint32_t addr, bool *slverr = nullptr);
   void apb_write(uint32_t addr, uint32_t data, bool *slverr = nullptr);
+  unsigned apb_cycles = 0;      // access cycles of the last transfer
 
   // failure bookkeeping: a test passes when errors() is zero at its end
   void error(const char *fmt, ...);
@@ -73,6 +82,19 @@ class Bench {
   double next_clk_ps, next_tone_ps;
   bool clk_level = false, tone_level = false;
   unsigned error_count = 0;
+
+  VerilatedContext *context;
+  double clk_half_ps, tone_period_ps;
+  double tone_grid_ps;          // nominal time of the next rising tone edge
+  bool tone_paused = false;
+  std::normal_distribution<double> tone_gauss{0.0, 1.0};
+
+  void clk_edge();
+  void tone_edge();
+  void eval();
+  bool clk_rise_next() const;
+  uint32_t apb_transfer(bool write, uint32_t addr, uint32_t data,
+                        bool *slverr);
 };
 
 // Test registry
