@@ -436,6 +436,11 @@ wrap), and the center index is ``((c + 256) >> 9) mod 128``. The
 interpolator moves to the center. A lane with no passing point raises
 ``EYE_FAIL`` and returns to its last-good code.
 
+A parity error on any move of a sweep fails that lane for the engine, and
+the lane returns to its last-good codes. A parity error on the final move
+leaves the lane failed with its code where it is. An expired read reports
+all eight DQ bits of the lane as failing.
+
 Mission
 -------
 
@@ -612,7 +617,8 @@ error.
    * - 0x080
      - TRN_CFG
      - RW
-     - [3:0] WL_VOTES (5); [11:8] WL_CONFIRM (4); [19:16] READS (4)
+     - [3:0] WL_VOTES (5), 0 sends no pulse so no edge is found;
+       [11:8] WL_CONFIRM (4); [19:16] READS (4), 0 acts as 1
    * - 0x084
      - TRN_LAT
      - RW
@@ -620,7 +626,8 @@ error.
    * - 0x088
      - SWEEP
      - RW
-     - [6:0] SWEEP_FIRST (0); [15:8] SWEEP_COUNT, 1 to 128 (128)
+     - [6:0] SWEEP_FIRST (0); [15:8] SWEEP_COUNT (128), 0 acts as 1 and
+       values above 128 as 128
    * - 0x0C0 to 0x0CC
      - LANE_RD0 to 3
      - RO
