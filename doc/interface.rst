@@ -637,11 +637,20 @@ error.
      - RO
      - [6:0] WR_LEFT; [14:8] WR_RIGHT; [22:16] WR_CENTER; [24] WL_OK;
        [25] RD_OK; [26] WR_OK
+   * - 0x0E0
+     - LANE_FAIL
+     - W1C
+     - failing DQ bits of lane L in ``[8L+7:8L]``, set by every read that
+       retires with a mismatch on that bit (0)
    * - 0x100 to 0x130
      - CODE0 to 12
      - RO
      - [6:0] raw code (binary); [14:8] index; [23:16] residue;
        [24] BUSY; [25] SETTLED
+   * - 0x140 to 0x170
+     - WORK0 to 12
+     - RO
+     - [6:0] working index; [14:8] last-good index
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO

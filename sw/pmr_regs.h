@@ -29,7 +29,9 @@
 #define PMR_SWEEP             0x088u
 #define PMR_LANE_RD(l)        (0x0C0u + 4u * (l))
 #define PMR_LANE_WR(l)        (0x0D0u + 4u * (l))
+#define PMR_LANE_FAIL         0x0E0u
 #define PMR_CODE(n)           (0x100u + 4u * (n))
+#define PMR_WORK(n)           (0x140u + 4u * (n))
 #define PMR_TBL_ENTRY(k)      (0x800u + 4u * (k))
 
 #define PMR_ID_VALUE          0x504D5201u
@@ -98,6 +100,13 @@
 #define PMR_CODE_RESIDUE(v)   ((int8_t)(((v) >> 16) & 0xFFu))
 #define PMR_CODE_BUSY         (1u << 24)
 #define PMR_CODE_SETTLED      (1u << 25)
+
+/* WORK(n) */
+#define PMR_WORK_INDEX(v)     ((v) & 0x7Fu)
+#define PMR_GOOD_INDEX(v)     (((v) >> 8) & 0x7Fu)
+
+/* LANE_FAIL, failing DQ bits of lane l */
+#define PMR_LANE_FAIL_BITS(v, l) (((v) >> (8u * (l))) & 0xFFu)
 
 /* TBL_ENTRY(k) */
 #define PMR_TBL_CODE(v)       ((v) & 0x7Fu)

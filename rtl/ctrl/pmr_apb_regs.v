@@ -50,6 +50,8 @@ module pmr_apb_regs (
     st_residue,
     st_busy,
     st_settled,
+    st_work_index,
+    st_good_index,
     wl_edge,
     wl_ok,
     rd_left,
@@ -60,6 +62,8 @@ module pmr_apb_regs (
     wr_right,
     wr_center,
     wr_ok,
+    tp_res_valid,
+    tp_res_bits,
     ev_boot_done,
     ev_tone_band,
     ev_tone_ratio,
@@ -137,6 +141,8 @@ module pmr_apb_regs (
   input [PI_NUM*RES_W-1:0] st_residue;
   input [PI_NUM-1:0] st_busy;
   input [PI_NUM-1:0] st_settled;
+  input [PI_NUM*CODE_W-1:0] st_work_index;
+  input [PI_NUM*CODE_W-1:0] st_good_index;
   input [LANE_NUM*CODE_W-1:0] wl_edge;
   input [LANE_NUM-1:0] wl_ok;
   input [LANE_NUM*CODE_W-1:0] rd_left;
@@ -147,6 +153,8 @@ module pmr_apb_regs (
   input [LANE_NUM*CODE_W-1:0] wr_right;
   input [LANE_NUM*CODE_W-1:0] wr_center;
   input [LANE_NUM-1:0] wr_ok;
+  input [LANE_NUM-1:0] tp_res_valid;
+  input [LANE_NUM*DQ_W-1:0] tp_res_bits;
   // EVENTS
   input ev_boot_done;
   input ev_tone_band;
@@ -196,6 +204,7 @@ module pmr_apb_regs (
   localparam CODE_RES_LSB = 16;
   localparam CODE_BUSY = 24;
   localparam CODE_SETTLED = 25;
+  localparam WORK_GOOD_LSB = 8;
   localparam TBL_CODE_LSB = 0;
   localparam TBL_RES_LSB = 8;
   localparam TBL_PAR = 16;
@@ -232,6 +241,7 @@ module pmr_apb_regs (
   reg  [PI_NUM*CODE_W-1:0] start_code_q;
   reg  [    TBL_SEL_W-1:0] tbl_sel_q;
   reg  [       PI_NUM-1:0] parity_pi_q;
+  reg  [LANE_NUM*DQ_W-1:0] lane_fail_q;
   reg  [  TRN_FIELD_W-1:0] wl_votes_q;
   reg  [  TRN_FIELD_W-1:0] wl_confirm_q;
   reg  [  TRN_FIELD_W-1:0] reads_q;
@@ -246,6 +256,7 @@ module pmr_apb_regs (
   wire [       SLOT_W-1:0] code_slot;
   wire [       LANE_W-1:0] lane_slot;
   wire                     code_hit;
+  wire                     work_hit;
   wire                     lane_addr_ok;
   wire                     lane_wr_hit;
   wire                     tbl_hit;
@@ -255,6 +266,8 @@ module pmr_apb_regs (
   assign code_slot = paddr[2+:SLOT_W];
   assign lane_slot = paddr[2+:LANE_W];
   assign code_hit = (addr_word[APB_ADDR_W-1:6] == REG_CODE0[APB_ADDR_W-1:6]) &&
+      (code_slot < PI_NUM);
+  assign work_hit = (addr_word[APB_ADDR_W-1:6] == REG_WORK0[APB_ADDR_W-1:6]) &&
       (code_slot < PI_NUM);
   assign lane_addr_ok = addr_word[APB_ADDR_W-1:4] == REG_LANE_RD0[APB_ADDR_W-1:4];
   assign lane_wr_hit = addr_word[APB_ADDR_W-1:4] == REG_LANE_WR0[APB_ADDR_W-1:4];
@@ -279,6 +292,7 @@ module pmr_apb_regs (
   wire [  LANE_NUM*DATA_W-1:0] lane_rd_words;
   wire [  LANE_NUM*DATA_W-1:0] lane_wr_words;
   wire [CODE_SLOTS*DATA_W-1:0] code_words;
+  wire [CODE_SLOTS*DATA_W-1:0] work_words;
 
   genvar lane;
   generate
@@ -325,8 +339,15 @@ module pmr_apb_regs (
         end
 
         assign code_words[slot*DATA_W+:DATA_W] = word;
+        assign work_words[slot*DATA_W+:DATA_W] = {
+          {(DATA_W - WORK_GOOD_LSB - CODE_W) {1'b0}},
+          st_good_index[slot*CODE_W+:CODE_W],
+          {(WORK_GOOD_LSB - CODE_W) {1'b0}},
+          st_work_index[slot*CODE_W+:CODE_W]
+        };
       end else begin : g_unused
         assign code_words[slot*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+        assign work_words[slot*DATA_W+:DATA_W] = {DATA_W{1'b0}};
       end
     end
   endgenerate
@@ -379,6 +400,7 @@ module pmr_apb_regs (
       REG_START_CODE0 + 3 * WORD_BYTES: rd_value = start_word(3);
       REG_TBL_SEL: rd_value[TBL_SEL_W-1:0] = tbl_sel_q;
       REG_PARITY_PI: rd_value[PI_NUM-1:0] = parity_pi_q;
+      REG_LANE_FAIL: rd_value = lane_fail_q;
       REG_TRN_CFG: begin
         rd_value[TRN_VOTES_LSB+:TRN_FIELD_W]   = wl_votes_q;
         rd_value[TRN_CONFIRM_LSB+:TRN_FIELD_W] = wl_confirm_q;
@@ -400,6 +422,8 @@ module pmr_apb_regs (
           rd_value = lane_wr_words[lane_slot*DATA_W+:DATA_W];
         end else if (code_hit) begin
           rd_value = code_words[code_slot*DATA_W+:DATA_W];
+        end else if (work_hit) begin
+          rd_value = work_words[code_slot*DATA_W+:DATA_W];
         end else if (tbl_hit) begin
           addr_ok = pwrite | tbl_sel_ok;
         end else begin
@@ -467,11 +491,13 @@ module pmr_apb_regs (
   wire wr_sticky;
   wire wr_irq_en;
   wire wr_parity_pi;
+  wire wr_lane_fail;
 
   assign wr_ctrl = wr_en & (addr_word == REG_CTRL);
   assign wr_sticky = wr_en & (addr_word == REG_STICKY);
   assign wr_irq_en = wr_en & (addr_word == REG_IRQ_EN);
   assign wr_parity_pi = wr_en & (addr_word == REG_PARITY_PI);
+  assign wr_lane_fail = wr_en & (addr_word == REG_LANE_FAIL);
 
   // CTRL
   always @(posedge clk or negedge rst_n) begin
@@ -528,6 +554,28 @@ module pmr_apb_regs (
   end
 
   assign irq = irq_q;
+
+  // LANE_FAIL
+  wire [LANE_NUM*DQ_W-1:0] lane_fail_set;
+  wire [LANE_NUM*DQ_W-1:0] lane_fail_clear;
+
+  genvar fail_lane;
+  generate
+    for (fail_lane = 0; fail_lane < LANE_NUM; fail_lane = fail_lane + 1) begin : g_fail
+      assign lane_fail_set[fail_lane*DQ_W+:DQ_W] =
+          tp_res_bits[fail_lane*DQ_W+:DQ_W] & {DQ_W{tp_res_valid[fail_lane]}};
+    end
+  endgenerate
+
+  assign lane_fail_clear = wr_lane_fail ? pwdata[LANE_NUM*DQ_W-1:0] : {(LANE_NUM * DQ_W) {1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_fail_q <= {(LANE_NUM * DQ_W) {1'b0}};
+    end else begin
+      lane_fail_q <= (lane_fail_q & ~lane_fail_clear) | lane_fail_set;
+    end
+  end
 
   // CALIBRATION CONFIGURATION
   always @(posedge clk or negedge rst_n) begin

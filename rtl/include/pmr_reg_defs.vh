@@ -28,7 +28,9 @@ localparam REG_TRN_LAT = 12'h084;
 localparam REG_SWEEP = 12'h088;
 localparam REG_LANE_RD0 = 12'h0C0;      // one per lane, 0x0C0 to 0x0CC
 localparam REG_LANE_WR0 = 12'h0D0;      // one per lane, 0x0D0 to 0x0DC
+localparam REG_LANE_FAIL = 12'h0E0;
 localparam REG_CODE0 = 12'h100;         // one per interpolator, 0x100 to 0x130
+localparam REG_WORK0 = 12'h140;         // one per interpolator, 0x140 to 0x170
 localparam REG_TBL_ENTRY0 = 12'h800;    // one per index, 0x800 to 0x9FC
 
 localparam PMR_ID_VALUE = 32'h504D_5201;
