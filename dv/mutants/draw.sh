@@ -1,0 +1,137 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+output=${1:-$table}
+per_class=15
+
+if [[ $output == "$table" ]] && grep -qv '^#' "$table" 2>/dev/null; then
+  echo "$table already holds mutants; they are drawn only once" >&2
+  exit 1
+fi
+
+# Synchronizers, the top level and the SRAM wrapper carry no logic of their own.
+units=$(ls rtl/*/*.v | grep -v -e pmr_top.v -e pmr_table_ram.v -e pmr_sync_bit.v -e pmr_reset_sync.v)
+
+seeded_bytes() {
+  openssl enc -aes-256-ctr -pass pass:pamiers-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null
+}
+
+# CANDIDATE LINES
+# One row per line that a fault of the operator list fits: file, line, class
+# (control or data), the operators that fit, and the text.
+candidates=$(
+  python3 - $units <<'EOF'
+import re
+import sys
+
+OPERATORS = [
+    ("==", r"==", "!="),
+    ("!=", r"!=", "=="),
+    ("&&", r"&&", "||"),
+    ("||", r"\|\|", "&&"),
+    ("+", r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    ("-", r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+    ("const", r"\b(\d+)'d(\d+)\b", None),
+    ("invert", r"\bif \((.*)\)(?= begin$|$)", None),
+    ("swap", r"^(.*\S) \? ([^?:]+) : ([^?:]+);$", None),
+    ("drop", r" [&|^] [~!]?[\w.]+(\[[^\]]*\])?", ""),
+]
+CONTROL = re.compile(
+    r"state|_en\b|enable|valid|ready|req|ack|done|busy|start|abort|gnt|grant"
+    r"|pend|settl|idle|owner|own_|_sel\b|last", re.I)
+SKIP = re.compile(
+    r"^\s*(localparam|parameter|input|output|inout|wire|reg|integer|genvar"
+    r"|`|module|endmodule|for\b|\.|\))")
+
+for path in sys.argv[1:]:
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            code = line.split("//", 1)[0].rstrip()
+            text = code.strip()
+            if not text or SKIP.match(code) or "\t" in text or re.search(r"rst|por_n", text):
+                continue
+            fits = [name for name, pattern, _ in OPERATORS if re.search(pattern, text)]
+            if not fits:
+                continue
+            branch = re.match(r"(end else )?(if|case)\b", text)
+            assignment = re.search(r"<=|^assign\b", text)
+            if branch or (assignment and CONTROL.search(text.split("=", 1)[0])):
+                kind = "control"
+            elif assignment:
+                kind = "data"
+            else:
+                continue
+            print(f"{path}\t{number}\t{kind}\t{','.join(fits)}\t{text}")
+EOF
+)
+
+# At most two lines of one file in each class, so the faults spread over the units.
+draw_class() {
+  grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$candidates" |
+    shuf --random-source=<(seeded_bytes) |
+    awk -F '\t' '++seen[$1] <= 2' |
+    head -n $per_class
+}
+control=$(draw_class control)
+data=$(draw_class data)
+drawn=$(printf '%s\n%s\n' "$control" "$data" | grep -c . || true)
+if ((drawn != 2 * per_class)); then
+  echo "only $drawn candidate lines found; expected $((2 * per_class))" >&2
+  exit 1
+fi
+
+# FAULTS
+# Each line takes one of the operators that fit it, drawn from the same source.
+printf '%s\n%s\n' "$control" "$data" | python3 <(
+  cat <<'EOF'
+import glob
+import re
+import sys
+
+ops = sys.argv[1].split()
+
+
+def unit_of(path):
+    """The unit testbench that builds the file, preferring one named after it."""
+    module = path.rsplit("/", 1)[1][:-2]
+    benches = []
+    for makefile in sorted(glob.glob("dv/unit/*/unit.mk")):
+        with open(makefile) as handle:
+            if re.search(rf"(^|\s){re.escape(path)}(\s|$)", handle.read()):
+                benches.append(makefile.split("/")[2])
+    named = [bench for bench in benches if bench in module]
+    return (named or benches or [module.replace("pmr_", "", 1)])[0]
+
+print("# Deliberate test bugs. run.sh applies each to a copy of the tree under build/mutants;")
+print("# they are never applied to the product.")
+print("# id\tfile\tline\told\tnew\ttest")
+for row, (line, pick) in enumerate(zip(sys.stdin.read().splitlines(), ops), 1):
+    path, number, kind, fits, text = line.split("\t")
+    fits = fits.split(",")
+    name = fits[int(pick) % len(fits)]
+    if name == "const":
+        new = re.sub(r"\b(\d+)'d(\d+)\b",
+                     lambda m: f"{m.group(1)}'d{(int(m.group(2)) + 1) % (1 << int(m.group(1)))}",
+                     text, count=1)
+    elif name == "invert":
+        new = re.sub(r"\bif \((.*)\)(?= begin$|$)", r"if (!(\1))", text, count=1)
+        new = re.sub(r"if \(!\(!(\w+)\)\)", r"if (\1)", new)
+    elif name == "swap":
+        new = re.sub(r"^(.*\S) \? ([^?:]+) : ([^?:]+);$", r"\1 ? \3 : \2;", text, count=1)
+    else:
+        pattern, replacement = {
+            "==": (r"==", "!="), "!=": (r"!=", "=="), "&&": (r"&&", "||"),
+            "||": (r"\|\|", "&&"), "+": (r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+            "-": (r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+            "drop": (r" [&|^] [~!]?[\w.]+(\[[^\]]*\])?", ""),
+        }[name]
+        new = re.sub(pattern, replacement, text, count=1)
+    if new == text:
+        sys.exit(f"{path}:{number}: the fault {name} leaves the line unchanged")
+    print(f"M{row:02d}\t{path}\t{number}\t{text}\t{new}\tunit:{unit_of(path)}")
+EOF
+) "$(seq 1 $((2 * per_class)) | shuf --random-source=<(seeded_bytes) | tr '\n' ' ')" >"$output"
+
+echo "drew $drawn mutants into $output"

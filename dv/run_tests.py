@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+DEFAULT_TIMEOUT_S = 900
+
+
+def read_rows(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if text:
+                rows.append((number, text))
+    return rows
+
+
+def read_known(path):
+    known = {}
+    if not path or not os.path.exists(path):
+        return known
+    for number, text in read_rows(path):
+        fields = text.split(None, 2)
+        if len(fields) < 3 or not fields[1].isdigit():
+            sys.exit(f"{path}:{number}: expected 'test_name seed reason'")
+        known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
+def top_tests(binary, lists):
+    tests = []
+    for path in lists:
+        for number, text in read_rows(path):
+            fields = text.split()
+            if len(fields) < 2 or not fields[1].isdigit():
+                sys.exit(f"{path}:{number}: expected 'test_name seed'")
+            name, seed = fields[0], fields[1]
+            command = [binary, "--test", name, "--seed", seed] + fields[2:]
+            tests.append((name, seed, command))
+    return tests
+
+
+def unit_tests(manifest):
+    """One run of every unit testbench, which runs all its own tests."""
+    tests = []
+    if manifest:
+        for _, text in read_rows(manifest):
+            unit, binary, *arguments = text.split()
+            tests.append((f"unit/{unit}", "0", [binary] + arguments))
+    return tests
+
+
+def run_one(test, log_dir, timeout_s):
+    name, seed, command = test
+    log_path = os.path.join(log_dir, re.sub(r"[^\w.-]", "_", f"{name}.{seed}") + ".log")
+    start = time.monotonic()
+    try:
+        done = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              timeout=timeout_s)
+        output, code = done.stdout, done.returncode
+        if code < 0:
+            verdict = f"crashed (signal {-code})"
+        elif code != 0:
+            verdict = f"exit {code}"
+        elif not output.strip():
+            verdict = "printed nothing"
+        else:
+            verdict = None
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or b""
+        verdict = f"wall-clock limit of {timeout_s} s"
+    except OSError as problem:
+        output = str(problem).encode()
+        verdict = "could not start"
+    with open(log_path, "wb") as handle:
+        handle.write(output)
+    return name, seed, verdict, time.monotonic() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("lists", nargs="*", help="files of 'test_name seed' lines")
+    parser.add_argument("--top", required=True, help="top-level test binary")
+    parser.add_argument("--units", help="manifest of 'unit binary seeds..' lines")
+    parser.add_argument("--known", help="file of 'test_name seed reason' lines")
+    parser.add_argument("--logs", default="build/tests")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int,
+                        default=int(os.environ.get("PMR_TEST_TIMEOUT", DEFAULT_TIMEOUT_S)))
+    args = parser.parse_args()
+
+    os.makedirs(args.logs, exist_ok=True)
+    known = read_known(args.known)
+    tests = unit_tests(args.units) + top_tests(args.top, args.lists)
+
+    passed = failed = known_failed = 0
+    if not tests:
+        print("FAIL  no tests found", flush=True)
+        failed += 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = [pool.submit(run_one, test, args.logs, args.timeout) for test in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            name, seed, verdict, seconds, log_path = job.result()
+            reason = known.pop((name, seed), None)
+            if verdict is None:
+                passed += 1
+                note = "  (listed as known issue, now passes)" if reason else ""
+                print(f"PASS  {name} {seed}  {seconds:.1f} s{note}", flush=True)
+            elif reason is not None:
+                known_failed += 1
+                print(f"KNOWN {name} {seed}  {verdict}, {reason}  [{log_path}]", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {name} {seed}  {verdict}  [{log_path}]", flush=True)
+
+    for (name, seed) in known:
+        print(f"note: known issue {name} {seed} matches no test that ran")
+    if known_failed:
+        print(f"{known_failed} known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
