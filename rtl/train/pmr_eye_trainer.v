@@ -109,7 +109,7 @@ module pmr_eye_trainer (
   localparam [7:0] COUNT_FULL = 8'd128;
   localparam [PI_NUM-1:0] WDQ_MASK = 13'b0_0100_1001_0010;
   localparam [PI_NUM-1:0] RDQS_MASK = 13'b0_1001_0010_0100;
-  localparam [SUM_W-1:0] HALF_STEP = 20'd256;
+  localparam signed [SUM_W-1:0] HALF_STEP = 20'sd256;
 
   reg [STATE_W-1:0] state_q;
 
