@@ -239,7 +239,14 @@ The output stage takes the synchronized step request, sets its code to the
 next gray code in ``step_dir`` and sets pending. While pending and with the
 window open in that cycle it raises ``pi_update`` for one cycle and clears
 pending at the same edge. Three cycles pass from ``step_req`` to the code
-change and at least one more to the strobe.
+change and at least one more to the strobe. With the window open, one step
+of a walk takes ``cfg_settle`` + 6 cycles from strobe to strobe.
+
+After ``rst_n`` the stepper leaves the output stage alone for three cycles,
+because a step request cut by the reset can still change the code. It then
+takes the stage's code as its raw code and index, with residue 0, and
+starts its first update only once no strobe is pending and a full settle
+time has passed.
 
 Training path
 -------------

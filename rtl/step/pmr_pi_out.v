@@ -1,0 +1,106 @@
+// Interpolator output stage, reset by por_n only.
+
+module pmr_pi_out (
+    clk,
+    por_n,
+    step_req,
+    step_dir,
+    init_done,
+    maint_req,
+    maint_ack,
+    pi_code,
+    pi_update,
+    out_pending
+);
+
+  `include "pmr_defs.vh"
+
+  input clk;
+  input por_n;
+  input step_req;
+  input step_dir;
+  input init_done;
+  input maint_req;
+  input maint_ack;
+  output [CODE_W-1:0] pi_code;  // gray
+  output pi_update;
+  output out_pending;
+
+  // GRAY CONVERSION
+  function [CODE_W-1:0] gray_to_binary;
+    input [CODE_W-1:0] gray;
+    integer bit_index;
+    begin
+      gray_to_binary[CODE_W-1] = gray[CODE_W-1];
+      for (bit_index = CODE_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
+        gray_to_binary[bit_index] = gray_to_binary[bit_index+1] ^ gray[bit_index];
+      end
+    end
+  endfunction
+
+  // SYNCHRONIZERS
+  wire step_req_sync;
+  wire init_done_sync;
+  wire maint_req_sync;
+
+  pmr_sync_bit u_step_sync (
+      .clk(clk),
+      .rst_n(por_n),
+      .sync_d(step_req),
+      .sync_q(step_req_sync)
+  );
+
+  pmr_sync_bit u_init_sync (
+      .clk(clk),
+      .rst_n(por_n),
+      .sync_d(init_done),
+      .sync_q(init_done_sync)
+  );
+
+  pmr_sync_bit u_maint_sync (
+      .clk(clk),
+      .rst_n(por_n),
+      .sync_d(maint_req),
+      .sync_q(maint_req_sync)
+  );
+
+  // NEXT CODE
+  reg  [CODE_W-1:0] code_q;
+  wire [CODE_W-1:0] code_binary;
+  wire [CODE_W-1:0] next_binary;
+  wire [CODE_W-1:0] next_code;
+
+  assign code_binary = gray_to_binary(code_q);
+  assign next_binary = step_dir ? code_binary + 1'b1 : code_binary - 1'b1;
+  assign next_code   = next_binary ^ (next_binary >> 1);
+
+  // WINDOW
+  // maint_ack is taken directly, because the controller grants the window
+  // in the clk domain and the strobe must follow a withdrawn grant at once.
+  wire window_open;
+
+  assign window_open = !init_done_sync || (maint_req_sync && maint_ack);
+
+  // CODE, PENDING AND STROBE
+  reg pending_q;
+  reg update_q;
+
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      code_q <= {CODE_W{1'b0}};
+      pending_q <= 1'b0;
+      update_q <= 1'b0;
+    end else begin
+      if (step_req_sync) begin
+        code_q <= next_code;
+      end
+      pending_q <= step_req_sync || (pending_q && !window_open);
+      update_q  <= pending_q && window_open;
+    end
+  end
+
+  assign pi_code = code_q;
+  assign pi_update = update_q;
+  assign out_pending = pending_q;
+
+endmodule
