@@ -314,7 +314,14 @@ tables and raises the sticky bit of the cause (``TONE_BAND``,
 ``TABLE_FAIL`` and the reason in ``FAIL_MONO``, ``FAIL_GAP`` or
 ``FAIL_SPAN``. The start codes, and at the end of each later state the
 trained codes, become the working and last-good codes of the
-interpolators. DONE raises ``init_done`` and the sticky bit ``BOOT_DONE``.
+interpolators. DONE raises ``init_done`` and the sticky bit ``BOOT_DONE``. The result fields of a
+state that a boot skips keep the values of the last boot that ran it.
+
+The long window is 128 times the sample count, so at a sample count below
+16,384 it resolves fewer orders. The widened limit then rejects most tones
+when ``QMAX`` is at its reset value, which leaves the tables invalid. A short
+calibration, as used for fast tests, needs a lower ``QMAX`` to give valid
+tables.
 
 A write of ``CTRL.BOOT`` while a boot is running (``STATUS.BUSY``) is
 ignored. A write in DONE drops ``init_done`` in the next cycle and starts a
@@ -384,6 +391,9 @@ that location. The patterns are listed below, bit ``beat*8+dq``.
    * - 3
      - ``0x01FE02FD04FB08F7``
 
+A PAT_WRITE and the PAT_READs that follow it carry the same pattern
+select. Every other command carries 0 in ``trn_cmd[7:4]``.
+
 Every read burst is expected with ``dqs_smp = 0x55``. A read passes on a
 lane when the lane's burst equals the expected pattern and DQS pattern. The
 leveling feedback of a lane is bit 0 of its ``dq_smp`` (DQ0, beat 0).
@@ -416,7 +426,8 @@ including E. Of several such points the one with the longest run wins, then
 the earliest in sweep order. Write DQS then moves to E and write DQ to
 ``(E + 32) mod 128``, a quarter period later. A lane with no edge raises
 ``WL_FAIL`` and both its write interpolators return to their last-good
-codes.
+codes. In a sweep of fewer than 128 points the first point has no
+predecessor, so it can never be the edge.
 
 Eye training
 ------------
@@ -428,7 +439,8 @@ position i (0 first) it sends one PAT_WRITE of pattern ``i mod 4`` and then
 ``READS`` PAT_READs of it, so data left by the previous point cannot pass.
 A point passes when all its reads pass. The eye is the longest run of
 passing points in sweep order, taken circularly when the sweep covers all
-128 points, with the earliest start winning a tie. Its left edge L and right
+128 points, with the earliest start winning a tie. When every point passes,
+L is the first point of the sweep and R the last. Its left edge L and right
 edge R are its first and last points. With the residues of L and R taken
 from the table, ``c = (512*L + 16*res_L + 512*L' + 16*res_R) >>> 1``,
 where L' is R unwrapped past L (R, or R + 128 when the eye straddles the
