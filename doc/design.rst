@@ -187,9 +187,11 @@ Table build
 phase, the unwrapped phase, the highest phase so far and a window of eight
 pending grid points, each with the best code, its phase and its distance so
 far. A new code updates every pending grid point in one cycle. Grid point k
-is final once no later code can come nearer, which holds when the highest
-phase so far minus the monotonic tolerance is at least ``g_k`` plus its best
-distance. Final points are written in index order. After ``res_last`` the
+is final once no later code can come nearer, which holds when the smaller of
+65,536 (the wrap code) and the highest phase so far minus the monotonic
+tolerance is at least ``g_k`` plus its best distance. Only two codes can
+win a grid point that enters the window (the highest code before the last
+one, and the last one), so a freed slot is refilled without a search. Final points are written in index order. After ``res_last`` the
 wrap code (code 0 at 65,536 units) is offered to every pending grid point
 and the rest are written. The checks are those of the interface note.
 

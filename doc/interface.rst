@@ -251,8 +251,9 @@ A table fails, and stays invalid, when any of these holds.
   ``M_{c-1}`` is the highest phase of codes 0 to c-1 and T is
   ``MONO_TOL * 16`` units (reset value 2 steps).
 * Gap: two consecutive indices k and k+1 hold entries of different raw
-  code whose phases differ by more than 1,536 units (three steps), or the
-  phase of the entry of index 127 lies more than 1,536 units below 65,536.
+  code whose phases differ by more than 1,536 units (three steps). The step
+  from the entry of index 127 to the wrap code needs no test of its own,
+  because that entry always lies within 512 units of it.
 * Span: ``|p_127 + 512 - 65536| > 1024`` (one period within two steps).
 
 A table is valid only when all three checks pass, the short and the long
@@ -260,8 +261,10 @@ tone checks passed and the tone was not lost from the start of the boot to
 the end of the sweep. ``TABLE_VALID`` shows the flags. Otherwise the table
 is invalid and its lookups return the raw code equal to the index, with
 residue 0. The builder holds at most eight pending grid points of one
-interpolator. A table that passes the monotonic check never needs more.
-Where it would, the table fails the gap check.
+interpolator. A table that passes the monotonic and the gap checks never
+needs more. Where a table would, it fails the gap check. For a table that
+fails the monotonic check, ``FAIL_GAP`` and the entries written are left
+open.
 
 Boot
 ----
