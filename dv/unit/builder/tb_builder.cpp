@@ -288,6 +288,16 @@ static std::vector<int64_t> make_edge_curve(Rng &rng, int log2, int mono_tol) {
   return p;
 }
 
+// Codes 30 to 34 at 30.0, 32.9, 31.0, 32.0 and 33.0 steps: the codes that
+// run backwards after code 31 are the nearest ones for indices 31 to 33.
+static std::vector<int64_t> backward_quadrant_curve() {
+  std::vector<int64_t> p(kCodeNum);
+  for (int c = 0; c < kCodeNum; c++) p[c] = (int64_t)kStep * c;
+  const double steps[5] = {30.0, 32.9, 31.0, 32.0, 33.0};
+  for (int i = 0; i < 5; i++) p[30 + i] = 2 * std::llround(steps[i] * kStep / 2.0);
+  return p;
+}
+
 static void make_random_counts(Rng &rng, int log2, uint32_t *xor_count, uint32_t *early_count) {
   uint32_t n = 1u << clamp_log2(log2);
   for (int c = 0; c < kCodeNum; c++) {
@@ -579,6 +589,10 @@ static void run_build(Bench &b, Rng &rng, int build, BuildStats &stats, Written 
   int log2 = rng.chance(0.1) ? rng.range(0, 15) : rng.range(4, 14);
   int mono_tol = rng.chance(0.2) ? rng.range(0, 127) : (rng.chance(0.5) ? 64 : rng.range(16, 100));
   if (rng.chance(0.1)) mono_tol = rng.range(0, 8);
+  if (build == 0) {
+    log2 = 14;
+    mono_tol = 64;
+  }
   double gap_chance = rng.real(0.0, 0.6);
   double stall_chance = rng.chance(0.3) ? rng.real(0.0, 0.7) : 0.0;
 
@@ -589,7 +603,9 @@ static void run_build(Bench &b, Rng &rng, int build, BuildStats &stats, Written 
     kind[pi] = (CurveKind)(rng.chance(0.45) ? CURVE_SMOOTH : rng.range(0, CURVE_KIND_NUM - 1));
     if (rng.chance(0.15)) kind[pi] = CURVE_EDGE;
     if (kind[pi] == CURVE_EDGE && clamp_log2(log2) < 11) kind[pi] = CURVE_SMOOTH;
-    if (kind[pi] == CURVE_RANDOM) {
+    if (build == 0 && pi == 0) {
+      make_exact_counts(rng, backward_quadrant_curve(), log2, xor_count[pi], early_count[pi]);
+    } else if (kind[pi] == CURVE_RANDOM) {
       make_random_counts(rng, log2, xor_count[pi], early_count[pi]);
     } else if (kind[pi] == CURVE_EDGE) {
       make_exact_counts(rng, make_edge_curve(rng, log2, mono_tol), log2, xor_count[pi], early_count[pi]);
@@ -851,6 +867,11 @@ int main(int argc, char **argv) {
   PortAgent agent;
   for (int build = 0; build < builds; build++) {
     run_build(b, rng, build, stats, written, ref, model, agent);
+    if (build == 0) {
+      b.check(written[0].count == kCodeNum && written[0].code[30] == 30 && written[0].code[31] == 32 &&
+                  written[0].code[32] == 33 && written[0].code[33] == 34,
+              "backward codes at a quadrant boundary give indices 31 to 33");
+    }
     bool ready = true;
     for (int pi = 0; pi < kPiNum; pi++) ready = ready && written[pi].count == kCodeNum;
     if (ready && (build % 2 == 0)) run_table(b, rng, model, agent, 600, build % 4 == 0);

@@ -8,12 +8,4 @@ UNIT_VFILES = \
 	dv/sva/pmr_table_checker.sv \
 	dv/unit/builder/builder_tb_top.v
 UNIT_CPP = dv/unit/builder/tb_builder.cpp
-UNIT_MDIR ?= build/unit/$(UNIT_NAME)
 UNIT_ARGS ?= +seed=1 +builds=200
-
-unit-$(UNIT_NAME):
-	verilator --cc --exe --build -j 4 -Irtl/include --assert \
-		$(UNIT_VFILES) $(UNIT_CPP) --top-module $(UNIT_TOP) -Mdir $(UNIT_MDIR)
-	$(UNIT_MDIR)/V$(UNIT_TOP) $(UNIT_ARGS)
-
-.PHONY: unit-$(UNIT_NAME)
