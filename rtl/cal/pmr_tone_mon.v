@@ -198,10 +198,12 @@ module pmr_tone_mon (
   end
 
   // LOST TONE
+  // The flag resets high, as the synchronized tone reset does, so a
+  // controller reset alone never shows a new loss once the flag clears.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_q <= {LOST_W{1'b0}};
-      tm_lost <= 1'b0;
+      tm_lost <= 1'b1;
     end else begin
       if (activity_sync != activity_q) begin
         quiet_q <= {LOST_W{1'b0}};
