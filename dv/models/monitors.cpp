@@ -1,0 +1,230 @@
+#include "monitors.h"
+
+#include <cmath>
+
+#include "Vpmr_top.h"
+#include "Vpmr_top__Dpi.h"
+#include "pmr_fields.h"
+
+namespace {
+
+// the DPI call arrives on the thread that evaluates the model
+thread_local CalProbe *active_probe = nullptr;
+
+// COUNT BOUND
+// A count of n samples must lie within 6 binomial sigmas of n times the
+// jitter-averaged expectation, plus 4 sigmas of the output jitter (taken as
+// a phase spread on the slope of 2 per period) and 2 counts of quantization.
+const double kSigmas = 6.0;
+const double kJitterSigmas = 4.0;
+const double kQuantCounts = 2.0;
+
+int step_distance(int from, int to) {
+  int delta = (to - from) & 0x7F;
+  return delta > 64 ? 128 - delta : delta;
+}
+
+}  // namespace
+
+// DPI TARGET OF THE BOUND PROBE
+void pmr_probe_result(int pi, int code, int xcount, int ecount) {
+  if (active_probe) active_probe->result(pi, code, xcount, ecount);
+}
+
+// INTERPOLATOR PORT MONITOR
+PiMonitor::PiMonitor(Bench &bench) {
+  for (int pi = 0; pi < kPiNum; pi++) {
+    last_gray[pi] = 0;
+    last_strobed[pi] = 0;
+    pend[pi] = false;
+    change_count[pi] = 0;
+    strobe_count[pi] = 0;
+  }
+  sample(bench);
+}
+
+bool PiMonitor::any_pending() const {
+  for (int pi = 0; pi < kPiNum; pi++)
+    if (pend[pi]) return true;
+  return false;
+}
+
+void PiMonitor::sample(Bench &bench) {
+  for (int pi = 0; pi < kPiNum; pi++)
+    last_gray[pi] = pi_code_field(bench.top->pi_code, pi);
+  last_update = bench.top->pi_update;
+  last_init_done = bench.top->init_done;
+  last_maint_req = bench.top->maint_req;
+}
+
+void PiMonitor::on_por(Bench &bench) {
+  in_por = true;
+  armed = false;
+  sample(bench);
+}
+
+// With a random initial state the reset synchronizer may already hold its
+// asserted level, so the output stage clears at the first clk edge rather
+// than at the por_n edge. Checking therefore starts at the release.
+void PiMonitor::release(Bench &bench) {
+  in_por = false;
+  armed = true;
+  sample(bench);
+  for (int pi = 0; pi < kPiNum; pi++) {
+    pend[pi] = false;
+    last_strobed[pi] = 0;
+    if (last_gray[pi] != 0)
+      bench.error("pi %d: code 0x%02x at the por_n release, expected 0", pi,
+                  last_gray[pi]);
+  }
+  if (last_update != 0)
+    bench.error("pi_update 0x%04x at the por_n release", last_update);
+  if (last_init_done) bench.error("init_done high at the por_n release");
+}
+
+void PiMonitor::clk_after_edge(Bench &bench) {
+  if (in_por && bench.top->por_n) release(bench);
+  if (!armed) {
+    sample(bench);
+    return;
+  }
+
+  uint32_t update = bench.top->pi_update;
+  bool init_done = bench.top->init_done;
+  bool maint_req = bench.top->maint_req;
+  bool window = !last_init_done || (last_maint_req && bench.top->maint_ack);
+
+  if (maint_req) bench.error("maint_req high, drift tracking is not built");
+
+  for (int pi = 0; pi < kPiNum; pi++) {
+    int gray = pi_code_field(bench.top->pi_code, pi);
+    bool now_high = update >> pi & 1u;
+    bool was_high = last_update >> pi & 1u;
+    bool changed = gray != last_gray[pi];
+
+    // code change
+    if (changed) {
+      change_count[pi]++;
+      int bits = __builtin_popcount(gray ^ last_gray[pi]);
+      int from = gray_to_binary(last_gray[pi]);
+      int to = gray_to_binary(gray);
+      if (bits != 1)
+        bench.error("pi %d: %d-bit code change %d -> %d", pi, bits, from, to);
+      else if (step_distance(from, to) != 1)
+        bench.error("pi %d: code skipped, %d -> %d", pi, from, to);
+      if (pend[pi])
+        bench.error("pi %d: code changed to %d before the strobe of %d", pi,
+                    to, from);
+      if (was_high)
+        bench.error("pi %d: code changed as its strobe fell", pi);
+      pend[pi] = true;
+    }
+
+    // strobe
+    if (now_high && was_high)
+      bench.error("pi %d: pi_update high for more than one cycle", pi);
+    if (now_high && !was_high) {
+      strobe_count[pi]++;
+      int code = gray_to_binary(gray);
+      if (changed)
+        bench.error("pi %d: strobe rose with the code change", pi);
+      else if (!pend[pi])
+        bench.error("pi %d: strobe without a code change (code %d)", pi,
+                    code);
+      if (!window)
+        bench.error("pi %d: strobe outside the window (init_done %d "
+                    "maint_req %d maint_ack %d)",
+                    pi, last_init_done, last_maint_req,
+                    static_cast<int>(bench.top->maint_ack));
+      if (step_distance(last_strobed[pi], code) != 1)
+        bench.error("pi %d: interpolator took %d after %d", pi, code,
+                    last_strobed[pi]);
+      last_strobed[pi] = code;
+      pend[pi] = false;
+    }
+    last_gray[pi] = gray;
+  }
+
+  if (init_done && !last_init_done && any_pending())
+    bench.error("init_done rose with a strobe pending");
+
+  last_update = update;
+  last_init_done = init_done;
+  last_maint_req = maint_req;
+}
+
+// CALIBRATION RESULT PROBE
+CalProbe::CalProbe(Bench &bench_ref, const PiBank *bank_ref)
+    : bench(bench_ref), bank(bank_ref) {
+  clear();
+  armed = false;
+  active_probe = this;
+}
+
+CalProbe::~CalProbe() {
+  if (active_probe == this) active_probe = nullptr;
+}
+
+void CalProbe::clear() {
+  armed = true;
+  results = 0;
+  worst = 0.0;
+  for (int pi = 0; pi < kPiNum; pi++)
+    for (int c = 0; c < kCodeNum; c++) {
+      xor_count[pi][c] = 0;
+      early_count[pi][c] = 0;
+      taken_code[pi][c] = -1;
+    }
+}
+
+void CalProbe::result(int pi, int code, int xor_value, int early_value) {
+  if (!armed) return;
+  int expect_pi = results % kPiNum;
+  int expect_code = results / kPiNum;
+  if (results >= kPiNum * kCodeNum) {
+    bench.error("probe: result pi %d code %d after the end of the sweep", pi,
+                code);
+    return;
+  }
+  if (pi != expect_pi || code != expect_code) {
+    bench.error("probe: result pi %d code %d, expected pi %d code %d", pi,
+                code, expect_pi, expect_code);
+    return;
+  }
+  xor_count[pi][code] = static_cast<uint32_t>(xor_value);
+  early_count[pi][code] = static_cast<uint32_t>(early_value);
+  if (bank) {
+    taken_code[pi][code] = bank->taken_code(pi);
+    if (bank->taken_code(pi) != code)
+      bench.error("probe: pi %d counted at code %d, interpolator holds %d",
+                  pi, code, bank->taken_code(pi));
+  }
+  results++;
+}
+
+void CalProbe::check_counts(int log2n) {
+  if (!bank) return;
+  double n = std::ldexp(1.0, log2n);
+  double spread = kJitterSigmas * 2.0 * bank->jitter_steps() / kCodeNum;
+  for (int pi = 0; pi < kPiNum; pi++)
+    for (int c = 0; c < kCodeNum; c++) {
+      double duty = bank->xor_duty(pi, c);
+      double early = bank->early_prob(pi, c);
+      double xor_bound =
+          kSigmas * std::sqrt(n * duty * (1.0 - duty)) + n * spread +
+          kQuantCounts;
+      double early_bound =
+          kSigmas * std::sqrt(n * early * (1.0 - early)) + n * spread +
+          kQuantCounts;
+      double xor_error = std::fabs(xor_count[pi][c] - n * duty);
+      double early_error = std::fabs(early_count[pi][c] - n * early);
+      double sigma = std::sqrt(n * duty * (1.0 - duty)) + 1.0;
+      worst = std::max(worst, xor_error / sigma);
+      if (xor_error > xor_bound)
+        bench.error("pi %d code %d: X %u, model %.1f, bound %.1f", pi, c,
+                    xor_count[pi][c], n * duty, xor_bound);
+      if (early_error > early_bound)
+        bench.error("pi %d code %d: E %u, model %.1f, bound %.1f", pi, c,
+                    early_count[pi][c], n * early, early_bound);
+    }
+}

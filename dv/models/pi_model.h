@@ -1,0 +1,57 @@
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "bench.h"
+
+class PiBank : public Agent {
+ public:
+  static const int kPiNum = 13;
+  static const int kCodeNum = 128;
+
+  PiBank(Bench &bench, uint64_t seed);
+
+  // STATIC PHASE CURVES, in steps, code 0 at 0 and code 0 + period at 128
+  void make_random(int pi, double inl_steps);
+  void make_ideal(int pi);
+  // linear quadrants, each code 32q placed back_steps below code 32q - 1,
+  // with random low-harmonic INL up to inl_steps on top
+  void make_backstep(int pi, double inl_steps, double back_steps);
+  void set_phase_table(int pi, const std::vector<double> &steps128);
+  void set_offset(int pi, double steps);
+
+  double code_phase(int pi, int raw) const;  // static phase, no offset
+  double offset(int pi) const { return offsets[pi]; }
+  int taken_code(int pi) const { return taken[pi]; }
+  double phase_steps(int pi) const;          // with offset, no jitter
+  uint64_t strobes(int pi) const { return strobe_count[pi]; }
+
+  // expected pd_xor duty and pd_early probability of a raw code, jitter
+  // averaged, as seen by a uniformly spread sample phase
+  double xor_duty(int pi, int raw) const;
+  double early_prob(int pi, int raw) const;
+  double jitter_steps() const;
+
+  // lost tone: stops tone_clk through the bench
+  void set_tone_running(bool running);
+
+  double jitter_ps = 3.0;  // rms phase jitter of every output
+
+  void clk_after_edge(Bench &bench) override;
+  void tone_before_edge(Bench &bench) override;
+  void on_por(Bench &bench) override;
+
+ private:
+  Bench &bench;
+  std::mt19937_64 rng;
+  std::normal_distribution<double> gauss{0.0, 1.0};
+  std::vector<std::vector<double>> phase;  // [pi][code]
+  double offsets[kPiNum];
+  int taken[kPiNum];
+  uint64_t strobe_count[kPiNum];
+  uint32_t last_update = 0;
+
+  void harmonics(std::vector<double> &curve, double inl_steps);
+};

@@ -1,0 +1,93 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <exception>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace {
+
+struct TestEntry {
+  const char *name;
+  TestFn fn;
+};
+
+std::vector<TestEntry> &registry() {
+  static std::vector<TestEntry> tests;
+  return tests;
+}
+
+// Bound for a test that sets none of its own, about 40 s of simulated clk
+const uint64_t kDefaultWatchdog = 400000000ull;
+
+int usage() {
+  std::fprintf(stderr,
+               "usage: pmr_tb --test NAME --seed N [--quick]\n"
+               "       pmr_tb --list\n");
+  return 1;
+}
+
+}  // namespace
+
+TestReg::TestReg(const char *name, TestFn fn) {
+  registry().push_back({name, fn});
+}
+
+int main(int argc, char **argv) {
+  TestArgs args;
+  bool list = false;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--list")) {
+      list = true;
+    } else if (!std::strcmp(argv[i], "--quick")) {
+      args.quick = true;
+    } else if (!std::strcmp(argv[i], "--test") && i + 1 < argc) {
+      args.name = argv[++i];
+    } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
+      args.seed = std::strtoull(argv[++i], nullptr, 0);
+    } else {
+      return usage();
+    }
+  }
+
+  if (list) {
+    for (const TestEntry &test : registry()) std::printf("%s\n", test.name);
+    return 0;
+  }
+  if (args.name.empty()) return usage();
+
+  const TestEntry *found = nullptr;
+  for (const TestEntry &test : registry())
+    if (args.name == test.name) found = &test;
+  if (!found) {
+    std::printf("FAIL %s %llu (unknown test)\n", args.name.c_str(),
+                static_cast<unsigned long long>(args.seed));
+    return 1;
+  }
+
+  // RUN
+  pmr_set_watchdog(kDefaultWatchdog);
+  int errors = 0;
+  try {
+    errors = found->fn(args);
+  } catch (const WatchdogHit &) {
+    std::printf("ERROR watchdog ended the test\n");
+    errors = 1;
+  } catch (const std::exception &problem) {
+    std::printf("ERROR exception: %s\n", problem.what());
+    errors = 1;
+  }
+
+  if (static_cast<unsigned>(errors) < pmr_total_errors())
+    errors = static_cast<int>(pmr_total_errors());
+  if (errors == 0) {
+    std::printf("PASS %s %llu\n", args.name.c_str(),
+                static_cast<unsigned long long>(args.seed));
+    return 0;
+  }
+  std::printf("FAIL %s %llu (%d errors)\n", args.name.c_str(),
+              static_cast<unsigned long long>(args.seed), errors);
+  return 1;
+}
