@@ -1,0 +1,158 @@
+#include "dram_model.h"
+
+#include <cmath>
+
+#include "Vpmr_top.h"
+
+double dram::wrap(double steps) {
+  double w = std::fmod(steps, double(kSteps));
+  return w < 0 ? w + kSteps : w;
+}
+
+double dram::diff(double a, double b) {
+  double d = wrap(a - b);
+  return d >= kSteps / 2 ? d - kSteps : d;
+}
+
+DramModel::DramModel(Bench &bench, PiBank &bank, uint64_t seed)
+    : bench(bench), bank(bank), rng(seed ^ 0x6472616dull) {
+  for (int l = 0; l < dram::kLanes; l++) {
+    train_word[l] = 0;
+    app[l].resize(dram::kAppWords);
+    for (auto &w : app[l]) w = rng();
+    app_copy[l] = app[l];
+  }
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) last_strobe[pi] = 0;
+}
+
+// Boundaries of every eye are kept at least 0.3 step away from the grid so
+// that jitter of a few ps rarely moves a sweep decision.
+void DramModel::randomize(double rd_width_min, double rd_width_max,
+                          double wr_width_min, double wr_width_max) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  for (int l = 0; l < dram::kLanes; l++) {
+    DramLane &d = lane[l];
+    d.skew = std::floor(unit(rng) * dram::kSteps) + 0.4 + 0.2 * unit(rng);
+
+    double left = std::floor(unit(rng) * dram::kSteps) + 0.35 + 0.3 * unit(rng);
+    double span =
+        std::floor(rd_width_min + unit(rng) * (rd_width_max - rd_width_min));
+    double right = std::floor(left + span) + 0.35 + 0.3 * unit(rng);
+    d.rd_center = dram::wrap((left + right) / 2);
+    d.rd_width = right - left;
+
+    double half = std::floor(
+        (wr_width_min + unit(rng) * (wr_width_max - wr_width_min)) / 2);
+    d.wr_width = 2 * half + 0.4 * (unit(rng) - 0.5);
+  }
+}
+
+// DECISIONS
+bool DramModel::wl_level(int l, double wdqs_phase, double ck_phase) const {
+  return dram::wrap(wdqs_phase + lane[l].skew - ck_phase) < dram::kSteps / 2;
+}
+
+bool DramModel::rd_inside(int l, double rdqs_phase) const {
+  return std::fabs(dram::diff(rdqs_phase, lane[l].rd_center)) <
+         lane[l].rd_width / 2;
+}
+
+double DramModel::ideal_wdqs(int l, double ck_phase) const {
+  return dram::wrap(ck_phase - lane[l].skew);
+}
+
+double DramModel::wr_center(int l, double ck_phase) const {
+  return dram::wrap(ideal_wdqs(l, ck_phase) + dram::kSteps / 4);
+}
+
+bool DramModel::wr_inside(int l, double wdq_phase, double ck_phase) const {
+  return std::fabs(dram::diff(wdq_phase, wr_center(l, ck_phase))) <
+         lane[l].wr_width / 2;
+}
+
+// TRANSFERS
+Transfer DramModel::begin(int l) const {
+  Transfer t;
+  t.lane = l;
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) t.strobes[pi] = bank.strobes(pi);
+  return t;
+}
+
+bool DramModel::disturbed(const Transfer &t, int pi) const {
+  return bank.strobes(pi) != t.strobes[pi] ||
+         cycle < last_strobe[pi] + settle_cycles;
+}
+
+double DramModel::jittered(int pi) {
+  return bank.phase_steps(pi) + gauss(rng) * bank.jitter_steps();
+}
+
+uint64_t DramModel::corrupt(uint64_t word) {
+  uint64_t mask = 0;
+  int flips = 1 + int(rng() % 3);
+  for (int i = 0; i < flips; i++) mask |= 1ull << (rng() % 64);
+  return word ^ mask;
+}
+
+Burst DramModel::wl_burst(const Transfer &t) {
+  int l = t.lane;
+  std::uniform_real_distribution<double> noise(-wl_chatter, wl_chatter);
+  bool level = wl_level(l, jittered(dram::pi_wdqs(l)) + noise(rng),
+                        bank.phase_steps(dram::kPiCkca));
+  if (disturbed(t, dram::pi_wdqs(l)) || disturbed(t, dram::kPiCkca))
+    level = rng() & 1;
+
+  // only DQ0 of beat 0 carries the feedback
+  Burst b;
+  b.dq = (rng() & ~1ull) | (level ? 1 : 0);
+  b.dqs = dram::kDqsExpect;
+  return b;
+}
+
+Burst DramModel::mpr_burst(const Transfer &t) {
+  int l = t.lane;
+  bool good = rd_inside(l, jittered(dram::pi_rdqs(l))) &&
+              !disturbed(t, dram::pi_rdqs(l));
+  Burst b;
+  b.dq = good ? dram::kPatMpr : corrupt(dram::kPatMpr);
+  b.dqs = good ? dram::kDqsExpect : uint8_t(dram::kDqsExpect ^ (rng() & 0x3));
+  return b;
+}
+
+void DramModel::pat_write(const Transfer &t, int select) {
+  int l = t.lane;
+  uint64_t pattern = dram::kPatterns[select & 3];
+  bool good = wr_inside(l, jittered(dram::pi_wdq(l)),
+                        bank.phase_steps(dram::kPiCkca)) &&
+              !disturbed(t, dram::pi_wdq(l)) && !disturbed(t, dram::pi_wdqs(l));
+  train_word[l] = good ? pattern : corrupt(pattern);
+}
+
+Burst DramModel::pat_read(const Transfer &t) {
+  int l = t.lane;
+  bool good = rd_inside(l, jittered(dram::pi_rdqs(l))) &&
+              !disturbed(t, dram::pi_rdqs(l));
+  Burst b;
+  b.dq = good ? train_word[l] : corrupt(train_word[l]);
+  b.dqs = good ? dram::kDqsExpect : uint8_t(dram::kDqsExpect ^ (rng() & 0x3));
+  return b;
+}
+
+// APPLICATION REGION
+void DramModel::stray_write(int l, uint64_t data) {
+  app[l][rng() % dram::kAppWords] = data;
+}
+
+bool DramModel::app_intact() const {
+  for (int l = 0; l < dram::kLanes; l++)
+    if (app[l] != app_copy[l]) return false;
+  return true;
+}
+
+// strobe times, for the settling rule
+void DramModel::clk_after_edge(Bench &b) {
+  cycle++;
+  uint32_t update = b.top->pi_update;
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    if (update >> pi & 1) last_strobe[pi] = cycle;
+}

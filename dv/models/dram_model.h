@@ -1,0 +1,98 @@
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "../tb/bench.h"
+#include "pi_model.h"
+
+// DRAM CONSTANTS
+namespace dram {
+const int kLanes = 4;
+const int kSteps = 128;
+const uint64_t kPatMpr = 0xFF00FF00FF00FF00ull;
+const uint64_t kPatterns[4] = {0xAA55AA5555AA55AAull, 0x0F0FF0F0C3C33C3Cull,
+                               0xFE01FD02FB04F708ull, 0x01FE02FD04FB08F7ull};
+const uint8_t kDqsExpect = 0x55;
+const int kAppWords = 64;
+
+inline int pi_wdqs(int lane) { return 3 * lane; }
+inline int pi_wdq(int lane) { return 3 * lane + 1; }
+inline int pi_rdqs(int lane) { return 3 * lane + 2; }
+const int kPiCkca = 12;
+
+// phase in steps folded into [0, 128)
+double wrap(double steps);
+// signed distance a - b folded into [-64, 64)
+double diff(double a, double b);
+}  // namespace dram
+
+struct DramLane {
+  double skew = 0.0;      // write DQS flight time against CK, steps
+  double rd_center = 64;  // read eye on the read DQS phase, steps
+  double rd_width = 24;
+  double wr_width = 24;  // write eye, centred a quarter period after DQS
+};
+
+struct Burst {
+  uint64_t dq = 0;
+  uint8_t dqs = 0;
+};
+
+// Snapshot of the strobe counts of one transfer, taken when the command is
+// accepted, so that data sampled after a code move can be corrupted.
+struct Transfer {
+  int lane = 0;
+  uint64_t strobes[PiBank::kPiNum] = {};
+};
+
+class DramModel : public Agent {
+ public:
+  DramModel(Bench &bench, PiBank &bank, uint64_t seed);
+
+  DramLane lane[dram::kLanes];
+  double wl_chatter = 0.6;     // half width of the feedback noise, steps
+  unsigned settle_cycles = 3;  // output not usable this long after a strobe
+
+  // random lane skews and eye widths
+  void randomize(double rd_width_min, double rd_width_max, double wr_width_min,
+                 double wr_width_max);
+
+  // NOISE-FREE DECISIONS, phases in steps
+  bool wl_level(int l, double wdqs_phase, double ck_phase) const;
+  bool rd_inside(int l, double rdqs_phase) const;
+  bool wr_inside(int l, double wdq_phase, double ck_phase) const;
+  double ideal_wdqs(int l, double ck_phase) const;
+  double wr_center(int l, double ck_phase) const;
+
+  // TRANSFERS
+  Transfer begin(int l) const;
+  Burst wl_burst(const Transfer &t);
+  Burst mpr_burst(const Transfer &t);
+  void pat_write(const Transfer &t, int select);
+  Burst pat_read(const Transfer &t);
+
+  // APPLICATION REGION
+  uint64_t stored(int l) const { return train_word[l]; }
+  // a write that no mode allows lands on an undefined address
+  void stray_write(int l, uint64_t data);
+  bool app_intact() const;
+
+  void clk_after_edge(Bench &b) override;
+
+ private:
+  Bench &bench;
+  PiBank &bank;
+  std::mt19937_64 rng;
+  std::normal_distribution<double> gauss{0.0, 1.0};
+  uint64_t train_word[dram::kLanes];
+  std::vector<uint64_t> app[dram::kLanes];
+  std::vector<uint64_t> app_copy[dram::kLanes];
+  uint64_t cycle = 0;
+  uint64_t last_strobe[PiBank::kPiNum];
+
+  bool disturbed(const Transfer &t, int pi) const;
+  double jittered(int pi);
+  uint64_t corrupt(uint64_t word);
+};
