@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed twice by readers who had no part in it and got only
+the requirements and the plan. Each finding below is a case that broke the
+plan, the fix now in the design, and the test or run that covers it. Tests
+named ``unit:`` run in a unit testbench, the others in the top-level
+testbench (``make test``). A finding whose part is not built yet says so,
+and its rule is kept in the design note so that the part is built to it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Write-leveling edge at index 126 with a confirm run of 4: a linear
+       scan sees only two ones after the change, so edges from 125 to 0
+       are never found.
+     - high
+     - The edge search is circular over a full-circle sweep.
+     - ``wl_edge_wrap`` (edges at 125, 126, 127, 0 and 1)
+   * - A 0.3-step backward step from code 127 to code 0 makes a
+       modulo-period unwrap read the step from 126 to 127 as almost a full
+       period backwards, and the table is thrown away.
+     - high
+     - Phases are unwrapped step by step from code 0 with signed 16-bit
+       differences.
+     - ``backstep_wrap``; ``unit:builder`` (wrap-back curves)
+   * - The next point's move starts before the last bursts of a point
+       return, so they are sampled at one phase and scored at another.
+     - medium
+     - A point ends only when every read has retired and every write burst
+       has left.
+     - bound checker ``pmr_top_train_checker`` and the controller model's
+       in-flight check, on every training test; long latencies in
+       ``gnt_stall`` and ``bursts``
+   * - Edges and center in index units add table error at both edges and
+       at the center, about 1.9 steps against a target of one.
+     - high
+     - Every entry stores its residue and the eye center is computed in
+       measured phase. Drift tracking is not built yet.
+     - center formula checked in ``boot_train_full`` and ``eye_wrap``; the
+       drift test does not exist yet
+   * - ``init_done`` raised as the last walk starts lets its strobes land
+       with no window open.
+     - medium
+     - ``init_done`` rises only when every stepper is settled and the
+       command port is idle.
+     - window check of the interpolator monitor on every top-level test;
+       ``pmr_pi_checker``; ``pmr_supervisor_checker``
+   * - An asynchronous ``rst_n`` on an update lets the output stage take a
+       partial code, or a code with no strobe.
+     - high
+     - One-bit step request and a direction register with no reset, both
+       taken through the output stage's own synchronizer.
+     - ``unit:stepper`` (``reset_offsets``); ``reset_walk_cut``
+   * - A parity error on the lookup for a return or the final move leaves
+       the lane on a probe point.
+     - high
+     - Working and last-good codes are held as raw codes, so returns and
+       fallbacks need no lookup, and a parity error fails the step.
+     - ``parity_start`` (parity error on a start-code lookup);
+       ``unit:stepper`` (``work_good``). Returns from probes and fallbacks
+       after retries are not built yet.
+   * - One lost or extra ``smp_valid`` shifts the pairing of every later
+       burst.
+     - high
+     - Arrival windows per read, stray bursts dropped as protocol errors,
+       expired reads retired as fails.
+     - ``bursts``
+   * - ``maint_ack`` dropped early lets a strobe out after the window has
+       closed.
+     - medium
+     - A strobe rises only if the window was open in the cycle before, and
+       a withheld strobe waits for the next window. The restore window is
+       part of the drift tracker, which is not built yet.
+     - ``unit:stepper`` (``window``); ``pmr_pi_checker``
+   * - A 0.8-step backward step at a quadrant boundary fails a half-step
+       tolerance and leaves the interpolator unlinearized.
+     - high
+     - The monotonic tolerance (two steps) applies to backward raw steps;
+       the three-step limit applies between table entries.
+     - ``unit:builder`` (quadrant curves); ``lin_target``
+   * - A strictly monotonic 128-entry table over 128 codes keeps the raw
+       INL, so the linearization target cannot be met on most models.
+     - high
+     - None exists within a 7-bit raw code. The target stands, and every
+       model's floor is reported beside its INL.
+     - ``lin_target``; the misses are a known issue
+   * - Exact ratios near 54/13, 129/31 and 187/45 bias the measured phase,
+       and a single distance limit either rejects good tones or passes bad
+       ones.
+     - medium
+     - The q times distance rule, checked again on the count over the
+       whole sweep before any table is marked valid.
+     - ``tone_ratio_exact``, ``tone_ratio_near``, ``tone_sweep``
+   * - With tracking suspended during a retrain, a fault on another lane is
+       found many windows late.
+     - medium
+     - Every window runs the center check of every lane. Not built yet.
+     - none yet
+   * - A lost tone that froze all codes would let drift break the one-step
+       bound.
+     - low
+     - A lost tone only blocks recalibration. Tracking is not built yet.
+     - none yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Two neighbouring indices hold the same raw code. The tracker compares
+       the center only with the next index, whose phase is the same, so it
+       never moves past the repeated code and drift goes unfollowed.
+     - high
+     - The design note requires the tracker to compare with the next index
+       of a different raw code. The tracker is not built yet.
+     - drift test with repeated codes at the eye center, in the test plan
+   * - Pattern writes carry no address, so a controller may map them onto
+       application data, which mission windows would then overwrite.
+     - high
+     - The interface note requires the controller to map pattern writes
+       and reads to a reserved location.
+     - the DRAM model's application region is checked unchanged in every
+       training test; mission windows are not built yet
+   * - An ``rst_n`` that asserts as the step request falls reaches the code
+       flop but not the pending flop, so the bus changes with no strobe and
+       the next update skips a code.
+     - high
+     - The step request, ``init_done`` and ``maint_req`` pass the output
+       stage's own synchronizers, and the code change and the pending flag
+       both follow the one synchronized request.
+     - ``unit:stepper`` (``reset_offsets``); ``pmr_pi_checker``. Simulation
+       does not model metastability, so the test shows only that both
+       outcomes are clean.
+   * - A tracking window at reset settings takes longer than the
+       1,000-cycle interval.
+     - high
+     - The design note sets the window budget rule for the tracker. Not
+       built yet.
+     - window length report of the drift test, in the test plan
+   * - Skipping raw codes that run backwards discards the codes nearest the
+       grid (codes 30 to 34 at 30.0, 32.9, 31.0, 32.0 and 33.0 steps).
+     - medium
+     - Each index takes the nearest raw code of all, including those that
+       run backwards, through a window of eight pending grid points.
+     - ``unit:builder`` (the directed case above); ``lin_target``
+   * - A tone at s = 557/67 passes a check limited to order 64, and an
+       exact order-64 ratio passes because one count changes the tested
+       value by more than the limit.
+     - high
+     - The long check tests orders up to 256, and the limit at each order
+       is widened by the change that one count makes there.
+     - ``tone_ratio_exact`` (orders 13, 31, 45, 64 and 67)
