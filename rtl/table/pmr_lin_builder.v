@@ -128,12 +128,14 @@ module pmr_lin_builder (
   reg [COUNT_W-1:0] in_early;
   reg in_wrap;
 
-  // STAGE A, measured phase
+  // STAGE A, measured phase and the last code's phases
   reg a_valid;
   reg [PI_W-1:0] a_pi;
   reg [IDX_W-1:0] a_code;
   reg a_wrap;
   reg [PHASE_W-1:0] a_meas;
+  reg [PHASE_W-1:0] a_prev_meas;
+  reg signed [DIFF_W-1:0] a_prev_phase;
 
   // STAGE B, unwrapped phase
   reg b_valid;
@@ -182,6 +184,7 @@ module pmr_lin_builder (
   reg [IDX_W-1:0] e_max_code;
   reg signed [DIFF_W-1:0] e_max_new;
   reg [SLOT_NUM-1:0] e_final;
+  reg [IDX_W-1:0] e_base;
   reg [IDX_W-1:0] e_slot_code[0:SLOT_NUM-1];
   reg signed [OFF_W-1:0] e_slot_off[0:SLOT_NUM-1];
 
@@ -191,6 +194,14 @@ module pmr_lin_builder (
   reg [IDX_W-1:0] w_index;
   reg [CODE_W-1:0] w_code;
   reg signed [OFF_W-1:0] w_off;
+  reg signed [DIFF_W-1:0] w_last_phase;  // for the entering grid point
+  reg signed [DIFF_W-1:0] w_high_phase;
+
+  // REFILL STAGE
+  reg [PI_NUM-1:0] refill_pi_hot;  // all low when no refill is due
+  reg [SLOT_NUM-1:0] refill_slot_hot;
+  reg [IDX_W-1:0] refill_code;
+  reg signed [OFF_W-1:0] refill_off;
 
   // TABLE WRITE OUTPUT
   reg tw_valid;
@@ -234,7 +245,8 @@ module pmr_lin_builder (
 
   // BUSY INTERPOLATORS
   // A result waits while its interpolator is anywhere in the pipeline or
-  // still has final entries to write, so state is never read stale.
+  // still has final entries to write. The state that stage A takes in is
+  // then final, and it stays so until the result writes it back.
   wire [PI_NUM-1:0] pi_busy;
   generate
     for (gi = 0; gi < PI_NUM; gi = gi + 1) begin : g_busy
@@ -366,16 +378,18 @@ module pmr_lin_builder (
 
   // STAGE A
   always @(posedge clk) begin
-    a_pi   <= in_pi;
+    a_pi <= in_pi;
     a_code <= in_code;
     a_wrap <= in_wrap;
     a_meas <= measured;
+    a_prev_meas <= st_meas[in_pi];
+    a_prev_phase <= st_phase[in_pi];
   end
 
   // STAGE B
-  wire [PHASE_W-1:0] meas_step = a_meas - st_meas[a_pi];
+  wire [PHASE_W-1:0] meas_step = a_meas - a_prev_meas;
   wire signed [DIFF_W-1:0] phase_step = {{(DIFF_W - PHASE_W) {meas_step[PHASE_W-1]}}, meas_step};
-  wire signed [DIFF_W-1:0] prev_phase = st_phase[a_pi];
+  wire signed [DIFF_W-1:0] prev_phase = a_prev_phase;
   wire signed [DIFF_W-1:0] prev_max = st_max[a_pi];
   wire prev_is_max = prev_phase > prev_max;
 
@@ -474,6 +488,7 @@ module pmr_lin_builder (
     e_max_code <= d_max_code;
     e_max_new <= d_max_new;
     e_final <= slot_final;
+    e_base <= d_base;
     for (i = 0; i < SLOT_NUM; i = i + 1) begin
       e_slot_code[i] <= d_slot_code[i];
       e_slot_off[i]  <= d_slot_off[i];
@@ -481,7 +496,6 @@ module pmr_lin_builder (
   end
 
   // FINAL RUN FROM THE BASE
-  wire [IDX_W-1:0] e_base = st_base[e_pi];
   reg [SLOT_NUM-1:0] final_rot;
   reg [SLOT_W-1:0] rot_slot;
   reg [IDX_W-1:0] final_run;
@@ -535,12 +549,15 @@ module pmr_lin_builder (
   // ENTERING GRID POINT
   // The grid point that takes over the slot lies above every code before
   // the last one, so only the highest of those and the last code compete.
+  // Their phases are taken into the write stage with the pick. They cannot
+  // change before the write, because the interpolator stays busy from its
+  // write back until its last entry is written.
   wire [IDX_W-1:0] enter_index = w_index + 8'd8;
   wire signed [DIFF_W-1:0] enter_grid = $signed(
       {{(DIFF_W - IDX_W - STEP_SHIFT) {1'b0}}, enter_index, {STEP_SHIFT{1'b0}}}
   );
-  wire signed [DIFF_W-1:0] last_phase = st_phase[w_pi];
-  wire signed [DIFF_W-1:0] high_phase = st_max[w_pi];
+  wire signed [DIFF_W-1:0] last_phase = w_last_phase;
+  wire signed [DIFF_W-1:0] high_phase = w_high_phase;
   wire signed [DIFF_W:0] pair_sum = {last_phase[DIFF_W-1], last_phase} + {high_phase[DIFF_W-1], high_phase};
   wire signed [DIFF_W:0] grid_twice = {enter_grid, 1'b0};
   wire last_below = last_phase < enter_grid;
@@ -587,6 +604,32 @@ module pmr_lin_builder (
       w_index <= pick_base;
       w_code <= slot_code[pick_slot][CODE_W-1:0];
       w_off <= slot_off[pick_slot];
+      w_last_phase <= st_phase[pick_pi];
+      w_high_phase <= st_max[pick_pi];
+    end
+  end
+
+  // SLOT REFILL
+  // The entering grid point is stored one cycle after its entry is written,
+  // so the fan-out to every slot starts at a register. Nothing reads the slot
+  // sooner, because its next pick is eight entries away and the next result
+  // of the interpolator reads the slots three cycles after it enters.
+  wire [  PI_NUM-1:0] w_pi_hot = {{(PI_NUM - 1) {1'b0}}, 1'b1} << w_pi;
+  wire [SLOT_NUM-1:0] w_slot_hot = {{(SLOT_NUM - 1) {1'b0}}, 1'b1} << w_index[SLOT_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_pi_hot <= {PI_NUM{1'b0}};
+    end else begin
+      refill_pi_hot <= w_go ? w_pi_hot : {PI_NUM{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_go) begin
+      refill_slot_hot <= w_slot_hot;
+      refill_code <= enter_code;
+      refill_off <= enter_off;
     end
   end
 
@@ -665,8 +708,7 @@ module pmr_lin_builder (
       end
 
       for (gs = 0; gs < SLOT_NUM; gs = gs + 1) begin : g_slot
-        localparam [SLOT_W-1:0] SLOT_ID = gs;
-        wire w_slot_here = w_here && (w_index[SLOT_W-1:0] == SLOT_ID);
+        wire refill_here = refill_pi_hot[gi] && refill_slot_hot[gs];
 
         always @(posedge clk) begin
           if (lb_start) begin
@@ -675,9 +717,9 @@ module pmr_lin_builder (
           end else if (wb_here) begin
             slot_code[gi*SLOT_NUM+gs] <= e_slot_code[gs];
             slot_off[gi*SLOT_NUM+gs]  <= e_slot_off[gs];
-          end else if (w_slot_here) begin
-            slot_code[gi*SLOT_NUM+gs] <= enter_code;
-            slot_off[gi*SLOT_NUM+gs]  <= enter_off;
+          end else if (refill_here) begin
+            slot_code[gi*SLOT_NUM+gs] <= refill_code;
+            slot_off[gi*SLOT_NUM+gs]  <= refill_off;
           end
         end
       end
