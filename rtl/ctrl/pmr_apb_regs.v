@@ -394,10 +394,10 @@ module pmr_apb_regs (
       REG_FAIL_MONO: rd_value[PI_NUM-1:0] = lb_fail_mono;
       REG_FAIL_GAP: rd_value[PI_NUM-1:0] = lb_fail_gap;
       REG_FAIL_SPAN: rd_value[PI_NUM-1:0] = lb_fail_span;
-      REG_START_CODE0: rd_value = start_word(0);
-      REG_START_CODE0 + WORD_BYTES: rd_value = start_word(1);
-      REG_START_CODE0 + 2 * WORD_BYTES: rd_value = start_word(2);
-      REG_START_CODE0 + 3 * WORD_BYTES: rd_value = start_word(3);
+      REG_START_CODE0: rd_value = start_word(start_code_q, 0);
+      REG_START_CODE0 + WORD_BYTES: rd_value = start_word(start_code_q, 1);
+      REG_START_CODE0 + 2 * WORD_BYTES: rd_value = start_word(start_code_q, 2);
+      REG_START_CODE0 + 3 * WORD_BYTES: rd_value = start_word(start_code_q, 3);
       REG_TBL_SEL: rd_value[TBL_SEL_W-1:0] = tbl_sel_q;
       REG_PARITY_PI: rd_value[PI_NUM-1:0] = parity_pi_q;
       REG_LANE_FAIL: rd_value = lane_fail_q;
@@ -435,6 +435,7 @@ module pmr_apb_regs (
 
   // START_CODE word of four interpolators
   function [DATA_W-1:0] start_word;
+    input [PI_NUM*CODE_W-1:0] codes;
     input integer word;
     integer field;
     begin
@@ -442,7 +443,7 @@ module pmr_apb_regs (
       for (field = 0; field < START_PER_WORD; field = field + 1) begin
         if (word * START_PER_WORD + field < PI_NUM) begin
           start_word[field*START_FIELD_STRIDE+:CODE_W] =
-              start_code_q[(word*START_PER_WORD+field)*CODE_W+:CODE_W];
+              codes[(word*START_PER_WORD+field)*CODE_W+:CODE_W];
         end
       end
     end
