@@ -754,7 +754,13 @@ static void run_build(Bench &b, Rng &rng, int build, BuildStats &stats, Written 
 
   b.check(done_count == 1, "lb_done pulses once per build");
   b.check(seq == kPiNum * kCodeNum, "every result taken");
-  if (!done_count) return;
+  if (!done_count) {
+    // the cycle watchdog of a build ends the run
+    printf("FAIL build %d did not finish within %llu cycles\n", build,
+           (unsigned long long)kBuildTimeout);
+    printf("%u passed, %u failed\n", b.passed, b.failed);
+    exit(1);
+  }
 
   uint32_t pass = top->lb_pass;
   uint32_t mono = top->lb_fail_mono;
