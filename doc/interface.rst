@@ -552,7 +552,8 @@ error.
      - STATUS
      - RO
      - [4:0] STATE; [8] BUSY; [9] INIT_DONE; [10] TONE_LOST (live);
-       [11] TONE_OK, the last tone check passed
+       [11] TONE_OK, cleared at boot start and set while the tone
+       checks of that boot have passed
    * - 0x00C
      - STICKY
      - W1C
