@@ -61,6 +61,7 @@ module pmr_lin_builder (
   // LOCAL SIZES
   localparam SLOT_NUM = 8;  // pending grid points per interpolator
   localparam SLOT_W = 3;
+  localparam SLOT_TOTAL = PI_NUM * SLOT_NUM;
   localparam IDX_W = 8;  // index or raw code, 0 to 128
   localparam DIFF_W = 25;  // phase differences without overflow
   localparam OFF_W = 13;  // entry phase minus grid point, saturated
@@ -111,8 +112,8 @@ module pmr_lin_builder (
   reg [PI_NUM-1:0] fail_span;
   reg [PI_NUM-1:0] fail_overflow;
   reg [PI_NUM-1:0] fail_entry;
-  reg [IDX_W-1:0] slot_code[0:PI_NUM*SLOT_NUM-1];  // best code of a pending grid point
-  reg signed [OFF_W-1:0] slot_off[0:PI_NUM*SLOT_NUM-1];  // its phase minus the grid point
+  reg [IDX_W-1:0] slot_code[0:SLOT_TOTAL-1];  // best code of a pending grid point
+  reg signed [OFF_W-1:0] slot_off[0:SLOT_TOTAL-1];  // its phase minus the grid point
 
   // CONTROL
   reg [BUILD_W-1:0] build_state;
@@ -260,7 +261,10 @@ module pmr_lin_builder (
     end
   endgenerate
 
-  wire in_go = in_valid && !pi_busy[in_pi];
+  // Interpolator numbers 13 to 15 have no state and read as zero, so
+  // simulation and the netlist agree on them.
+  wire in_busy = (in_pi < PI_NUM) ? pi_busy[in_pi] : 1'b0;
+  wire in_go = in_valid && !in_busy;
   wire in_free = !in_valid || in_go;
   assign res_ready = (build_state == BUILD_RUN) && in_free && !lb_start;
   wire res_fire = res_valid && res_ready;
@@ -378,19 +382,26 @@ module pmr_lin_builder (
 
   // STAGE A
   always @(posedge clk) begin
-    a_pi <= in_pi;
+    a_pi   <= in_pi;
     a_code <= in_code;
     a_wrap <= in_wrap;
     a_meas <= measured;
-    a_prev_meas <= st_meas[in_pi];
-    a_prev_phase <= st_phase[in_pi];
+    if (in_pi < PI_NUM) begin
+      a_prev_meas  <= st_meas[in_pi];
+      a_prev_phase <= st_phase[in_pi];
+    end else begin
+      a_prev_meas  <= {PHASE_W{1'b0}};
+      a_prev_phase <= {DIFF_W{1'b0}};
+    end
   end
 
   // STAGE B
   wire [PHASE_W-1:0] meas_step = a_meas - a_prev_meas;
   wire signed [DIFF_W-1:0] phase_step = {{(DIFF_W - PHASE_W) {meas_step[PHASE_W-1]}}, meas_step};
   wire signed [DIFF_W-1:0] prev_phase = a_prev_phase;
-  wire signed [DIFF_W-1:0] prev_max = st_max[a_pi];
+  wire signed [DIFF_W-1:0] prev_max = (a_pi < PI_NUM) ? st_max[a_pi] : {DIFF_W{1'b0}};
+  wire [IDX_W-1:0] prev_code = (a_pi < PI_NUM) ? st_code[a_pi] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] prev_max_code = (a_pi < PI_NUM) ? st_max_code[a_pi] : {IDX_W{1'b0}};
   wire prev_is_max = prev_phase > prev_max;
 
   always @(posedge clk) begin
@@ -402,7 +413,7 @@ module pmr_lin_builder (
     else if (a_code == {IDX_W{1'b0}}) b_phase <= {DIFF_W{1'b0}};
     else b_phase <= prev_phase + phase_step;
     b_max <= prev_is_max ? prev_phase : prev_max;
-    b_max_code <= prev_is_max ? st_code[a_pi] : st_max_code[a_pi];
+    b_max_code <= prev_is_max ? prev_code : prev_max_code;
   end
 
   // STAGE C
@@ -413,7 +424,7 @@ module pmr_lin_builder (
   wire b_checked = !b_wrap && (b_code != {IDX_W{1'b0}});
   wire mono_bad = b_checked && (b_phase < mono_floor);
   wire span_bad = !b_wrap && (b_code == IDX_LAST) && ((b_phase < SPAN_LOW) || (b_phase > SPAN_HIGH));
-  wire [IDX_W-1:0] b_base = st_base[b_pi];
+  wire [IDX_W-1:0] b_base = (b_pi < PI_NUM) ? st_base[b_pi] : {IDX_W{1'b0}};
 
   always @(posedge clk) begin
     c_pi <= b_pi;
@@ -438,10 +449,12 @@ module pmr_lin_builder (
     for (gs = 0; gs < SLOT_NUM; gs = gs + 1) begin : g_update
       localparam [SLOT_W-1:0] SLOT_ID = gs;
       wire signed [OFF_W-1:0] new_off = offset_sat(c_diff[gs]);
-      wire signed [OFF_W-1:0] old_off = slot_off[{c_pi, SLOT_ID}];
+      wire [PI_W+SLOT_W-1:0] slot_index = {c_pi, SLOT_ID};
+      wire signed [OFF_W-1:0] old_off = (slot_index < SLOT_TOTAL) ? slot_off[slot_index] : {OFF_W{1'b0}};
+      wire [IDX_W-1:0] old_code = (slot_index < SLOT_TOTAL) ? slot_code[slot_index] : {IDX_W{1'b0}};
       wire nearer = offset_abs(new_off) < offset_abs(old_off);
       assign upd_off[gs*OFF_W+:OFF_W]  = nearer ? new_off : old_off;
-      assign upd_code[gs*IDX_W+:IDX_W] = nearer ? c_code : slot_code[{c_pi, SLOT_ID}];
+      assign upd_code[gs*IDX_W+:IDX_W] = nearer ? c_code : old_code;
     end
   endgenerate
 
@@ -464,7 +477,7 @@ module pmr_lin_builder (
   // STAGE E
   // A grid point is final when every later code, at or above the highest
   // phase minus the tolerance, and the wrap code at 65,536 are no nearer.
-  wire [IDX_W-1:0] d_base = st_base[d_pi];
+  wire [IDX_W-1:0] d_base = (d_pi < PI_NUM) ? st_base[d_pi] : {IDX_W{1'b0}};
   wire [SLOT_NUM-1:0] slot_final;
 
   generate
@@ -543,7 +556,7 @@ module pmr_lin_builder (
 
   wire w_go = w_valid && (!tw_valid || tw_ready) && !lb_start;
   wire pick_go = pick_valid && (!w_valid || w_go) && !lb_start;
-  wire [IDX_W-1:0] pick_base = st_base[pick_pi];
+  wire [IDX_W-1:0] pick_base = (pick_pi < PI_NUM) ? st_base[pick_pi] : {IDX_W{1'b0}};
   wire [PI_W+SLOT_W-1:0] pick_slot = {pick_pi, pick_base[SLOT_W-1:0]};
 
   // ENTERING GRID POINT
@@ -567,12 +580,15 @@ module pmr_lin_builder (
   ) : offset_sat(
       high_phase - enter_grid
   );
-  wire [IDX_W-1:0] enter_code = last_wins ? st_code[w_pi] : st_max_code[w_pi];
+  wire [IDX_W-1:0] last_code = (w_pi < PI_NUM) ? st_code[w_pi] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] high_code = (w_pi < PI_NUM) ? st_max_code[w_pi] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] enter_code = last_wins ? last_code : high_code;
 
   // ENTRY CHECKS
   wire [DIST_W-1:0] w_dist = offset_abs(w_off);
+  wire signed [OFF_W-1:0] prev_off = (w_pi < PI_NUM) ? st_prev_off[w_pi] : {OFF_W{1'b0}};
   wire signed [STEP_DIFF_W-1:0] step_diff = STEP_NOMINAL + {{(STEP_DIFF_W - OFF_W) {w_off[OFF_W-1]}}, w_off}
-      - {{(STEP_DIFF_W - OFF_W) {st_prev_off[w_pi][OFF_W-1]}}, st_prev_off[w_pi]};
+      - {{(STEP_DIFF_W - OFF_W) {prev_off[OFF_W-1]}}, prev_off};
   wire step_gap = (w_index != {IDX_W{1'b0}}) && ((step_diff > STEP_GAP_LIMIT) || (step_diff < -STEP_GAP_LIMIT));
   wire entry_bad = (w_dist > GAP_LIMIT) || step_gap;
 
@@ -602,10 +618,20 @@ module pmr_lin_builder (
     if (pick_go) begin
       w_pi <= pick_pi;
       w_index <= pick_base;
-      w_code <= slot_code[pick_slot][CODE_W-1:0];
-      w_off <= slot_off[pick_slot];
-      w_last_phase <= st_phase[pick_pi];
-      w_high_phase <= st_max[pick_pi];
+      if (pick_slot < SLOT_TOTAL) begin
+        w_code <= slot_code[pick_slot][CODE_W-1:0];
+        w_off  <= slot_off[pick_slot];
+      end else begin
+        w_code <= {CODE_W{1'b0}};
+        w_off  <= {OFF_W{1'b0}};
+      end
+      if (pick_pi < PI_NUM) begin
+        w_last_phase <= st_phase[pick_pi];
+        w_high_phase <= st_max[pick_pi];
+      end else begin
+        w_last_phase <= {DIFF_W{1'b0}};
+        w_high_phase <= {DIFF_W{1'b0}};
+      end
     end
   end
 
