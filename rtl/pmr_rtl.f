@@ -13,6 +13,9 @@ rtl/ctrl/pmr_move_mux.v
 rtl/ctrl/pmr_supervisor.v
 rtl/ctrl/pmr_apb_regs.v
 rtl/train/pmr_train_port.v
+rtl/train/pmr_run_search.v
+rtl/train/pmr_sweep_seq.v
+rtl/train/pmr_lane_moves.v
 rtl/train/pmr_wl_engine.v
 rtl/train/pmr_eye_trainer.v
 rtl/top/pmr_top.v
