@@ -4,6 +4,8 @@ module pmr_builder_checker (
     clk,
     rst_n,
     lb_start,
+    res_valid,
+    res_pi,
     tw_valid,
     tw_ready,
     tw_pi,
@@ -20,6 +22,8 @@ module pmr_builder_checker (
   input clk;
   input rst_n;
   input lb_start;
+  input res_valid;
+  input [PI_W-1:0] res_pi;
   input tw_valid;
   input tw_ready;
   input [PI_W-1:0] tw_pi;
@@ -54,6 +58,11 @@ module pmr_builder_checker (
       if (lb_done) building <= 1'b0;
     end
   end
+
+  // RESULTS
+  a_result_pi :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_pi < PI_NUM)
+  else $error("result for interpolator %0d", res_pi);
 
   // WRITES
   a_write_pi :
@@ -96,6 +105,8 @@ bind pmr_lin_builder pmr_builder_checker u_builder_checker (
     .clk(clk),
     .rst_n(rst_n),
     .lb_start(lb_start),
+    .res_valid(res_valid),
+    .res_pi(res_pi),
     .tw_valid(tw_valid),
     .tw_ready(tw_ready),
     .tw_pi(tw_pi),
