@@ -316,6 +316,12 @@ void CalEnv::check_starts(const BootExpect &expect, const BootOutcome &out) {
     if (bank.taken_code(pi) != raw)
       bench.error("pi %d: interpolator holds %d, start code is %d", pi,
               bank.taken_code(pi), raw);
+    // the start codes become the working and last-good codes
+    uint32_t work_reg = bench.apb_read(PMR_WORK(pi));
+    if (static_cast<int>(PMR_WORK_INDEX(work_reg)) != index ||
+        static_cast<int>(PMR_GOOD_INDEX(work_reg)) != index)
+      bench.error("pi %d: WORK working %u last-good %u, expected %d", pi,
+              PMR_WORK_INDEX(work_reg), PMR_GOOD_INDEX(work_reg), index);
   }
 }
 

@@ -274,5 +274,14 @@ PMR_TEST(apb_after_reset) {
       bench.run_clk(8);
     }
   }
+
+  // a CTRL write without BOOT changes the enables and starts nothing
+  bench.apb_write(PMR_CTRL, PMR_CTRL_RDEYE_EN);
+  bench.run_clk(10);
+  uint32_t status = bench.apb_read(PMR_STATUS);
+  if (PMR_STATUS_STATE(status) != PMR_BOOT_IDLE || (status & PMR_STATUS_BUSY))
+    bench.error("CTRL write without BOOT left STATUS 0x%08x", status);
+  if (bench.apb_read(PMR_CTRL) != PMR_CTRL_RDEYE_EN)
+    bench.error("CTRL does not read back its enables");
   return static_cast<int>(bench.errors());
 }
