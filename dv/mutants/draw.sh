@@ -3,19 +3,34 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-output=${1:-$table}
 per_class=15
+first_id=1
+pass_phrase=pamiers-mutants
 
-if [[ $output == "$table" ]] && grep -qv '^#' "$table" 2>/dev/null; then
-  echo "$table already holds mutants; they are drawn only once" >&2
-  exit 1
+# A later draw only adds rows: "--add N" draws N new lines, about half in
+# control logic, from a source of its own, skips lines already in the table,
+# and appends them with the next unused numbers. It replaces rows whose lines
+# are gone, which stay in the table as comments starting with #left.
+if [[ ${1:-} == --add ]]; then
+  [[ ${2:-} =~ ^[0-9]+$ ]] || { echo "usage: $0 --add N" >&2; exit 2; }
+  last_id=$(grep -oP '^(#left\t)?M\K[0-9]+' "$table" | sort -n | tail -n 1)
+  first_id=$((10#$last_id + 1))
+  pass_phrase=pamiers-mutants-add-$first_id
+  add_total=$2
+  output=$(mktemp)
+else
+  output=${1:-$table}
+  if [[ $output == "$table" ]] && grep -qv '^#' "$table" 2>/dev/null; then
+    echo "$table already holds mutants; they are drawn only once" >&2
+    exit 1
+  fi
 fi
 
 # Synchronizers, the top level and the SRAM wrapper carry no logic of their own.
 units=$(ls rtl/*/*.v | grep -v -e pmr_top.v -e pmr_table_ram.v -e pmr_sync_bit.v -e pmr_reset_sync.v)
 
 seeded_bytes() {
-  openssl enc -aes-256-ctr -pass pass:pamiers-mutants -nosalt -pbkdf2 </dev/zero 2>/dev/null
+  openssl enc -aes-256-ctr -pass pass:$pass_phrase -nosalt -pbkdf2 </dev/zero 2>/dev/null
 }
 
 # CANDIDATE LINES
@@ -67,18 +82,32 @@ for path in sys.argv[1:]:
 EOF
 )
 
+# Lines already in the table are not drawn again.
+if [[ -n ${add_total:-} ]]; then
+  taken=$(grep -v '^#' "$table" | cut -f2,4)
+  candidates=$(awk -F '\t' 'NR == FNR { taken[$1 "\t" $2] = 1; next } !(($1 "\t" $5) in taken)' \
+    <(printf '%s\n' "$taken") <(printf '%s\n' "$candidates"))
+fi
+
 # At most two lines of one file in each class, so the faults spread over the units.
 draw_class() {
   grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$candidates" |
     shuf --random-source=<(seeded_bytes) |
     awk -F '\t' '++seen[$1] <= 2' |
-    head -n $per_class
+    head -n "$2"
 }
-control=$(draw_class control)
-data=$(draw_class data)
+if [[ -n ${add_total:-} ]]; then
+  control_count=$(((add_total + 1) / 2))
+  data_count=$((add_total / 2))
+else
+  control_count=$per_class
+  data_count=$per_class
+fi
+control=$(draw_class control "$control_count")
+data=$(draw_class data "$data_count")
 drawn=$(printf '%s\n%s\n' "$control" "$data" | grep -c . || true)
-if ((drawn != 2 * per_class)); then
-  echo "only $drawn candidate lines found; expected $((2 * per_class))" >&2
+if ((drawn != control_count + data_count)); then
+  echo "only $drawn candidate lines found; expected $((control_count + data_count))" >&2
   exit 1
 fi
 
@@ -104,10 +133,12 @@ def unit_of(path):
     named = [bench for bench in benches if bench in module]
     return (named or benches or [module.replace("pmr_", "", 1)])[0]
 
-print("# Deliberate test bugs. run.sh applies each to a copy of the tree under build/mutants;")
-print("# they are never applied to the product.")
-print("# id\tfile\tline\told\tnew\ttest")
-for row, (line, pick) in enumerate(zip(sys.stdin.read().splitlines(), ops), 1):
+first = int(sys.argv[2])
+if first == 1:
+    print("# Deliberate test bugs. run.sh applies each to a copy of the tree under build/mutants;")
+    print("# they are never applied to the product.")
+    print("# id\tfile\tline\told\tnew\ttest")
+for row, (line, pick) in enumerate(zip(sys.stdin.read().splitlines(), ops), first):
     path, number, kind, fits, text = line.split("\t")
     fits = fits.split(",")
     name = fits[int(pick) % len(fits)]
@@ -132,6 +163,11 @@ for row, (line, pick) in enumerate(zip(sys.stdin.read().splitlines(), ops), 1):
         sys.exit(f"{path}:{number}: the fault {name} leaves the line unchanged")
     print(f"M{row:02d}\t{path}\t{number}\t{text}\t{new}\tunit:{unit_of(path)}")
 EOF
-) "$(seq 1 $((2 * per_class)) | shuf --random-source=<(seeded_bytes) | tr '\n' ' ')" >"$output"
+) "$(seq 1 "$drawn" | shuf --random-source=<(seeded_bytes) | tr '\n' ' ')" "$first_id" >"$output"
 
+if [[ -n ${add_total:-} ]]; then
+  cat "$output" >>"$table"
+  rm -f "$output"
+  output=$table
+fi
 echo "drew $drawn mutants into $output"
