@@ -109,6 +109,15 @@ Units
    * - ``pmr_eye_trainer``
      - controller
      - read eye and write eye of four lanes in parallel
+   * - ``pmr_sweep_seq``
+     - controller
+     - sweep points, point sequence and result scan, shared by both engines
+   * - ``pmr_run_search`` (x4 per engine)
+     - controller
+     - recorded points of one lane and the circular longest-run search
+   * - ``pmr_lane_moves``
+     - controller
+     - move issue and tracking of the interpolators an engine trains
    * - ``pmr_supervisor``
      - controller
      - boot order, ownership of steppers and the command port

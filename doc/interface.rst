@@ -451,6 +451,9 @@ wrap), and the center index is ``((c + 256) >> 9) mod 128``. The
 interpolator moves to the center. A lane with no passing point raises
 ``EYE_FAIL`` and returns to its last-good code.
 
+The edge, left, right and center fields of a lane that fails read 0, and
+its OK bit reads 0.
+
 A parity error on any move of a sweep fails that lane for the engine, and
 the lane returns to its last-good codes. A parity error on the final move
 leaves the lane failed with its code where it is. An expired read reports
