@@ -131,14 +131,19 @@ esac
 
 printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {}
 
+# A survivor may be waived by a "#waived<TAB>ID<TAB>reason" line of the table.
 killed=0
 missed=0
+waived=0
 for id in "${selected[@]}"; do
-  if [[ $(cat "build/mutants/$id/verdict" 2>/dev/null) == killed ]]; then
+  verdict=$(cat "build/mutants/$id/verdict" 2>/dev/null)
+  if [[ $verdict == killed ]]; then
     killed=$((killed + 1))
+  elif [[ $verdict == survived ]] && grep -qP "^#waived\t$id\t" "$table"; then
+    waived=$((waived + 1))
   else
     missed=$((missed + 1))
   fi
 done
-echo "$killed killed, $missed not killed of ${#selected[@]}"
+echo "$killed killed, $waived survived with a waiver, $missed not killed of ${#selected[@]}"
 ((missed == 0))
