@@ -18,6 +18,8 @@ DramModel::DramModel(Bench &bench, PiBank &bank, uint64_t seed)
     : bench(bench), bank(bank), rng(seed ^ 0x6472616dull) {
   for (int l = 0; l < dram::kLanes; l++) {
     train_word[l] = 0;
+    train_select[l] = 0;
+    read_fail_bits[l] = 0;
     app[l].resize(dram::kAppWords);
     for (auto &w : app[l]) w = rng();
     app_copy[l] = app[l];
@@ -49,12 +51,19 @@ void DramModel::randomize(double rd_width_min, double rd_width_max,
 
 // DECISIONS
 bool DramModel::wl_level(int l, double wdqs_phase, double ck_phase) const {
-  return dram::wrap(wdqs_phase + lane[l].skew - ck_phase) < dram::kSteps / 2;
+  const DramLane &d = lane[l];
+  if (d.feedback_stuck >= 0) return d.feedback_stuck;
+  if (d.dq_stuck_bit == 0) return d.dq_stuck_value;
+  return dram::wrap(wdqs_phase + d.skew - ck_phase) < dram::kSteps / 2;
+}
+
+bool DramModel::in_read_eye(int l, double rdqs_phase) const {
+  return std::fabs(dram::diff(rdqs_phase, lane[l].rd_center)) <
+         lane[l].rd_width / 2;
 }
 
 bool DramModel::rd_inside(int l, double rdqs_phase) const {
-  return std::fabs(dram::diff(rdqs_phase, lane[l].rd_center)) <
-         lane[l].rd_width / 2;
+  return lane[l].dq_stuck_bit < 0 && in_read_eye(l, rdqs_phase);
 }
 
 double DramModel::ideal_wdqs(int l, double ck_phase) const {
@@ -94,6 +103,26 @@ uint64_t DramModel::corrupt(uint64_t word) {
   return word ^ mask;
 }
 
+// stuck sampler bit, on every beat
+void DramModel::sample(int l, Burst &b) const {
+  const DramLane &d = lane[l];
+  if (d.dq_stuck_bit < 0) return;
+  uint64_t mask = 0;
+  for (int beat = 0; beat < 8; beat++)
+    mask |= 1ull << (8 * beat + d.dq_stuck_bit);
+  b.dq = d.dq_stuck_value ? b.dq | mask : b.dq & ~mask;
+}
+
+void DramModel::record_read(int l, const Burst &b, uint64_t expect) {
+  uint64_t mismatch = b.dq ^ expect;
+  for (int beat = 0; beat < 8; beat++)
+    read_fail_bits[l] |= uint8_t(mismatch >> (8 * beat));
+}
+
+void DramModel::clear_fail_bits() {
+  for (int l = 0; l < dram::kLanes; l++) read_fail_bits[l] = 0;
+}
+
 Burst DramModel::wl_burst(const Transfer &t) {
   int l = t.lane;
   std::uniform_real_distribution<double> noise(-wl_chatter, wl_chatter);
@@ -101,21 +130,25 @@ Burst DramModel::wl_burst(const Transfer &t) {
                         bank.phase_steps(dram::kPiCkca));
   if (disturbed(t, dram::pi_wdqs(l)) || disturbed(t, dram::kPiCkca))
     level = rng() & 1;
+  if (lane[l].feedback_stuck >= 0) level = lane[l].feedback_stuck;
 
   // only DQ0 of beat 0 carries the feedback
   Burst b;
   b.dq = (rng() & ~1ull) | (level ? 1 : 0);
   b.dqs = dram::kDqsExpect;
+  sample(l, b);
   return b;
 }
 
 Burst DramModel::mpr_burst(const Transfer &t) {
   int l = t.lane;
-  bool good = rd_inside(l, jittered(dram::pi_rdqs(l))) &&
+  bool good = in_read_eye(l, jittered(dram::pi_rdqs(l))) &&
               !disturbed(t, dram::pi_rdqs(l));
   Burst b;
   b.dq = good ? dram::kPatMpr : corrupt(dram::kPatMpr);
   b.dqs = good ? dram::kDqsExpect : uint8_t(dram::kDqsExpect ^ (rng() & 0x3));
+  sample(l, b);
+  record_read(l, b, dram::kPatMpr);
   return b;
 }
 
@@ -126,15 +159,18 @@ void DramModel::pat_write(const Transfer &t, int select) {
                         bank.phase_steps(dram::kPiCkca)) &&
               !disturbed(t, dram::pi_wdq(l)) && !disturbed(t, dram::pi_wdqs(l));
   train_word[l] = good ? pattern : corrupt(pattern);
+  train_select[l] = select & 3;
 }
 
 Burst DramModel::pat_read(const Transfer &t) {
   int l = t.lane;
-  bool good = rd_inside(l, jittered(dram::pi_rdqs(l))) &&
+  bool good = in_read_eye(l, jittered(dram::pi_rdqs(l))) &&
               !disturbed(t, dram::pi_rdqs(l));
   Burst b;
   b.dq = good ? train_word[l] : corrupt(train_word[l]);
   b.dqs = good ? dram::kDqsExpect : uint8_t(dram::kDqsExpect ^ (rng() & 0x3));
+  sample(l, b);
+  record_read(l, b, dram::kPatterns[train_select[l]]);
   return b;
 }
 

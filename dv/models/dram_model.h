@@ -33,6 +33,11 @@ struct DramLane {
   double rd_center = 64;  // read eye on the read DQS phase, steps
   double rd_width = 24;
   double wr_width = 24;  // write eye, centred a quarter period after DQS
+
+  // FAULTS, -1 for none
+  int feedback_stuck = -1;  // leveling feedback held at 0 or 1
+  int dq_stuck_bit = -1;    // sampler bit held in every burst of the lane
+  int dq_stuck_value = 0;
 };
 
 struct Burst {
@@ -60,6 +65,8 @@ class DramModel : public Agent {
                  double wr_width_max);
 
   // NOISE-FREE DECISIONS, phases in steps
+  // A stuck sampler bit fails every read of its lane, because every pattern
+  // drives each DQ bit both ways over the burst.
   bool wl_level(int l, double wdqs_phase, double ck_phase) const;
   bool rd_inside(int l, double rdqs_phase) const;
   bool wr_inside(int l, double wdq_phase, double ck_phase) const;
@@ -72,6 +79,11 @@ class DramModel : public Agent {
   Burst mpr_burst(const Transfer &t);
   void pat_write(const Transfer &t, int select);
   Burst pat_read(const Transfer &t);
+
+  // DQ bits that differ from the expected pattern in the read bursts of a
+  // lane since the last clear, as LANE_FAIL should show them
+  uint8_t fail_bits(int l) const { return read_fail_bits[l]; }
+  void clear_fail_bits();
 
   // APPLICATION REGION
   uint64_t stored(int l) const { return train_word[l]; }
@@ -87,12 +99,17 @@ class DramModel : public Agent {
   std::mt19937_64 rng;
   std::normal_distribution<double> gauss{0.0, 1.0};
   uint64_t train_word[dram::kLanes];
+  int train_select[dram::kLanes];
+  uint8_t read_fail_bits[dram::kLanes];
   std::vector<uint64_t> app[dram::kLanes];
   std::vector<uint64_t> app_copy[dram::kLanes];
   uint64_t cycle = 0;
   uint64_t last_strobe[PiBank::kPiNum];
 
   bool disturbed(const Transfer &t, int pi) const;
+  bool in_read_eye(int l, double rdqs_phase) const;
+  void sample(int l, Burst &b) const;
+  void record_read(int l, const Burst &b, uint64_t expect);
   double jittered(int pi);
   uint64_t corrupt(uint64_t word);
 };

@@ -2,6 +2,7 @@
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -67,6 +68,7 @@ class TrainEnv {
   unsigned qmax_long = kQmaxLong;
   train_ref::LaneResult seen[dram::kLanes];  // results of the last boot
   std::vector<std::string> messages;
+  std::function<void(uint32_t)> on_state;  // called with every STATUS.STATE
 
   void fail(const char *fmt, ...);
   int finish();
@@ -143,6 +145,7 @@ BootFigures TrainEnv::wait_done() {
   while (bench.clk_cycles < limit) {
     uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
     if (state != PMR_BOOT_DONE && state != PMR_BOOT_IDLE) running = true;
+    if (on_state && running) on_state(state);
     if (!cal_seen && state >= PMR_BOOT_START && state != PMR_BOOT_DONE) {
       cal_seen = true;
       figures.cal_tone_cycles = bench.tone_cycles - boot_tone;
@@ -345,6 +348,94 @@ void TrainEnv::power_on_and_boot() {
 
 CtrlConfig default_ctrl() { return CtrlConfig(); }
 
+// FAILURE PATH CHECKS
+struct CodeSnapshot {
+  uint32_t code = 0;
+  uint32_t work = 0;
+  int taken = -1;  // raw code the interpolator model holds
+};
+
+CodeSnapshot snapshot(TrainEnv &env, int pi) {
+  CodeSnapshot s;
+  s.code = env.bench.apb_read(PMR_CODE(pi));
+  s.work = env.bench.apb_read(PMR_WORK(pi));
+  s.taken = env.bank.taken_code(pi);
+  return s;
+}
+
+// An interpolator parked on an index holds it as working and last-good
+// index, on the table's raw code, and the interpolator has taken that code.
+void check_parked(TrainEnv &env, const char *when, int pi,
+                  const CodeSnapshot &s, int index) {
+  const train_ref::Table &t = env.tables[pi];
+  if (int(PMR_CODE_INDEX(s.code)) != index ||
+      int(PMR_WORK_INDEX(s.work)) != index ||
+      int(PMR_GOOD_INDEX(s.work)) != index)
+    env.fail("%s: pi %d CODE 0x%08x WORK 0x%08x, expected index %d", when, pi,
+             s.code, s.work, index);
+  if (int(PMR_CODE_RAW(s.code)) != t.code[index] ||
+      PMR_CODE_RESIDUE(s.code) != t.residue[index])
+    env.fail("%s: pi %d CODE 0x%08x, table holds raw %d residue %d", when, pi,
+             s.code, t.code[index], t.residue[index]);
+  if (s.taken != t.code[index])
+    env.fail("%s: pi %d interpolator holds raw code %d, table %d", when, pi,
+             s.taken, t.code[index]);
+  if (!(s.code & PMR_CODE_SETTLED) || (s.code & PMR_CODE_BUSY))
+    env.fail("%s: pi %d CODE 0x%08x not settled", when, pi, s.code);
+}
+
+void clear_lane_fail(TrainEnv &env) {
+  env.bench.apb_write(PMR_LANE_FAIL, 0xFFFFFFFFu);
+  env.dram.clear_fail_bits();
+}
+
+// LANE_FAIL against the DQ bits that the DRAM model returned wrong
+void check_lane_fail(TrainEnv &env) {
+  uint32_t value = env.bench.apb_read(PMR_LANE_FAIL);
+  env.bench.info("LANE_FAIL 0x%08x", value);
+  for (int l = 0; l < dram::kLanes; l++) {
+    unsigned got = PMR_LANE_FAIL_BITS(value, l);
+    unsigned want = env.dram.fail_bits(l);
+    if (got != want)
+      env.fail("lane %d LANE_FAIL bits 0x%02x, DRAM returned 0x%02x wrong", l,
+               got, want);
+  }
+}
+
+// result fields of a failed stage read 0
+void check_failed_fields(TrainEnv &env) {
+  for (int l = 0; l < dram::kLanes; l++) {
+    const train_ref::LaneResult &r = env.seen[l];
+    if (env.cfg.wl_en && !r.wl_ok && r.edge != 0)
+      env.fail("lane %d failed leveling with WL_EDGE %d", l, r.edge);
+    if (env.cfg.rd_en && !r.rd_ok &&
+        (r.rd_left != 0 || r.rd_right != 0 || r.rd_center != 0))
+      env.fail("lane %d failed the read eye with fields %d %d %d", l,
+               r.rd_left, r.rd_right, r.rd_center);
+    if (env.cfg.wr_en && !r.wr_ok &&
+        (r.wr_left != 0 || r.wr_right != 0 || r.wr_center != 0))
+      env.fail("lane %d failed the write eye with fields %d %d %d", l,
+               r.wr_left, r.wr_right, r.wr_center);
+  }
+}
+
+void expect_sticky(TrainEnv &env, uint32_t bit, const char *name) {
+  uint32_t sticky = env.bench.apb_read(PMR_STICKY);
+  if (!(sticky & bit)) env.fail("STICKY 0x%03x without %s", sticky, name);
+}
+
+void random_starts(TrainEnv &env) {
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    env.cfg.start[pi] = int(env.bench.rng() % 128);
+}
+
+void clear_faults(TrainEnv &env) {
+  for (auto &d : env.dram.lane) {
+    d.feedback_stuck = -1;
+    d.dq_stuck_bit = -1;
+  }
+}
+
 }  // namespace
 
 // TESTS
@@ -542,6 +633,179 @@ PMR_TEST(seeds) {
     env.configure();
     env.start_boot();
     env.check(env.wait_done());
+  }
+  return env.finish();
+}
+
+// FAILURE PATHS
+
+// One lane's feedback is stuck at 0, then at 1, so it never shows an edge.
+// Its write interpolators are read back once leveling is over, because the
+// write eye moves write DQ again.
+PMR_TEST(wl_no_edge) {
+  TrainEnv env(args.seed, default_ctrl());
+  Bench &b = env.bench;
+  b.power_on();
+  for (int run = 0; run < 2; run++) {
+    env.dram.randomize(16, 40, 16, 40);
+    clear_faults(env);
+    int bad = int(b.rng() % dram::kLanes);
+    env.dram.lane[bad].feedback_stuck = run;
+    random_starts(env);
+    b.info("run %d: lane %d feedback stuck at %d", run, bad, run);
+    env.configure();
+    clear_lane_fail(env);
+
+    // codes once leveling is over
+    bool taken = false;
+    uint32_t state_seen = 0;
+    CodeSnapshot wdqs[dram::kLanes], wdq[dram::kLanes];
+    uint32_t lane_rd[dram::kLanes], lane_wr[dram::kLanes];
+    env.on_state = [&](uint32_t state) {
+      if (taken || state <= PMR_BOOT_WL || state == PMR_BOOT_DONE) return;
+      taken = true;
+      state_seen = state;
+      for (int l = 0; l < dram::kLanes; l++) {
+        wdqs[l] = snapshot(env, dram::pi_wdqs(l));
+        wdq[l] = snapshot(env, dram::pi_wdq(l));
+        lane_rd[l] = b.apb_read(PMR_LANE_RD(l));
+        lane_wr[l] = b.apb_read(PMR_LANE_WR(l));
+      }
+    };
+    env.start_boot();
+    env.check(env.wait_done());
+    env.on_state = nullptr;
+    if (!taken || state_seen != PMR_BOOT_RDEYE) {
+      env.fail("run %d: no STATUS read in RDEYE (state %u)", run, state_seen);
+      continue;
+    }
+
+    expect_sticky(env, PMR_STK_WL_FAIL, "WL_FAIL");
+    if (env.seen[bad].wl_ok) env.fail("lane %d WL_OK set", bad);
+    check_failed_fields(env);
+    check_lane_fail(env);
+    for (int l = 0; l < dram::kLanes; l++) {
+      bool ok = lane_wr[l] & PMR_LANE_WL_OK;
+      int edge = PMR_LANE_WL_EDGE(lane_rd[l]);
+      if (l == bad) {
+        if (ok || edge != 0)
+          env.fail("after WL: lane %d LANE_RD 0x%08x LANE_WR 0x%08x", l,
+                   lane_rd[l], lane_wr[l]);
+        check_parked(env, "after WL", dram::pi_wdqs(l), wdqs[l],
+                     env.cfg.start[dram::pi_wdqs(l)]);
+        check_parked(env, "after WL", dram::pi_wdq(l), wdq[l],
+                     env.cfg.start[dram::pi_wdq(l)]);
+      } else if (!ok || edge != env.seen[l].edge) {
+        env.fail("after WL: lane %d LANE_RD 0x%08x LANE_WR 0x%08x, edge %d", l,
+                 lane_rd[l], lane_wr[l], env.seen[l].edge);
+      } else {
+        check_parked(env, "after WL", dram::pi_wdqs(l), wdqs[l], edge);
+        check_parked(env, "after WL", dram::pi_wdq(l), wdq[l],
+                     (edge + 32) % 128);
+      }
+    }
+    int wdqs_bad = dram::pi_wdqs(bad);
+    check_parked(env, "end", wdqs_bad, snapshot(env, wdqs_bad),
+                 env.cfg.start[wdqs_bad]);
+  }
+  return env.finish();
+}
+
+// An empty read eye on one lane, then an empty write eye on another. The
+// empty read eye leaves read DQS off the eye, so that lane's write eye is
+// empty as well.
+PMR_TEST(eye_none) {
+  TrainEnv env(args.seed, default_ctrl());
+  Bench &b = env.bench;
+  b.power_on();
+  for (int run = 0; run < 2; run++) {
+    bool read = run == 0;
+    env.dram.randomize(16, 40, 16, 40);
+    clear_faults(env);
+    int bad = int(b.rng() % dram::kLanes);
+    if (read)
+      env.dram.lane[bad].rd_width = 0;
+    else
+      env.dram.lane[bad].wr_width = 0;
+    random_starts(env);
+    b.info("run %d: lane %d %s eye empty", run, bad, read ? "read" : "write");
+    env.configure();
+    clear_lane_fail(env);
+    env.start_boot();
+    env.check(env.wait_done());
+
+    const train_ref::LaneResult &r = env.seen[bad];
+    expect_sticky(env, PMR_STK_EYE_FAIL, "EYE_FAIL");
+    if (r.wr_ok || (read && r.rd_ok))
+      env.fail("lane %d RD_OK %d WR_OK %d", bad, r.rd_ok, r.wr_ok);
+    if (!r.wl_ok) env.fail("lane %d failed leveling", bad);
+    check_failed_fields(env);
+    check_lane_fail(env);
+
+    int rdqs = dram::pi_rdqs(bad);
+    int wdq = dram::pi_wdq(bad);
+    int good_rdqs = read ? env.cfg.start[rdqs] : r.rd_center;
+    check_parked(env, "end", rdqs, snapshot(env, rdqs), good_rdqs);
+    check_parked(env, "end", wdq, snapshot(env, wdq), (r.edge + 32) % 128);
+  }
+  return env.finish();
+}
+
+// A stuck sampler bit fails every read of its lane. Run 0 gives that lane an
+// eye over every point, so that the stuck bit is its only failing bit. Run 1
+// gives every lane such an eye and sticks DQ0, which also carries the
+// leveling feedback.
+PMR_TEST(stuck_dq) {
+  TrainEnv env(args.seed, default_ctrl());
+  Bench &b = env.bench;
+  b.power_on();
+  for (int run = 0; run < 2; run++) {
+    env.dram.randomize(16, 40, 16, 40);
+    clear_faults(env);
+    int bad = int(b.rng() % dram::kLanes);
+    int bit = run == 0 ? 1 + int(b.rng() % 7) : 0;
+    int value = int(b.rng() & 1);
+    for (int l = 0; l < dram::kLanes; l++) {
+      if (l != bad && run == 0) continue;
+      env.dram.lane[l].rd_width = 200;
+      env.dram.lane[l].wr_width = 200;
+    }
+    env.dram.lane[bad].dq_stuck_bit = bit;
+    env.dram.lane[bad].dq_stuck_value = value;
+    random_starts(env);
+    b.info("run %d: lane %d DQ%d stuck at %d", run, bad, bit, value);
+    env.configure();
+    clear_lane_fail(env);
+    env.start_boot();
+    env.check(env.wait_done());
+
+    const train_ref::LaneResult &r = env.seen[bad];
+    expect_sticky(env, PMR_STK_EYE_FAIL, "EYE_FAIL");
+    if (r.rd_ok || r.wr_ok)
+      env.fail("lane %d RD_OK %d WR_OK %d", bad, r.rd_ok, r.wr_ok);
+    if (bit == 0) {
+      expect_sticky(env, PMR_STK_WL_FAIL, "WL_FAIL");
+      if (r.wl_ok) env.fail("lane %d WL_OK set with DQ0 stuck", bad);
+    }
+    check_failed_fields(env);
+    check_lane_fail(env);
+
+    uint32_t lane_fail = b.apb_read(PMR_LANE_FAIL);
+    for (int l = 0; l < dram::kLanes; l++) {
+      unsigned want = l == bad ? 1u << bit : 0u;
+      if (l != bad && run == 0) continue;
+      if (PMR_LANE_FAIL_BITS(lane_fail, l) != want)
+        env.fail("lane %d LANE_FAIL bits 0x%02x, expected 0x%02x", l,
+                 PMR_LANE_FAIL_BITS(lane_fail, l), want);
+    }
+    int rdqs = dram::pi_rdqs(bad);
+    int wdqs = dram::pi_wdqs(bad);
+    int wdq = dram::pi_wdq(bad);
+    check_parked(env, "end", rdqs, snapshot(env, rdqs), env.cfg.start[rdqs]);
+    check_parked(env, "end", wdqs, snapshot(env, wdqs),
+                 r.wl_ok ? r.edge : env.cfg.start[wdqs]);
+    check_parked(env, "end", wdq, snapshot(env, wdq),
+                 r.wl_ok ? (r.edge + 32) % 128 : env.cfg.start[wdq]);
   }
   return env.finish();
 }
