@@ -659,8 +659,9 @@ error.
    * - 0x0E0
      - LANE_FAIL
      - W1C
-     - failing DQ bits of lane L in ``[8L+7:8L]``, set by every read that
-       retires with a mismatch on that bit (0)
+     - failing DQ bits of lane L in ``[8L+7:8L]``, set by every MPR or
+       pattern read that retires with a mismatch on that bit; leveling
+       pulses do not set it, and a boot does not clear it (0)
    * - 0x100 to 0x130
      - CODE0 to 12
      - RO

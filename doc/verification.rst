@@ -38,7 +38,8 @@ Models
      - leveling feedback from write DQS against CK/CA with chatter near the
        edge; MPR and pattern data through a read eye and a write eye of
        random center and width, evaluated when the burst is sampled; an
-       application region that training must leave alone
+       application region that training must leave alone; faults of stuck
+       leveling feedback, empty eyes and a stuck sampler bit
    * - controller
      - grants commands with random and long backpressure, returns one burst
        per lane per read at a latency within the arrival window, and can
@@ -117,6 +118,16 @@ Top-level tests
      - ``rst_n`` and ``por_n`` alone in mid-training, APB access after each
    * - ``seeds``
      - random lane skews and eye widths, partial sweeps across the wrap
+   * - ``wl_no_edge``
+     - leveling feedback stuck at 0 or 1 on one lane: WL_FAIL, the lane's
+       write interpolators back on their last-good codes, other lanes
+       trained
+   * - ``eye_none``
+     - an empty read eye and an empty write eye: EYE_FAIL, zero result
+       fields, last-good codes
+   * - ``stuck_dq``
+     - a stuck sampler bit: the lane's eyes fail and LANE_FAIL shows exactly
+       that bit
    * - ``train_rules``
      - the training reference against cases worked by hand
 
