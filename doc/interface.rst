@@ -660,8 +660,10 @@ error.
      - LANE_FAIL
      - W1C
      - failing DQ bits of lane L in ``[8L+7:8L]``, set by every MPR or
-       pattern read that retires with a mismatch on that bit; leveling
-       pulses do not set it, and a boot does not clear it (0)
+       pattern read that retires with a mismatch on that bit, and on all
+       eight bits by a read or leveling pulse whose burst never came; a
+       leveling pulse with its burst sets nothing, and a boot does not
+       clear the register (0)
    * - 0x100 to 0x130
      - CODE0 to 12
      - RO
