@@ -103,6 +103,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | write leveling and both eyes | at most 300,000 cycles | 29,774 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
+| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.81 ns; 53,384 cells, 10,122 flops, 1.036 mm² with the SRAM macro | `make synth` |
 | drift tracking | read DQS within one step of the eye center | not measured, tracker not built | none |
 | fault recovery | detection within two windows | not measured, not built | none |
 
@@ -126,5 +127,11 @@ The tools behind each target are listed in `tools/README.rst`.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
+- Synthesis leaves the three synchronized reset nets and two other nets
+  over their slew and capacitance limits, for buffering in layout. Layout
+  (`make pnr`), its timing at both corners and the equivalence check of the
+  routed netlist have not been run to the end, and the synthesized netlist
+  has not been simulated.
 - Line and branch coverage and formal proofs are not run yet. Only the
-  stepper and builder mutants run in CI.
+  stepper and builder mutants run in CI; `make mutants` runs all 30. Two
+  survivors are waived in the mutant table, each with its reason.
