@@ -163,7 +163,19 @@ not built:
 * a lost tone under drift;
 * application data kept across maintenance windows.
 
-Line and branch coverage and formal proofs are not run yet. Of the 30
-mutants, CI runs those of the stepper and the builder, whose unit
-testbenches catch them quickly. The others each need a rebuild of the
-top-level testbench and run with ``make mutants``.
+Line and branch coverage and formal proofs are not run yet.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults,
+drawn by ``dv/mutants/draw.sh`` across the units, about half in control
+logic. Each row names the test that must catch it. Five rows left the table
+when the training engines were restructured and their lines went away, and
+five new draws replaced them. CI runs the rows of the stepper and the
+builder, whose unit testbenches catch them quickly. The others each need a
+rebuild of the top-level testbench and run with ``make mutants``. The last
+full run killed 28 of 30. The two survivors are waived in the table with
+their reasons: one is equivalent at the ports, and the other removes a
+margin that only a tone faster than ``clk`` can need, which no test at a
+fixed seed hits reliably.
