@@ -14,6 +14,7 @@ module pmr_pi_out (
 );
 
   `include "pmr_defs.vh"
+  `include "pmr_gray.vh"
 
   input clk;
   input por_n;
@@ -25,18 +26,6 @@ module pmr_pi_out (
   output [CODE_W-1:0] pi_code;  // gray
   output pi_update;
   output out_pending;
-
-  // GRAY CONVERSION
-  function [CODE_W-1:0] gray_to_binary;
-    input [CODE_W-1:0] gray;
-    integer bit_index;
-    begin
-      gray_to_binary[CODE_W-1] = gray[CODE_W-1];
-      for (bit_index = CODE_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
-        gray_to_binary[bit_index] = gray_to_binary[bit_index+1] ^ gray[bit_index];
-      end
-    end
-  endfunction
 
   // SYNCHRONIZERS
   wire step_req_sync;

@@ -32,6 +32,7 @@ module pmr_stepper (
 );
 
   `include "pmr_defs.vh"
+  `include "pmr_gray.vh"
 
   input clk;
   input rst_n;
@@ -79,18 +80,6 @@ module pmr_stepper (
   localparam RECOVER_CYCLES = 2'd3;
 
   localparam HALF_TURN = 7'd64;  // shorter way up when the distance is at most this
-
-  // GRAY CONVERSION
-  function [CODE_W-1:0] gray_to_binary;
-    input [CODE_W-1:0] gray;
-    integer bit_index;
-    begin
-      gray_to_binary[CODE_W-1] = gray[CODE_W-1];
-      for (bit_index = CODE_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
-        gray_to_binary[bit_index] = gray_to_binary[bit_index+1] ^ gray[bit_index];
-      end
-    end
-  endfunction
 
   // REGISTERS
   reg [MOVE_W-1:0] move_state_q;
