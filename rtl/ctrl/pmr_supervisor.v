@@ -160,6 +160,8 @@ module pmr_supervisor (
   wire lost_rise;
   wire sweep_go;
   wire move_go;
+  wire in_phase;
+  wire phase_end;  // START or a training state has ended and settled
   wire cal_fin;
   wire lb_fin;
   wire long_fin;
@@ -171,10 +173,13 @@ module pmr_supervisor (
   assign hand_ok = all_settled & ~cal_busy & ~abort_q;
   assign settle_ok = all_settled & (tp_idle | (state_q == BOOT_START));
   assign in_cal = (state_q == BOOT_TONE) | (state_q == BOOT_CAL) | (state_q == BOOT_FINE);
+  assign in_phase = (state_q == BOOT_START) | (state_q == BOOT_WL) | (state_q == BOOT_RDEYE) |
+      (state_q == BOOT_WREYE);
   assign lost_abort = in_cal & tm_lost;
   assign lost_rise = tm_lost & ~lost_q;
   assign sweep_go = (state_q == BOOT_CAL) & (seq_q == SEQ_HAND) & hand_ok & ~tm_lost;
   assign move_go = (state_q == BOOT_START) & (seq_q == SEQ_HAND) & hand_ok;
+  assign phase_end = in_phase & (seq_q == SEQ_SETTLE) & settle_ok;
   assign cal_fin = cal_seen_q | cal_done;
   assign lb_fin = lb_seen_q | lb_done;
   assign long_fin = long_seen_q | tm_long_done;
@@ -260,6 +265,10 @@ module pmr_supervisor (
       if (lost_abort) begin
         state_q <= BOOT_START;
         seq_q   <= SEQ_HAND;
+      end else if (phase_end) begin
+        save_q  <= 1'b1;
+        state_q <= next_train;
+        seq_q   <= (next_train == BOOT_FINISH) ? SEQ_SETTLE : SEQ_HAND;
       end else begin
         case (state_q)
           BOOT_IDLE, BOOT_DONE: begin
@@ -320,10 +329,6 @@ module pmr_supervisor (
               if (done_pend_d == {PI_NUM{1'b0}}) begin
                 seq_q <= SEQ_SETTLE;
               end
-            end else if (settle_ok) begin
-              save_q  <= 1'b1;
-              state_q <= next_train;
-              seq_q   <= (next_train == BOOT_FINISH) ? SEQ_SETTLE : SEQ_HAND;
             end
           end
 
@@ -339,10 +344,6 @@ module pmr_supervisor (
               if (wl_done) begin
                 seq_q <= SEQ_SETTLE;
               end
-            end else if (settle_ok) begin
-              save_q  <= 1'b1;
-              state_q <= next_train;
-              seq_q   <= (next_train == BOOT_FINISH) ? SEQ_SETTLE : SEQ_HAND;
             end
           end
 
@@ -359,10 +360,6 @@ module pmr_supervisor (
               if (eye_done) begin
                 seq_q <= SEQ_SETTLE;
               end
-            end else if (settle_ok) begin
-              save_q  <= 1'b1;
-              state_q <= next_train;
-              seq_q   <= (next_train == BOOT_FINISH) ? SEQ_SETTLE : SEQ_HAND;
             end
           end
 
