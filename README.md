@@ -103,7 +103,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | write leveling and both eyes | at most 300,000 cycles | 29,774 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.81 ns; 53,384 cells, 10,122 flops, 1.036 mm² with the SRAM macro | `make synth` |
+| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.70 ns; 53,368 cells, 10,122 flops, 1.035 mm² with the SRAM macro | `make synth` |
 | mutants | every one killed, at most two waived | 28 of 30 killed, 2 waived with reasons | `make mutants` |
 | drift tracking | read DQS within one step of the eye center | not measured, tracker not built | none |
 | fault recovery | detection within two windows | not measured, not built | none |
