@@ -294,6 +294,113 @@ and then pulses ``save_work`` and ``save_good`` for all 13. FINISH waits
 until every stepper is settled and the command port is idle before it
 raises ``init_done``.
 
+Mission and recovery contracts
+------------------------------
+
+The mission part adds the drift tracker (``pmr_drift_tracker`` and the
+units under it, among them the window protocol) and splits the supervisor
+into the boot sequencer (``pmr_boot_seq``) and the error supervisor
+(``pmr_recovery``). Ownership of the steppers is set per interpolator
+(``own_sel``, owner codes ``OWN_*`` of the shared include file), so a lane
+can be retrained while the tracker owns the others. The command port has
+three owners (``tp_sel``: leveling, eye trainer, tracker). Within a window
+the tracker owns the port first. When its own work is done and its lanes
+are back on their working codes, it gives the rest of the window to the
+error supervisor as a slot, and closes the window once the slot is done.
+
+The signals between these units are fixed below. Pulses are one cycle
+wide. Lane vectors carry lane L in bit L.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 48
+
+   * - signal
+     - from
+     - to
+     - meaning
+   * - ``maint_req``
+     - tracker
+     - port
+     - window request, by the window protocol of the interface note
+   * - ``win_open``
+     - tracker
+     - all
+     - level, ``maint_req`` and ``maint_ack`` both high
+   * - ``win_drop``
+     - tracker
+     - supervisor, registers
+     - pulse, ``maint_ack`` fell while ``maint_req`` was high; every
+       engine stops issuing moves and commands and drains the port
+   * - ``win_slot_req``
+     - supervisor
+     - tracker
+     - level, the supervisor wants a slot in the next window
+   * - ``win_slot_go``
+     - tracker
+     - supervisor
+     - pulse, the slot starts; the port is idle and owned by the
+       supervisor until ``win_slot_done``
+   * - ``win_slot_done``
+     - supervisor
+     - tracker
+     - pulse, the slot has ended with its lanes parked and the port idle
+   * - ``rc_track_lanes``
+     - supervisor
+     - tracker
+     - lanes whose edges the tracker probes and whose working codes it
+       moves; the center check runs on every lane
+   * - ``rc_wide_lanes``
+     - supervisor
+     - tracker
+     - lanes probed with the widened span (``RETRY_CFG.SPAN``)
+   * - ``rc_trk_abort``
+     - supervisor
+     - tracker
+     - pulse, window watchdog expiry; the tracker aborts its walks,
+       drains the port, returns its lanes to their working codes and ends
+       the window
+   * - ``trk_center_valid``, ``trk_center_pass``
+     - tracker
+     - supervisor, registers
+     - pulse once per window after the center checks, with the pass flag
+       of every lane
+   * - ``trk_fail``, ``trk_fail_lanes``
+     - tracker
+     - supervisor
+     - pulse, a tracking step of these lanes failed (a parity error on a
+       lookup); the lane's codes did not move
+   * - ``wl_lanes``, ``wl_wide``, ``wl_abort``
+     - supervisor
+     - leveling engine
+     - lanes to level at the next ``wl_start``; widened run (full circle,
+       ``RETRY_CFG.WL_VOTES``); pulse that ends a run early with no result
+       and no ``WL_FAIL``, after the port has drained
+   * - ``eye_lanes``, ``eye_wide``, ``eye_abort``
+     - supervisor
+     - eye trainer
+     - as for leveling, widened is full circle with ``RETRY_CFG.READS``
+   * - ``eye_slice``, ``eye_pause``, ``eye_resume``
+     - supervisor, eye trainer
+     - eye trainer, supervisor
+     - in mission a run stops after ``eye_slice`` sweep points (0 for no
+       limit), exits MPR mode, parks its lanes on their last-good codes and
+       pulses ``eye_pause``; ``eye_resume`` continues it in a later slot
+   * - ``mv_abort``
+     - owner of the move port
+     - stepper
+     - pulse, the move in progress ends after its launched steps have
+       landed, with neither ``mv_done`` nor ``mv_err``
+   * - ``lane_fallback``
+     - registers
+     - supervisor
+     - level, ``LANE_FALLBACK``; such a lane is not retrained
+       automatically
+   * - ``ev_*``
+     - units
+     - registers
+     - pulses that set the sticky bits of the interface note, one per bit
+
 Drift tracking
 --------------
 

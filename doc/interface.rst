@@ -462,8 +462,39 @@ all eight DQ bits of the lane as failing.
 Mission
 -------
 
-``maint_req`` stays low in this release, because drift tracking is not
-built. ``maint_ack`` is used only by the window rule above.
+After ``init_done`` rises the block tracks drift in maintenance windows,
+when ``TRK_CFG.TRACK_EN`` is set. The controller keeps application traffic
+away from the DRAM until ``init_done`` is high, and while a window is open
+or requested (``maint_req`` or ``maint_ack`` high).
+
+Window protocol
+~~~~~~~~~~~~~~~
+
+* The block raises ``maint_req`` every ``WINDOW_INTERVAL`` cycles, counted
+  from one rise of ``maint_req`` to the next, however long the controller
+  takes to grant. A window that is still open when the next one is due
+  delays the next rise until it has ended.
+* The controller raises ``maint_ack`` to open the window and must hold it
+  until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
+  not raise ``maint_req`` again before it has seen ``maint_ack`` low.
+* The block drops ``maint_req`` only when every stepper is settled, no
+  strobe is pending, the command port is idle and no read is in flight.
+* Mission probes and pattern writes use the reserved DRAM location of the
+  PAT_WRITE and PAT_READ commands.
+* If ``maint_ack`` falls while ``maint_req`` is high, the block issues no
+  further update or command, raises the sticky bit ``WIN_DROP``, drops
+  ``maint_req`` and raises it again at once for a restore window. The
+  restore window sends the exit commands of any mode that may have been
+  left entered (MPR_EXIT, WL_EXIT), then returns every interpolator to its
+  working code and does nothing else. Tracking resumes in the window after
+  that.
+
+Tracking
+~~~~~~~~
+
+Every window runs the center check of every lane: reads at the working
+read DQS and write DQ codes. The lanes that are tracked also have their
+eye edges probed and their working codes moved, by the rules below.
 
 Resets
 ------
@@ -549,7 +580,9 @@ error.
    * - 0x004
      - CTRL
      - RW
-     - [0] BOOT, write 1 to start a boot, reads 0; [8] WL_EN (1);
+     - [0] BOOT, write 1 to start a boot, reads 0; [1] RETRAIN, write 1
+       to retrain the lanes in RETRAIN_LANES in mission, reads 0; [7:4]
+       RETRAIN_LANES, reads 0; [8] WL_EN (1);
        [9] RDEYE_EN (1); [10] WREYE_EN (1)
    * - 0x008
      - STATUS
@@ -561,8 +594,9 @@ error.
      - STICKY
      - W1C
      - [0] BOOT_DONE; [1] TONE_BAND; [2] TONE_RATIO; [3] TONE_LOST;
-       [4] TABLE_FAIL; [5] PARITY; [6] PROTO; [7] WL_FAIL; [8] EYE_FAIL
-       (all 0). An event in the cycle of a clearing write keeps its bit set.
+       [4] TABLE_FAIL; [5] PARITY; [6] PROTO; [7] WL_FAIL; [8] EYE_FAIL;
+       [9] WDOG; [10] RETRY; [11] FALLBACK; [12] LANE_FAULT; [13]
+       WIN_DROP; [14] RETRAIN_OK; [15] RECAL_REFUSED (all 0). An event in the cycle of a clearing write keeps its bit set.
    * - 0x010
      - IRQ_EN
      - RW
@@ -647,6 +681,43 @@ error.
      - RW
      - [6:0] SWEEP_FIRST (0); [15:8] SWEEP_COUNT (128), 0 acts as 1 and
        values above 128 as 128
+   * - 0x08C
+     - TRK_CFG
+     - RW
+     - [0] TRACK_EN (0); [1] RECOVER_EN, automatic retrain of a faulty
+       lane (1); [7:4] SPAN, probe points either side of an edge (2);
+       [11:8] TRK_READS, reads per probe point in a window (1), 0 acts as
+       1; [15:12] EDGE_SET, bit 0 read left, 1 read right, 2 write left,
+       3 write right (0xF); [23:16] HYST in phase units (32, 1/16 step);
+       [27:24] ACC, accumulation depth of the pass fractions (4)
+   * - 0x090
+     - TRK_INTERVAL
+     - RW
+     - [15:0] WINDOW_INTERVAL, cycles from one ``maint_req`` rise to the
+       next (1,000)
+   * - 0x094
+     - TRK_STATUS
+     - RO
+     - [15:0] WINDOWS, windows ended since ``init_done`` rose, wrapping;
+       [23:16] WIN_LEN_MAX, longest window in cycles from the rise of
+       ``maint_ack`` to the fall of ``maint_req``, saturating at 255
+   * - 0x098
+     - RETRY_CFG
+     - RW
+     - [1:0] RETRY_MAX (3); [11:8] WL_VOTES of a widened leveling (9);
+       [15:12] READS of a widened eye (8); [19:16] SPAN of a widened
+       tracking probe (4)
+   * - 0x0A0 to 0x0B8
+     - WDOG0 to 6
+     - RW
+     - [23:0] cycle budget of watchdog n: 0 calibration sweep and build
+       (0xFFFFFF), 1 tone check (0x040000), 2 write leveling (0x100000),
+       3 eye trainer (0x100000), 4 tracker window (0x001000), 5 command
+       port (0x000400), 6 stepper move (0x004000)
+   * - 0x0BC
+     - WDOG_STATUS
+     - W1C
+     - [6:0] watchdog n has expired (0)
    * - 0x0C0 to 0x0CC
      - LANE_RD0 to 3
      - RO
@@ -664,6 +735,27 @@ error.
        eight bits by a read or leveling pulse whose burst never came; a
        leveling pulse with its burst sets nothing, and a boot does not
        clear the register (0)
+   * - 0x0E4
+     - LANE_STATE
+     - RO
+     - [3:0] TRACKED; [7:4] FAULTY, center check failed in two windows in
+       a row and not yet recovered; [11:8] RETRAINING; [15:12]
+       CENTER_FAIL, center check failed in the last window
+   * - 0x0E8
+     - LANE_FALLBACK
+     - W1C
+     - [3:0] lane has fallen back to its last-good codes and is left out
+       of automatic retrains until its bit is cleared (0)
+   * - 0x0EC
+     - PI_FALLBACK
+     - W1C
+     - [12:0] interpolator has fallen back to its last-good code (0)
+   * - 0x0F0
+     - RECOV_STATUS
+     - RO
+     - [2:0] RECOV_STATE; [5:4] RECOV_LANE; [9:8] ATTEMPT; [23:16]
+       DETECT, windows from the first failed center check of the last
+       fault to its ``LANE_FAULT``
    * - 0x100 to 0x130
      - CODE0 to 12
      - RO
@@ -673,6 +765,12 @@ error.
      - WORK0 to 12
      - RO
      - [6:0] working index; [14:8] last-good index
+   * - 0x180 to 0x18C
+     - TRK_EDGE0 to 3
+     - RO
+     - tracked edge estimates of lane L in 1/4 step relative to the
+       working index of their interpolator, signed: [7:0] read left;
+       [15:8] read right; [23:16] write left; [31:24] write right
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO

@@ -31,11 +31,36 @@ localparam MV_WORK = 2'd2;          // back to the working code
 localparam MV_GOOD = 2'd3;          // back to the last-good code
 
 // STEPPER OWNERS
-localparam OWN_W = 2;
-localparam OWN_SUP = 2'd0;
-localparam OWN_CAL = 2'd1;
-localparam OWN_WL = 2'd2;
-localparam OWN_EYE = 2'd3;
+localparam OWN_W = 3;
+localparam OWN_SUP = 3'd0;          // boot sequencer and recovery moves
+localparam OWN_CAL = 3'd1;
+localparam OWN_WL = 3'd2;
+localparam OWN_EYE = 3'd3;
+localparam OWN_TRK = 3'd4;          // drift tracker
+
+// COMMAND PORT OWNERS
+localparam TP_SEL_W = 2;
+localparam TP_SEL_WL = 2'd0;
+localparam TP_SEL_EYE = 2'd1;
+localparam TP_SEL_TRK = 2'd2;
+
+// TRACKED EDGES OF A LANE, as bits of the edge set
+localparam TRK_EDGE_NUM = 4;
+localparam EDGE_RD_LEFT = 0;
+localparam EDGE_RD_RIGHT = 1;
+localparam EDGE_WR_LEFT = 2;
+localparam EDGE_WR_RIGHT = 3;
+
+// WATCHDOGS, as bits of WDOG_STATUS
+localparam WDOG_NUM = 7;
+localparam WDOG_CAL = 0;            // calibration sweep and table build
+localparam WDOG_TONE = 1;           // tone checks
+localparam WDOG_WL = 2;             // write leveling
+localparam WDOG_EYE = 3;            // eye trainer
+localparam WDOG_WIN = 4;            // tracker window
+localparam WDOG_PORT = 5;           // command port
+localparam WDOG_STEP = 6;           // stepper moves
+localparam WDOG_W = 24;
 
 // SETTLE
 localparam SETTLE_W = 8;

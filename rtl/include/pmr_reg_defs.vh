@@ -26,9 +26,20 @@ localparam REG_PARITY_PI = 12'h05C;
 localparam REG_TRN_CFG = 12'h080;
 localparam REG_TRN_LAT = 12'h084;
 localparam REG_SWEEP = 12'h088;
+localparam REG_TRK_CFG = 12'h08C;
+localparam REG_TRK_INTERVAL = 12'h090;
+localparam REG_TRK_STATUS = 12'h094;
+localparam REG_RETRY_CFG = 12'h098;
+localparam REG_WDOG0 = 12'h0A0;         // one per watchdog, 0x0A0 to 0x0B8
+localparam REG_WDOG_STATUS = 12'h0BC;
 localparam REG_LANE_RD0 = 12'h0C0;      // one per lane, 0x0C0 to 0x0CC
 localparam REG_LANE_WR0 = 12'h0D0;      // one per lane, 0x0D0 to 0x0DC
 localparam REG_LANE_FAIL = 12'h0E0;
+localparam REG_LANE_STATE = 12'h0E4;
+localparam REG_LANE_FALLBACK = 12'h0E8;
+localparam REG_PI_FALLBACK = 12'h0EC;
+localparam REG_RECOV_STATUS = 12'h0F0;
+localparam REG_TRK_EDGE0 = 12'h180;     // one per lane, 0x180 to 0x18C
 localparam REG_CODE0 = 12'h100;         // one per interpolator, 0x100 to 0x130
 localparam REG_WORK0 = 12'h140;         // one per interpolator, 0x140 to 0x170
 localparam REG_TBL_ENTRY0 = 12'h800;    // one per index, 0x800 to 0x9FC
@@ -37,6 +48,8 @@ localparam PMR_ID_VALUE = 32'h504D_5201;
 
 // CTRL
 localparam CTRL_BOOT = 0;
+localparam CTRL_RETRAIN = 1;
+localparam CTRL_RETRAIN_LANES_LSB = 4;  // [7:4]
 localparam CTRL_WL_EN = 8;
 localparam CTRL_RDEYE_EN = 9;
 localparam CTRL_WREYE_EN = 10;
@@ -50,7 +63,7 @@ localparam STATUS_TONE_LOST = 10;
 localparam STATUS_TONE_OK = 11;
 
 // STICKY AND IRQ_EN
-localparam STICKY_W = 9;
+localparam STICKY_W = 16;
 localparam STK_BOOT_DONE = 0;
 localparam STK_TONE_BAND = 1;
 localparam STK_TONE_RATIO = 2;
@@ -60,6 +73,28 @@ localparam STK_PARITY = 5;
 localparam STK_PROTO = 6;
 localparam STK_WL_FAIL = 7;
 localparam STK_EYE_FAIL = 8;
+localparam STK_WDOG = 9;
+localparam STK_RETRY = 10;
+localparam STK_FALLBACK = 11;
+localparam STK_LANE_FAULT = 12;
+localparam STK_WIN_DROP = 13;
+localparam STK_RETRAIN_OK = 14;
+localparam STK_RECAL_REFUSED = 15;
+
+// TRK_CFG
+localparam TRK_EN = 0;
+localparam TRK_RECOVER_EN = 1;
+localparam TRK_SPAN_LSB = 4;            // [7:4]
+localparam TRK_READS_LSB = 8;           // [11:8]
+localparam TRK_EDGE_SET_LSB = 12;       // [15:12]
+localparam TRK_HYST_LSB = 16;           // [23:16]
+localparam TRK_ACC_LSB = 24;            // [27:24]
+
+// RETRY_CFG
+localparam RETRY_MAX_LSB = 0;           // [1:0]
+localparam RETRY_WL_VOTES_LSB = 8;      // [11:8]
+localparam RETRY_READS_LSB = 12;        // [15:12]
+localparam RETRY_SPAN_LSB = 16;         // [19:16]
 
 // BOOT STATES, as read in STATUS
 localparam BOOT_IDLE = 5'd0;
@@ -91,3 +126,20 @@ localparam LAT_MAX_RST = 8'd32;
 localparam WR_LAT_RST = 8'd8;
 localparam SWEEP_FIRST_RST = 7'd0;
 localparam SWEEP_COUNT_RST = 8'd128;
+localparam TRK_SPAN_RST = 4'd2;
+localparam TRK_READS_RST = 4'd1;
+localparam TRK_EDGE_SET_RST = 4'hF;
+localparam TRK_HYST_RST = 8'd32;        // 1/16 step in phase units
+localparam TRK_ACC_RST = 4'd4;
+localparam TRK_INTERVAL_RST = 16'd1000;
+localparam RETRY_MAX_RST = 2'd3;
+localparam RETRY_WL_VOTES_RST = 4'd9;
+localparam RETRY_READS_RST = 4'd8;
+localparam RETRY_SPAN_RST = 4'd4;
+localparam WDOG_CAL_RST = 24'hFF_FFFF;
+localparam WDOG_TONE_RST = 24'h04_0000;
+localparam WDOG_WL_RST = 24'h10_0000;
+localparam WDOG_EYE_RST = 24'h10_0000;
+localparam WDOG_WIN_RST = 24'h00_1000;
+localparam WDOG_PORT_RST = 24'h00_0400;
+localparam WDOG_STEP_RST = 24'h00_4000;
