@@ -339,7 +339,8 @@ Training commands
 
 The block is the only issuer of training commands. ``trn_req`` and
 ``trn_cmd`` stay unchanged from the cycle ``trn_req`` rises until the command
-is taken in a cycle with ``trn_gnt`` high.
+is taken in a cycle with ``trn_gnt`` high. The one exception is a command
+withdrawn when a maintenance window closes early (section Mission).
 
 .. list-table::
    :header-rows: 1
@@ -467,34 +468,272 @@ when ``TRK_CFG.TRACK_EN`` is set. The controller keeps application traffic
 away from the DRAM until ``init_done`` is high, and while a window is open
 or requested (``maint_req`` or ``maint_ack`` high).
 
+Tracking is enabled in a cycle when ``init_done`` and ``TRACK_EN`` are
+both high. The interpolators of mission are the read DQS and the write DQ of
+each lane. The read DQS of lane L is tracked when L is set in
+``LANE_STATE.TRACKED`` and ``RD_OK`` of the lane is set, and its write DQ
+when L is tracked and ``WR_OK`` is set. Without a retrain in progress every
+lane is tracked.
+
 Window protocol
 ~~~~~~~~~~~~~~~
 
-* The block raises ``maint_req`` every ``WINDOW_INTERVAL`` cycles, counted
-  from one rise of ``maint_req`` to the next, however long the controller
-  takes to grant. A window that is still open when the next one is due
-  delays the next rise until it has ended.
+* The first rise of ``maint_req`` comes ``WINDOW_INTERVAL`` cycles after the
+  first cycle in which tracking is enabled. Each later rise comes
+  ``WINDOW_INTERVAL`` cycles after the previous one (a rise at edge t is
+  followed by a rise at edge t + ``WINDOW_INTERVAL``), however long the
+  controller takes to grant. A rise that falls due while a window is still
+  requested or open, or before ``maint_ack`` has been seen low after the
+  last window, is delayed until the first edge at which both hold again. A
+  ``WINDOW_INTERVAL`` of 0 acts as 1.
 * The controller raises ``maint_ack`` to open the window and must hold it
   until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
   not raise ``maint_req`` again before it has seen ``maint_ack`` low.
 * The block drops ``maint_req`` only when every stepper is settled, no
   strobe is pending, the command port is idle and no read is in flight.
+  The two exceptions are an early drop of ``maint_ack`` and the fall of
+  ``init_done``, below.
 * Mission probes and pattern writes use the reserved DRAM location of the
   PAT_WRITE and PAT_READ commands.
-* If ``maint_ack`` falls while ``maint_req`` is high, the block issues no
-  further update or command, raises the sticky bit ``WIN_DROP``, drops
-  ``maint_req`` and raises it again at once for a restore window. The
-  restore window sends the exit commands of any mode that may have been
-  left entered (MPR_EXIT, WL_EXIT), then returns every interpolator to its
-  working code and does nothing else. Tracking resumes in the window after
-  that.
+* The controller must not grant a command (``trn_gnt``) in a cycle in which
+  ``maint_ack`` is low while ``init_done`` is high.
+* A window requested or granted runs to its end when ``TRACK_EN`` is
+  cleared. No new window is requested while tracking is disabled.
+* When ``init_done`` falls (a new boot), ``maint_req`` falls at the next
+  edge, a waiting command is withdrawn as below, and the window ends with
+  no further command, move or register update from the tracker.
 
-Tracking
+Early drop and restore window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An early drop is an edge at which ``maint_ack`` is low while ``maint_req``
+is high and ``maint_ack`` was high at the edge before. From that edge the
+block sends no further command and starts no move of its own until the
+restore window is granted, and no strobe can rise because the window is
+closed. ``WIN_DROP`` is raised, ``maint_req`` is low for exactly one cycle
+and then rises again for the restore window. This rise counts as a rise for
+the interval.
+
+A command that is waiting for its grant when ``maint_ack`` falls is
+withdrawn. This is the one exception to the rule that ``trn_req`` is held
+until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
+low, and the command is never sent. Reads already taken retire by the
+arrival-window rules, and their results are discarded.
+
+The restore window first waits until no read is in flight. It then sends
+MPR_EXIT when an MPR_ENTER has been taken with no MPR_EXIT taken after it,
+and WL_EXIT likewise for WL_ENTER. It moves every interpolator that the
+tracker owns back to its working code (``MV_WORK``), which is a raw move
+with no table lookup, and ends. It sends no other command and updates no
+working code or estimate. A step that was launched but not strobed when the
+window closed is strobed first, as soon as the restore window opens. An
+early drop of the restore window leads to another restore window.
+
+Window content
+~~~~~~~~~~~~~~
+
+A tracking window has a number n, the count of tracking windows that
+ended without an early drop since tracking was last enabled (the first
+window has n = 0). A dropped or restore window leaves n unchanged, so the
+next tracking window repeats its number. A window cut short by the window
+watchdog (``WDOG4``) counts as dropped for n and for the estimates. It
+needs no restore window, because the block returns its interpolators to
+their working codes before it ends that window. Every command below
+carries 0 in ``trn_cmd[7:4]`` except pattern writes and reads, whose
+pattern select is given. A step ends only when every move of it has ended, every stepper is
+settled and the command port is idle. A tracking window runs these steps in
+order.
+
+#. Moves. Every tracked interpolator whose decision (below) is a move gets
+   a linear move to its new index (``MV_LIN``), all at once.
+#. Center check. One PAT_WRITE of pattern ``c = n mod 4`` and one PAT_READ
+   of pattern c. A lane passes its center check when that read passes (the
+   64 DQ bits and the DQS pattern match). Every lane is checked.
+#. Saves. In every lane that passed, each interpolator that completed its
+   move in step 1 has its working and last-good codes set to the new code.
+   A lane that failed keeps its working codes, and its interpolators return
+   to them in steps 6 and 8.
+#. Out. Every read DQS that probes a read edge in this window moves to its
+   first read probe point and every write DQ that probes a write edge to its
+   first write probe point, all at once, by raw moves (``MV_RAW``) to the
+   raw codes of the table entries.
+#. Read probes. For k = 0, 1, ... up to the largest point count of the read
+   edges probed: read DQS interpolators with a point k move to it (raw move),
+   then ``TRK_READS`` PAT_READs of pattern c are sent.
+#. Read return. Every tracked read DQS moves to its working code
+   (``MV_WORK``). One that is already there ends its move at once.
+#. Write probes. For k = 0, 1, ... up to the largest point count of the write
+   edges probed: write DQ interpolators with a point k move to it, then one
+   PAT_WRITE of pattern ``(c + 1 + k) mod 4`` and ``TRK_READS`` PAT_READs of
+   that pattern are sent.
+#. Write return. Every tracked write DQ moves to its working code.
+
+Step 5 is skipped when no read edge is probed, and step 7 when no write
+edge is probed. The window then ends. When a lane has fewer points than
+another, its interpolator stays on its last point until its return. While an interpolator is on a probe point, its ``CODE`` register
+shows the probe's raw code as the index, with residue 0, because a raw move
+carries no index.
+
+Settings
 ~~~~~~~~
 
-Every window runs the center check of every lane: reads at the working
-read DQS and write DQ codes. The lanes that are tracked also have their
-eye edges probed and their working codes moved, by the rules below.
+The fields of ``TRK_CFG`` act with these limits. S is the span of a lane:
+``RETRY_CFG.SPAN`` for a lane that the error supervisor has widened, and
+``TRK_CFG.SPAN`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - acts as
+   * - ``SPAN``, ``RETRY_CFG.SPAN``
+     - 0 acts as 1, values above 4 as 4
+   * - ``TRK_READS`` (R)
+     - 0 acts as 1, values above 2 as 2
+   * - ``ACC``
+     - 0 acts as 1, values above 8 as 8
+   * - ``EDGE_SET``
+     - an edge whose bit is clear is never probed and its estimate is kept
+   * - ``HYST``
+     - as written, in phase units
+
+Phase arithmetic
+~~~~~~~~~~~~~~~~
+
+Every phase is a 16-bit value modulo 2^16 (65,536 units a period). The
+phase of index k of an interpolator is ``ph(k) = (512*k + 16*res_k) mod
+2^16``, with ``res_k`` the signed residue of its table entry (0 for an
+invalid table). ``sd(a)`` is a 16-bit value taken as signed (-32,768 to
+32,767). Index arithmetic is modulo 128. ``x >>> s`` is an arithmetic shift
+of a signed integer, so it rounds toward minus infinity.
+
+Edge estimates
+~~~~~~~~~~~~~~
+
+Each tracked interpolator has two edge estimates, left (toward lower
+phase) and right, each a phase E. A lane is armed when a tracking window is
+prepared with the lane tracked and not yet armed. Arming sets, for the read DQS, ``E_left = (512*RD_LEFT - 256) mod
+2^16`` and ``E_right = (512*RD_RIGHT + 256) mod 2^16``, and the same for
+the write DQ from ``WR_LEFT`` and ``WR_RIGHT``, and clears the history of
+all four edges. A lane is disarmed whenever tracking is disabled or the
+lane is not tracked when a tracking window is prepared.
+
+Windows probe the edges in a fixed rotation by n mod 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n mod 4
+     - edges probed
+   * - 0
+     - read left, write left
+   * - 1
+     - read right
+   * - 2
+     - read left, write right
+   * - 3
+     - read right
+
+An edge is probed in a window when the rotation names it, its bit is set in
+``EDGE_SET``, its interpolator is tracked and the table lookups of its
+points had no parity error.
+
+Probe points
+~~~~~~~~~~~~
+
+With b = ``E >> 9`` (the index at or below the estimate), an edge has
+m = 2S probe points. In order from outside the eye to inside they are the
+indices
+
+* left edge: b - S + 1, b - S + 2, ..., b + S;
+* right edge: b + S, b + S - 1, ..., b - S + 1.
+
+The estimate in use is the one at the start of the window. Points are
+visited from inside to outside, so step k of the probes visits point
+m - 1 - k of this list, and every probe point is taken on the way out.
+
+Window estimate
+~~~~~~~~~~~~~~~
+
+For the point i in the order above (x_i its phase ``ph``), M_i is the sum
+over its R reads of the number of DQ bits of the lane's burst that equal
+the expected pattern. An expired read counts 0. Far outside the eye a bit
+matches by chance half the time, so the count is corrected for chance:
+``G_i = max(0, 2*M_i - 64*R)``, which runs from 0 to 64R. With d = +1 for a
+left edge and -1 for a right edge,
+
+* ``du_i = d * sd(x_{i+1} - x_i)`` for i = 0 to m - 2,
+* ``A = sum over i = 0 to m-2 of (G_i + G_{i+1}) * du_i``,
+* ``s = 6 + R`` (7 for one read, 8 for two),
+* ``W_e = (x_{m-1} - d * ((A + 2^(s-1)) >>> s)) mod 2^16``.
+
+This is the innermost point less the trapezoidal integral of the pass
+fraction ``G/(64R)`` along the probe, the mean position of the fail-to-pass
+transition.
+
+Accumulation
+~~~~~~~~~~~~
+
+Each edge keeps a history of eight slots. When tracking window n ends
+without an early drop, slot ``n mod 8`` of every edge of every tracked
+interpolator takes ``W_e`` and is marked valid if the edge was probed, and
+is marked invalid otherwise. Then, for each such edge, with A' = ``ACC``
+after its limits, the valid slots among ``(n - j) mod 8`` for j = 0 to
+A' - 1 are counted (cnt). When cnt is above 0,
+
+* ``S = sum over those valid slots of sd(slot - E)``,
+* ``E = (E + ((S * Q(cnt) + 2^15) >>> 16)) mod 2^16``,
+
+with Q(1..8) = 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192
+(2^16/cnt rounded to nearest). With cnt = 0 the estimate is kept.
+
+Decision
+~~~~~~~~
+
+A tracking window is prepared after the previous window has ended, or
+after tracking has been enabled for the first window. Preparation arms and
+disarms lanes, makes the decisions from the estimates and the working index
+W of each tracked interpolator as they stand then, and looks up the probe
+points. The commands of a window that is granted before its preparation has
+finished wait for it.
+
+* ``P = ph(W)``.
+* ``C_abs = (E_left + ((E_right - E_left) mod 2^16 >> 1)) mod 2^16``, the
+  center, and ``C = sd(C_abs - P)``.
+* The direction s is +1 when C >= 0 and -1 otherwise.
+* The neighbour V is the first of ``W + s``, ``W + 2s``, ``W + 3s``,
+  ``W + 4s`` whose raw code differs from the raw code of W, or ``W + 4s``
+  when none does. ``D = sd(ph(V) - P)``.
+* The interpolator moves to index ``W + s`` (one index, even when V lies
+  further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
+  integers. Otherwise it stays.
+
+A parity error on a table lookup of the decision (W or one of the four
+neighbours) leaves the interpolator where it is for that window. A parity
+error on the lookup of the linear move itself fails that move, as for any
+move. A parity error on the lookup of a probe point leaves the edge
+unprobed in that window. Each of these raises ``PARITY`` and sets the
+interpolator's bit in ``PARITY_PI``.
+
+Edge register
+~~~~~~~~~~~~~
+
+After the accumulation of each tracking window, each field of
+``TRK_EDGE`` of an armed lane takes
+``clamp((sd(E - 512*W) + 64) >>> 7, -128, 127)``, the estimate in 1/4 step
+relative to the working index W of its interpolator at that time, as a
+signed 8-bit value. Fields of a lane that is not armed keep their value.
+
+Window status
+~~~~~~~~~~~~~
+
+``TRK_STATUS.WINDOWS`` counts the falls of ``maint_req`` after a grant,
+including dropped and restore windows, and is held at 0 while ``init_done``
+is low. ``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
+``maint_req`` and ``maint_ack`` were both high within one window since
+``init_done`` rose, saturating at 255, and is held at 0 while ``init_done``
+is low. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
+last tracking window that reached step 3.
 
 Resets
 ------
@@ -536,7 +775,8 @@ Shared resources
      - requests that can meet
      - outcome
    * - table port
-     - builder write, APB debug read, 13 stepper lookups, engine lookup
+     - builder write, APB debug read, 13 stepper lookups, engine lookup,
+       tracker lookup
      - one access per cycle, in this priority: builder write, debug read,
        lookups in round robin among the requesters; a lookup of an invalid
        table never reaches the SRAM and is answered in the same pipeline
@@ -545,9 +785,9 @@ Shared resources
      - ``mv_ready`` is low until the stepper is idle; the move is taken
        then, and its first update waits for the settle time of the last
    * - command port
-     - engines
-     - one engine owns it at a time (write leveling, then eye training), in
-       boot order
+     - engines and the drift tracker
+     - one owner at a time: write leveling, then eye training, in boot
+       order, and the tracker in mission
    * - ``CTRL.BOOT``
      - a boot write during a boot
      - ignored
@@ -769,8 +1009,9 @@ error.
      - TRK_EDGE0 to 3
      - RO
      - tracked edge estimates of lane L in 1/4 step relative to the
-       working index of their interpolator, signed: [7:0] read left;
-       [15:8] read right; [23:16] write left; [31:24] write right
+       working index of their interpolator, signed, as in section Mission:
+       [7:0] read left; [15:8] read right; [23:16] write left; [31:24]
+       write right (0)
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO
