@@ -308,6 +308,9 @@ shown in ``STATUS.STATE``.
    * - DONE
      - 9
      - ``init_done`` high
+   * - RECHECK
+     - 10
+     - tone check of a recalibration, with ``init_done`` still high
 
 At boot start every table is marked invalid. A tone that fails the short
 check skips CAL and FINE; a tone lost during TONE, CAL or FINE ends
@@ -327,8 +330,8 @@ calibration, as used for fast tests, needs a lower ``QMAX`` to give valid
 tables.
 
 A write of ``CTRL.BOOT`` while a boot is running (``STATUS.BUSY``) is
-ignored. A write in DONE drops ``init_done`` in the next cycle and starts a
-new boot.
+ignored. A write in DONE is a recalibration, which passes through RECHECK
+first (section Errors and recovery).
 
 The calibration boot time, from the ``CTRL.BOOT`` write to the end of FINE,
 must not exceed 2,300,000 tone cycles at a sample count of 16,384. The time
@@ -496,6 +499,365 @@ Every window runs the center check of every lane: reads at the working
 read DQS and write DQ codes. The lanes that are tracked also have their
 eye edges probed and their working codes moved, by the rules below.
 
+Errors and recovery
+-------------------
+
+Every step of a boot and of a mission runs under a watchdog. A step that
+fails is run again with wider settings, on what failed and nothing else.
+When the retries are used up, the interpolators of the step walk back to
+their last-good codes and are marked as fallen back. In mission, a lane
+whose center check fails is taken out of tracking and retrained one window
+at a time, while the other lanes go on tracking.
+
+Working and last-good codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the end of START the working and last-good codes of every interpolator
+become its start code (``WORK`` registers). At the end of every step that
+passes on a lane, the interpolators that the step trains take their new
+codes as working and last-good codes:
+
+* write leveling: write DQS and write DQ;
+* read eye: read DQS;
+* write eye: write DQ;
+* tracking: every move of a working code by the tracker, on the
+  interpolator moved.
+
+A fallback walks an interpolator to its last-good code as a raw code, with
+no table lookup, so a parity error cannot stop it.
+
+Watchdogs
+~~~~~~~~~
+
+Watchdog n counts the cycles of the step it guards and expires when the
+step has lasted ``WDOGn`` cycles without ending (a budget of 0 acts as 1).
+An expiry raises ``WDOG`` and bit n of ``WDOG_STATUS``. The engine of the
+step is aborted, which ends its run with no result field changed and no
+``WL_FAIL`` or ``EYE_FAIL``, once its reads have drained. The step then
+counts as failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - n
+     - counts
+     - on expiry
+   * - 0
+     - in CAL, from the start of the sweep until both the sweep and the
+       table build have ended
+     - the sweep stops; the attempt fails for every interpolator being
+       calibrated
+   * - 1
+     - in TONE and RECHECK, from the short window request to its verdict;
+       in FINE, until the long verdict
+     - TONE, RECHECK: the short window is dropped and the tone check
+       fails. FINE: the attempt fails for every interpolator being
+       calibrated
+   * - 2
+     - from the start of a leveling run to its end
+     - the run stops; the attempt fails on every lane of the run
+   * - 3
+     - from the start or resume of an eye run to its end or pause
+     - the run stops; the attempt fails on every lane of the run
+   * - 4
+     - in mission, from the rise of ``maint_ack`` until the slot starts or
+       the window ends
+     - the tracker ends the window by the abort rule below; the tracking
+       step fails on every tracked lane
+   * - 5
+     - while a command waits for its grant or a read is unretired; it
+       restarts at every grant and every retired read
+     - the owner of the command port is aborted as on its own watchdog
+   * - 6
+     - per interpolator, while a move is in progress (``CODE.BUSY``); it
+       restarts at every new move
+     - the move ends once its launched step has landed; the owner of the
+       interpolator is aborted as on its own watchdog. A move of the boot
+       sequencer or of a fallback ends there and the interpolator stays
+       where it stopped
+
+On a tracker abort the tracker issues no further probe, lets its reads
+drain, returns its lanes to their working codes and ends the window with
+no slot. A command that waits for its grant is never withdrawn, because
+``trn_req`` must stay up until it is taken. After an expiry on a missing
+grant the retry therefore starts once the grant has come and the reads have
+drained. The budget of watchdog 6 must cover the longest walk, 64 steps of
+``SETTLE + 6`` cycles.
+
+Retries
+~~~~~~~
+
+A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
+run and each later attempt is a retry, which raises ``RETRY`` at its start.
+``RECOV_STATUS.ATTEMPT`` shows the attempt of the step in progress, and
+after it ends that of the last step. A retry runs only on what failed, and
+every retry is widened as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 22 30
+
+   * - step
+     - fails on
+     - retry runs on
+     - widened to
+   * - calibration (CAL and FINE)
+     - an interpolator whose table fails a check; every interpolator being
+       calibrated on an expiry of watchdog 0 or 1
+     - the failed interpolators
+     - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
+   * - tone check (TONE, RECHECK)
+     - an expiry of watchdog 1
+     - the short window
+     - not widened
+   * - write leveling
+     - a lane with no edge or a parity error; every lane of the run on an
+       expiry
+     - the failed lanes
+     - 128 points from ``SWEEP_FIRST``, ``RETRY_CFG.WL_VOTES`` votes
+   * - read eye, write eye
+     - a lane with no passing point or a parity error; every lane of the
+       run on an expiry or a dropped window
+     - the failed lanes
+     - 128 points from ``SWEEP_FIRST``, ``RETRY_CFG.READS`` reads per point
+   * - tracking
+     - a lane named by a failed tracking step (a parity error on a
+       lookup); every tracked lane on a tracker abort
+     - the same lane in the next window
+     - probe span ``RETRY_CFG.SPAN``
+
+A calibration retry sweeps all 13 interpolators, because they are measured
+together, but writes only the tables of the failed ones. The tables, valid
+flags and ``FAIL_MONO``, ``FAIL_GAP`` and ``FAIL_SPAN`` bits of the others
+are kept. Each attempt ends in FINE with its own long window check, and a
+table passes only when its checks and that long check pass. ``TABLE_FAIL``
+is raised by every attempt in which a table fails. Band and ratio verdicts
+and a lost tone are verdicts on the tone, not failures of a step. They are
+not retried and end calibration as in the Boot section.
+
+A lane's tracking attempt count returns to 0, and its probe span to
+``SPAN``, after a window in which the lane was tracked and its step did not
+fail.
+
+A retry runs within its boot state, and lanes outside it keep the results
+and codes of their last attempt. The boot time limits of the Boot section
+apply to a boot without retries. START is not retried. A parity error on a start-code move leaves the code
+where it is, as in the Boot section.
+
+Fallback
+~~~~~~~~
+
+After a failure in the last attempt, the interpolators of the failed step
+walk to their last-good codes and are marked in ``PI_FALLBACK``, and
+``FALLBACK`` is raised. A lane whose training or tracking falls back is
+also marked in ``LANE_FALLBACK``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - step
+     - interpolators
+     - what follows
+   * - calibration, tone check in TONE
+     - every interpolator that failed (all 13 after the tone check)
+     - the tables stay invalid, so START walks them to their start codes as
+       raw codes; no lane is marked
+   * - tone check in RECHECK
+     - none
+     - the recalibration is refused (below)
+   * - write leveling
+     - write DQS and write DQ of the lane
+     - the boot goes on; the later training states still train the lane
+   * - read eye, write eye
+     - read DQS, or write DQ, of the lane
+     - as for leveling
+   * - tracking
+     - read DQS and write DQ of the lane
+     - the walk runs in the next slot
+
+The walk takes place in the boot state or slot where the last attempt
+ended. A lane that has fallen back is not tracked from then on, and stays
+on its last-good codes, until a retrain of it passes or a new boot starts.
+``irq`` follows through ``IRQ_EN``.
+
+Fault detection
+~~~~~~~~~~~~~~~
+
+The tracker reports the center check of every lane once per window, in
+every window but a restore window, whether or not the lane is tracked,
+being retrained or fallen back. ``LANE_STATE.CENTER_FAIL`` shows the last
+report. A lane whose center check fails in two reports in a row becomes
+faulty: ``LANE_STATE.FAULTY`` is set and ``LANE_FAULT`` is raised. A
+restore window does not break a row. The rule applies to every lane that is
+neither faulty nor queued for a retrain nor being retrained. A lane stays
+faulty until a retrain of it passes or a new boot starts.
+
+A fault that fails the center check is therefore flagged in the second
+window with a center check after the fault appears, which covers a stuck
+sampler bit and a vanished eye. ``RECOV_STATUS.DETECT`` counts the windows
+opened after the window of the first failed check, up to and including the
+window of ``LANE_FAULT``. It is 1 when no restore window comes between, and
+saturates at 255.
+
+Retrain in mission
+~~~~~~~~~~~~~~~~~~
+
+A lane is queued for a retrain when it is faulty, ``TRK_CFG.RECOVER_EN`` is
+set and its ``LANE_FALLBACK`` bit is clear. This is checked all the time,
+so clearing the ``LANE_FALLBACK`` bit of a faulty lane queues it. A lane is
+also queued by ``CTRL.RETRAIN``. Queued lanes are not tracked. The lowest
+queued lane is retrained first, one lane at a time, so a lane found faulty
+during another lane's retrain waits for it. A faulty lane that is not
+queued (``RECOVER_EN`` clear, or fallen back) is not tracked and does not
+move.
+
+A retrain is a read eye and then a write eye of the lane, each a step with
+the retries above. It needs windows, which the tracker opens only when
+``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
+Within a window the tracker first does its own work on the tracked lanes,
+then gives the rest of the window to the retrain as a slot, and closes the
+window once the slot has ended. During a slot the lane's three
+interpolators and the command port belong to the eye trainer. Outside
+slots the lane is parked on its last-good codes. The interpolators of the
+tracked lanes stay with the tracker throughout.
+
+Each slot runs one slice of at most eight sweep points. A slice begins
+with the exit commands of any mode that may have been left entered
+(MPR_EXIT, WL_EXIT), walks to its first point and measures its points.
+Unless the run has ended, it then sends MPR_EXIT (read eye only), walks the
+lane back to its last-good codes and ends the slot. The next slice goes on
+from the next point. The slice in which a run ends also makes its final
+move, or the return of a failed lane to its last-good code, and the next
+step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
+during a slot stops the slice. The attempt fails, the lane is walked to its
+last-good codes as soon as a window opens, and the retry starts in the next
+slot.
+
+The outcome of a retrain is one of these.
+
+* Both eyes pass: ``RETRAIN_OK`` is raised, the lane is no longer faulty
+  and is tracked again from the next window, and its tracking attempt count
+  is 0.
+* A step fails in its last attempt: that step falls back and the retrain
+  ends. A write eye is not run after a failed read eye. The lane stays
+  faulty if it was, and is not tracked.
+
+Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
+0 acting as 1 and values above 128 as 128) and R be ``RETRY_MAX``. An eye
+attempt takes ``ceil(N/8)`` slices at attempt 0 and 16 slices on a retry.
+One retrain therefore ends within ``2*(ceil(N/8) + 16*R)`` slots, 128 at
+reset settings, and a tracking fallback within one slot. Counted in
+windows, a recovery ends at most that many windows after the window of its
+``LANE_FAULT`` (the first slice may run in that window or the next), plus
+one window for every window without a slot (a restore window or a window
+ended by a tracker abort), plus the recoveries of the lanes queued ahead of
+it.
+
+Recovery status
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RECOV_STATE``
+     - value
+     - meaning
+   * - IDLE
+     - 0
+     - no retry in a boot and no retrain queued or running
+   * - WAIT
+     - 1
+     - lanes queued, waiting for a slot
+   * - RDEYE
+     - 2
+     - read eye of the lane in ``RECOV_LANE``
+   * - WREYE
+     - 3
+     - write eye of the lane in ``RECOV_LANE``
+   * - FALLBACK
+     - 4
+     - walk of a fallback, in a boot or in a slot
+   * - RETRY
+     - 5
+     - a boot step in a retry
+
+``RECOV_LANE`` is the lane of the retrain or tracking fallback in progress,
+or of the last one. In ``LANE_STATE``, ``TRACKED`` shows the lanes the
+tracker may track (all lanes that have not fallen back, are not faulty and
+are not queued or being retrained, and none while ``init_done`` is low)
+and ``RETRAINING`` the lane of the retrain in progress. A new boot clears
+the faulty, queued, fallen-back and center-check state of every lane and
+the tracking attempt counts. It does not clear ``LANE_FALLBACK`` or
+``PI_FALLBACK``.
+
+Requests during a boot, a retrain or a window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A boot in DONE is a recalibration, and runs a tone check before it gives up
+the current tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - write
+     - when
+     - outcome
+   * - ``CTRL.BOOT``
+     - IDLE
+     - a boot starts (Boot section)
+   * - ``CTRL.BOOT``
+     - ``STATUS.BUSY``
+     - ignored
+   * - ``CTRL.BOOT``
+     - DONE, ``STATUS.TONE_LOST`` set
+     - refused: ``RECAL_REFUSED`` is raised and nothing else changes
+   * - ``CTRL.BOOT``
+     - DONE, tone present
+     - RECHECK (below)
+   * - ``CTRL.RETRAIN``
+     - DONE
+     - the lanes in ``RETRAIN_LANES`` that are not already queued or being
+       retrained are queued, whatever their ``LANE_FALLBACK`` bit and
+       ``RECOVER_EN``
+   * - ``CTRL.RETRAIN``
+     - any other state
+     - ignored
+   * - both
+     - any
+     - ``CTRL.BOOT`` is acted on and ``CTRL.RETRAIN`` ignored
+
+In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
+short tone check with watchdog 1 and its retries while the mission goes on,
+with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
+
+* The check passes: ``TONE_OK`` is set, every table is marked invalid and
+  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
+  progress is stopped as on an expiry. The tracker ends a window in progress
+  by the abort rule. Once the window has ended and every interpolator is
+  settled, the boot goes on at CAL.
+* The band or ratio check fails, the tone is lost, or watchdog 1 expires in
+  the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
+  cause, and the block returns to DONE with its tables, codes, tracking and
+  recovery as they were.
+
+Lost tone and parity in mission
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lost tone raises ``TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles of the
+last tone edge, and ``irq`` when enabled. In mission nothing else
+follows: no code moves, and tracking and retrains go on. A recalibration
+is refused while the tone is lost and accepted once the tone has returned
+and passed the check of RECHECK.
+
+A parity error on a lookup in mission fails its move, which leaves the code
+where it is, and raises ``PARITY`` and the interpolator's ``PARITY_PI``
+bit. In tracking, the tracking step of that lane fails and is retried in
+the next window. In a retrain, the eye run fails on the lane and the
+attempt is retried.
+
 Resets
 ------
 
@@ -519,8 +881,9 @@ Resets
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or
        FINE it ends calibration with ``TONE_LOST`` and goes on to START with
-       invalid tables. At any other time it only shows in
-       ``STATUS.TONE_LOST`` and the sticky bit.
+       invalid tables. In RECHECK it refuses the recalibration. At any
+       other time it only shows in ``STATUS.TONE_LOST`` and the sticky
+       bit.
 
 The tone is lost while its activity toggle (one edge every 8 tone cycles)
 has not changed for more than ``LOST_LIMIT`` cycles, or while the tone
@@ -545,12 +908,16 @@ Shared resources
      - ``mv_ready`` is low until the stepper is idle; the move is taken
        then, and its first update waits for the settle time of the last
    * - command port
-     - engines
-     - one engine owns it at a time (write leveling, then eye training), in
-       boot order
-   * - ``CTRL.BOOT``
-     - a boot write during a boot
-     - ignored
+     - write leveling, eye trainer, tracker
+     - one owner at a time: the engine of the boot state in a boot; in
+       mission the tracker, and the eye trainer during a retrain slot
+   * - interpolators
+     - boot engines, tracker, retrain
+     - each interpolator has one owner at a time; in mission the lanes in
+       retrain belong to the retrain and the tracked lanes to the tracker
+   * - ``CTRL.BOOT``, ``CTRL.RETRAIN``
+     - a write during a boot, a retrain or a window
+     - section Errors and recovery
    * - APB access during reset
      - any
      - held with ``pready`` low until the reset has been released
