@@ -551,6 +551,18 @@ Shared resources
    * - ``CTRL.BOOT``
      - a boot write during a boot
      - ignored
+   * - ``CTRL``
+     - a write of ``BOOT`` or ``RETRAIN`` while a boot, a retrain or a
+       window is running
+     - the register file passes every such write on as a request in the
+       next cycle, whatever is running; the outcome is given in the section
+       Errors and recovery
+   * - a W1C bit
+     - a clearing write and the event that sets the bit, in one cycle
+     - the bit stays set
+   * - a configuration field
+     - a write while an engine uses the field
+     - the write takes effect as given in the section Configuration changes
    * - APB access during reset
      - any
      - held with ``pready`` low until the reset has been released
@@ -564,6 +576,11 @@ changes nothing. Every access completes with ``pready`` high in its first
 access cycle, except reads of ``TBL_ENTRY``, which insert wait states until
 the SRAM read returns. Writes to read-only registers are ignored without
 error.
+
+A W1C register clears the bits written as 1 at the end of the access cycle
+in which ``pready`` is high, and ignores bits written as 0. An event that
+sets a bit in that same cycle wins, so the bit stays set. Only events set
+these bits and only writes and resets clear them, so a boot clears none.
 
 .. list-table::
    :header-rows: 1
@@ -596,7 +613,9 @@ error.
      - [0] BOOT_DONE; [1] TONE_BAND; [2] TONE_RATIO; [3] TONE_LOST;
        [4] TABLE_FAIL; [5] PARITY; [6] PROTO; [7] WL_FAIL; [8] EYE_FAIL;
        [9] WDOG; [10] RETRY; [11] FALLBACK; [12] LANE_FAULT; [13]
-       WIN_DROP; [14] RETRAIN_OK; [15] RECAL_REFUSED (all 0). An event in the cycle of a clearing write keeps its bit set.
+       WIN_DROP; [14] RETRAIN_OK; [15] RECAL_REFUSED (all 0). WDOG is
+       also set with every bit of WDOG_STATUS, and FALLBACK with every bit
+       of LANE_FALLBACK and PI_FALLBACK
    * - 0x010
      - IRQ_EN
      - RW
@@ -701,12 +720,13 @@ error.
      - [15:0] WINDOWS, windows ended since ``init_done`` rose, wrapping;
        [23:16] WIN_LEN_MAX, longest window in cycles from the rise of
        ``maint_ack`` to the fall of ``maint_req``, saturating at 255
+       (all 0)
    * - 0x098
      - RETRY_CFG
      - RW
-     - [1:0] RETRY_MAX (3); [11:8] WL_VOTES of a widened leveling (9);
-       [15:12] READS of a widened eye (8); [19:16] SPAN of a widened
-       tracking probe (4)
+     - [1:0] RETRY_MAX (3); [11:8] WL_VOTES of a widened leveling (9),
+       0 sends no pulse as in TRN_CFG; [15:12] READS of a widened eye (8),
+       0 acts as 1; [19:16] SPAN of a widened tracking probe (4)
    * - 0x0A0 to 0x0B8
      - WDOG0 to 6
      - RW
@@ -717,7 +737,7 @@ error.
    * - 0x0BC
      - WDOG_STATUS
      - W1C
-     - [6:0] watchdog n has expired (0)
+     - [6:0] watchdog n has expired, set with ``STICKY.WDOG`` (0)
    * - 0x0C0 to 0x0CC
      - LANE_RD0 to 3
      - RO
@@ -740,22 +760,24 @@ error.
      - RO
      - [3:0] TRACKED; [7:4] FAULTY, center check failed in two windows in
        a row and not yet recovered; [11:8] RETRAINING; [15:12]
-       CENTER_FAIL, center check failed in the last window
+       CENTER_FAIL, center check failed in the last window (all 0)
    * - 0x0E8
      - LANE_FALLBACK
      - W1C
      - [3:0] lane has fallen back to its last-good codes and is left out
-       of automatic retrains until its bit is cleared (0)
+       of automatic retrains until its bit is cleared, set with
+       ``STICKY.FALLBACK`` (0)
    * - 0x0EC
      - PI_FALLBACK
      - W1C
-     - [12:0] interpolator has fallen back to its last-good code (0)
+     - [12:0] interpolator has fallen back to its last-good code, set
+       with ``STICKY.FALLBACK`` (0)
    * - 0x0F0
      - RECOV_STATUS
      - RO
      - [2:0] RECOV_STATE; [5:4] RECOV_LANE; [9:8] ATTEMPT; [23:16]
        DETECT, windows from the first failed center check of the last
-       fault to its ``LANE_FAULT``
+       fault to its ``LANE_FAULT`` (all 0)
    * - 0x100 to 0x130
      - CODE0 to 12
      - RO
@@ -770,7 +792,7 @@ error.
      - RO
      - tracked edge estimates of lane L in 1/4 step relative to the
        working index of their interpolator, signed: [7:0] read left;
-       [15:8] read right; [23:16] write left; [31:24] write right
+       [15:8] read right; [23:16] write left; [31:24] write right (all 0)
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO
@@ -783,4 +805,51 @@ that finds a parity error leaves the code where it is, fails the move of the
 engine that asked for it, raises ``PARITY`` and sets the interpolator's bit
 in ``PARITY_PI``.
 
-``irq`` is high while any bit of ``STICKY & IRQ_EN`` is set.
+``irq`` is high in exactly the cycles in which a bit of
+``STICKY & IRQ_EN`` reads as set. WDOG_STATUS, LANE_FALLBACK and
+PI_FALLBACK have no enables of their own and reach ``irq`` through
+``STICKY.WDOG`` and ``STICKY.FALLBACK``, which every one of their events
+also sets, as PARITY_PI does through ``STICKY.PARITY``. LANE_FAIL does
+not reach ``irq``. Clearing a detail bit leaves the sticky bit set, and
+clearing the sticky bit leaves the detail bits set.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A read-write field reads back the value last written from the cycle after
+the write. When the engines see it depends on the field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - fields
+     - a write takes effect
+   * - ``CTRL.WL_EN``, ``RDEYE_EN``, ``WREYE_EN``, CAL_CFG, BAND_MIN,
+       BAND_MAX, RATIO_QMAX, RATIO_LIMIT, START_CODE0 to 3, TRN_CFG,
+       TRN_LAT, SWEEP
+     - in the next cycle while ``STATUS.BUSY`` is low. A boot uses the
+       values that these fields held when it started, and a write during a
+       boot takes effect when ``STATUS.BUSY`` falls.
+   * - TRN_CFG, SWEEP in mission
+     - at the start of the next leveling or eye run, which samples them
+   * - TRN_LAT in mission
+     - in the next cycle, also for reads in flight, so it is written only
+       while ``TRACK_EN`` is clear and no retrain runs
+   * - SETTLE
+     - at the next update of each interpolator, which loads it
+   * - LOST_LIMIT, IRQ_EN
+     - in the next cycle
+   * - TBL_SEL
+     - at the next ``TBL_ENTRY`` read
+   * - ``TRK_CFG.TRACK_EN``
+     - checked before each window request. Clearing it raises no further
+       request, and a window already requested or open runs to its end.
+   * - ``TRK_CFG.RECOVER_EN``
+     - checked when a lane becomes faulty
+   * - TRK_CFG (other fields), TRK_INTERVAL, ``RETRY_CFG.SPAN``
+     - at the next rise of ``maint_req``, at which the tracker samples them
+   * - RETRY_CFG (other fields)
+     - at the start of the next retry
+   * - WDOG0 to 6
+     - at the next start of the watchdog, which loads its budget
