@@ -123,7 +123,13 @@ Units
      - boot order, ownership of steppers and the command port
    * - ``pmr_apb_regs``
      - controller
-     - APB slave, register map, sticky status, interrupt
+     - APB slave, address decode, read multiplexer, table debug read
+   * - ``pmr_reg_config``
+     - controller
+     - read-write configuration registers and the boot hold
+   * - ``pmr_reg_status``
+     - controller
+     - sticky status, W1C registers, interrupt
 
 Calibration path
 ----------------
@@ -294,6 +300,36 @@ and then pulses ``save_work`` and ``save_good`` for all 13. FINISH waits
 until every stepper is settled and the command port is idle before it
 raises ``init_done``.
 
+Register file
+-------------
+
+``pmr_apb_regs`` is the APB slave. It decodes the word address, answers
+every access in its first access cycle except a ``TBL_ENTRY`` read, and
+registers the read data and ``pslverr`` in the setup cycle. A ``TBL_ENTRY``
+read takes the debug port of the table and waits for its acknowledge.
+``pmr_reg_config`` holds the read-write configuration and gives the
+read-back of its own registers, and ``pmr_reg_status`` holds the sticky
+and W1C registers and ``irq``.
+
+The engines sample the boot configuration at different points of a boot.
+The calibration controller takes ``SAMPLE_LOG2`` when the sweep starts,
+the tone monitor takes ``QMAX`` at each check and uses ``RATIO_LIMIT`` and
+the band throughout it, and the builder reads ``SAMPLE_LOG2`` and
+``MONO_TOL`` with every result. A write during a boot would therefore split
+one boot between two settings. We keep a copy of the boot fields (the
+``CTRL`` enables, CAL_CFG, BAND_MIN, BAND_MAX, RATIO_QMAX, RATIO_LIMIT,
+START_CODE, TRN_CFG, TRN_LAT and SWEEP, 224 flops) that follows the
+registers while ``sv_busy`` is low and holds while it is high, and the
+engines see the copy during a boot. Because ``sv_busy`` rises in the cycle
+after ``ctrl_boot``, the copy includes the enables written with ``BOOT``.
+The boot sequencer must keep that timing.
+
+``irq`` is a flop fed with the next values of STICKY and IRQ_EN, so it
+matches ``STICKY & IRQ_EN`` in every cycle. WDOG_STATUS, LANE_FALLBACK and
+PI_FALLBACK reach it only through the summary bits WDOG and FALLBACK,
+which every event of theirs also sets. This keeps one enable per cause
+and one register for software to poll.
+
 Mission and recovery contracts
 ------------------------------
 
@@ -396,6 +432,71 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - level, ``LANE_FALLBACK``; such a lane is not retrained
        automatically
+   * - ``pi_fallback``
+     - registers
+     - supervisor
+     - level, ``PI_FALLBACK``
+   * - ``sv_busy``
+     - boot sequencer
+     - registers
+     - level, a boot runs; rises in the cycle after ``ctrl_boot`` and
+       holds the boot configuration while high
+   * - ``ctrl_retrain``, ``ctrl_retrain_lanes``
+     - registers
+     - supervisor
+     - pulse, a ``CTRL`` write with ``RETRAIN``, in the cycle after the
+       write whatever is running; the lanes of ``RETRAIN_LANES``, valid
+       with the pulse and held until the next one
+   * - ``cfg_track_en``, ``cfg_recover_en``, ``cfg_span``,
+       ``cfg_trk_reads``, ``cfg_edge_set``, ``cfg_hyst``, ``cfg_acc``,
+       ``cfg_interval``
+     - registers
+     - tracker, supervisor
+     - levels, the TRK_CFG and TRK_INTERVAL fields; the tracker samples
+       them at each rise of ``maint_req`` (``cfg_track_en`` before each
+       request, ``cfg_recover_en`` when a lane becomes faulty);
+       ``cfg_trk_reads`` is never 0
+   * - ``cfg_retry_max``, ``cfg_retry_votes``, ``cfg_retry_reads``,
+       ``cfg_retry_span``
+     - registers
+     - supervisor, tracker
+     - levels, the RETRY_CFG fields, sampled when a retry starts
+       (``cfg_retry_span`` with the other tracker fields);
+       ``cfg_retry_reads`` is never 0
+   * - ``cfg_wdog``
+     - registers
+     - watchdogs
+     - levels, the budget of watchdog n at bits ``n*WDOG_W``, loaded when
+       the watchdog starts
+   * - ``lane_tracked``, ``lane_faulty``, ``lane_retraining``
+     - supervisor
+     - registers
+     - levels, the fields of LANE_STATE
+   * - ``lane_center_fail``
+     - tracker
+     - registers
+     - level, center check failed in the last window
+   * - ``recov_state``, ``recov_lane``, ``recov_attempt``,
+       ``recov_detect``
+     - supervisor
+     - registers
+     - levels, the fields of RECOV_STATUS
+   * - ``trk_windows``, ``trk_win_len_max``, ``trk_edge``
+     - tracker
+     - registers
+     - levels, TRK_STATUS and TRK_EDGE, lane L of ``trk_edge`` at bits
+       ``32*L``
+   * - ``ev_retry``, ``ev_fallback``, ``ev_lane_fault``,
+       ``ev_win_drop``, ``ev_retrain_ok``, ``ev_recal_refused``
+     - supervisor, tracker
+     - registers
+     - pulses that set the sticky bits of the same name
+   * - ``ev_wdog``, ``ev_lane_fallback``, ``ev_pi_fallback``
+     - watchdogs, supervisor
+     - registers
+     - pulses per watchdog, lane or interpolator that set the bits of
+       WDOG_STATUS, LANE_FALLBACK and PI_FALLBACK, and with them
+       ``STICKY.WDOG`` or ``STICKY.FALLBACK``
    * - ``ev_*``
      - units
      - registers

@@ -11,6 +11,8 @@ rtl/step/pmr_stepper.v
 rtl/step/pmr_pi_out.v
 rtl/ctrl/pmr_move_mux.v
 rtl/ctrl/pmr_supervisor.v
+rtl/ctrl/pmr_reg_config.v
+rtl/ctrl/pmr_reg_status.v
 rtl/ctrl/pmr_apb_regs.v
 rtl/train/pmr_train_port.v
 rtl/train/pmr_run_search.v

@@ -90,11 +90,41 @@ localparam TRK_EDGE_SET_LSB = 12;       // [15:12]
 localparam TRK_HYST_LSB = 16;           // [23:16]
 localparam TRK_ACC_LSB = 24;            // [27:24]
 
+localparam TRK_FIELD_W = 4;             // SPAN, TRK_READS, EDGE_SET, ACC
+localparam TRK_HYST_W = 8;
+localparam TRK_INTERVAL_W = 16;
+
 // RETRY_CFG
 localparam RETRY_MAX_LSB = 0;           // [1:0]
 localparam RETRY_WL_VOTES_LSB = 8;      // [11:8]
 localparam RETRY_READS_LSB = 12;        // [15:12]
 localparam RETRY_SPAN_LSB = 16;         // [19:16]
+localparam RETRY_MAX_W = 2;
+localparam RETRY_FIELD_W = 4;
+
+// TRK_STATUS
+localparam TRK_STATUS_WINDOWS_LSB = 0;  // [15:0]
+localparam TRK_STATUS_WINDOWS_W = 16;
+localparam TRK_STATUS_LEN_LSB = 16;     // [23:16] WIN_LEN_MAX
+localparam TRK_STATUS_LEN_W = 8;
+
+// LANE_STATE, one bit per lane in each field
+localparam LANE_STATE_TRACKED_LSB = 0;
+localparam LANE_STATE_FAULTY_LSB = 4;
+localparam LANE_STATE_RETRAINING_LSB = 8;
+localparam LANE_STATE_CENTER_FAIL_LSB = 12;
+
+// RECOV_STATUS
+localparam RECOV_STATUS_STATE_LSB = 0;  // [2:0]
+localparam RECOV_STATUS_STATE_W = 3;
+localparam RECOV_STATUS_LANE_LSB = 4;   // [5:4]
+localparam RECOV_STATUS_ATTEMPT_LSB = 8;  // [9:8]
+localparam RECOV_STATUS_ATTEMPT_W = 2;
+localparam RECOV_STATUS_DETECT_LSB = 16;  // [23:16]
+localparam RECOV_STATUS_DETECT_W = 8;
+
+// TRK_EDGE, one signed byte per edge in edge-set order
+localparam TRK_EDGE_EST_W = 8;
 
 // BOOT STATES, as read in STATUS
 localparam BOOT_IDLE = 5'd0;

@@ -628,6 +628,28 @@ module pmr_top (
       .tp_idle        (tp_idle)
   );
 
+  // NEW REGISTER PORTS
+  // The mission units that read these are not in this tree yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ctrl_retrain;
+  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
+  wire cfg_track_en;
+  wire cfg_recover_en;
+  wire [TRK_FIELD_W-1:0] cfg_span;
+  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
+  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
+  wire [TRK_HYST_W-1:0] cfg_hyst;
+  wire [TRK_FIELD_W-1:0] cfg_acc;
+  wire [TRK_INTERVAL_W-1:0] cfg_interval;
+  wire [RETRY_MAX_W-1:0] cfg_retry_max;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
+  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
+  wire [LANE_NUM-1:0] lane_fallback;
+  wire [PI_NUM-1:0] pi_fallback;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // REGISTERS
   pmr_apb_regs u_apb_regs (
       .clk            (clk),
@@ -707,7 +729,45 @@ module pmr_top (
       .dbg_index      (dbg_index),
       .dbg_ack        (dbg_ack),
       .dbg_entry      (dbg_entry),
-      .dbg_perr       (dbg_perr)
+      .dbg_perr       (dbg_perr),
+      // NEW REGISTER PORTS
+      .ctrl_retrain      (ctrl_retrain),
+      .ctrl_retrain_lanes(ctrl_retrain_lanes),
+      .cfg_track_en      (cfg_track_en),
+      .cfg_recover_en    (cfg_recover_en),
+      .cfg_span          (cfg_span),
+      .cfg_trk_reads     (cfg_trk_reads),
+      .cfg_edge_set      (cfg_edge_set),
+      .cfg_hyst          (cfg_hyst),
+      .cfg_acc           (cfg_acc),
+      .cfg_interval      (cfg_interval),
+      .cfg_retry_max     (cfg_retry_max),
+      .cfg_retry_votes   (cfg_retry_votes),
+      .cfg_retry_reads   (cfg_retry_reads),
+      .cfg_retry_span    (cfg_retry_span),
+      .cfg_wdog          (cfg_wdog),
+      .lane_fallback     (lane_fallback),
+      .pi_fallback       (pi_fallback),
+      .lane_tracked      ({LANE_NUM{1'b0}}),
+      .lane_faulty       ({LANE_NUM{1'b0}}),
+      .lane_retraining   ({LANE_NUM{1'b0}}),
+      .lane_center_fail  ({LANE_NUM{1'b0}}),
+      .recov_state       ({RECOV_STATUS_STATE_W{1'b0}}),
+      .recov_lane        ({LANE_W{1'b0}}),
+      .recov_attempt     ({RECOV_STATUS_ATTEMPT_W{1'b0}}),
+      .recov_detect      ({RECOV_STATUS_DETECT_W{1'b0}}),
+      .trk_windows       ({TRK_STATUS_WINDOWS_W{1'b0}}),
+      .trk_win_len_max   ({TRK_STATUS_LEN_W{1'b0}}),
+      .trk_edge          ({(LANE_NUM * TRK_EDGE_NUM * TRK_EDGE_EST_W) {1'b0}}),
+      .ev_wdog           ({WDOG_NUM{1'b0}}),
+      .ev_retry          (1'b0),
+      .ev_fallback       (1'b0),
+      .ev_lane_fault     (1'b0),
+      .ev_win_drop       (1'b0),
+      .ev_retrain_ok     (1'b0),
+      .ev_recal_refused  (1'b0),
+      .ev_lane_fallback  ({LANE_NUM{1'b0}}),
+      .ev_pi_fallback    ({PI_NUM{1'b0}})
   );
 
 endmodule
