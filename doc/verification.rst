@@ -8,7 +8,8 @@ calibration and training decision. The reference model and the top-level
 tests were written from the interface note alone. Where the design and the
 model disagree, the interface note decides which one is fixed. The stepper
 and the table builder are the hardest units, so each has a testbench of its
-own as well.
+own as well, and so has the register file, whose mission events have no
+source in the top level yet.
 
 ``make test`` builds the testbenches and runs every unit testbench and every
 line of the test lists (``dv/tests/*.list``, a test name and a seed per
@@ -146,6 +147,17 @@ failing tables, random counts, sample counts and tolerances across their
 range, abandoned builds) and compares every entry and outcome flag with an
 independent implementation of the interface note, with lookups and debug
 reads running alongside and parity errors injected.
+
+``unit:regs`` drives the register file alone with random APB traffic
+(every mapped address, unmapped addresses, byte offsets, table reads with
+random acknowledge delays and ``TBL_SEL`` past 12), random event pulses,
+random status inputs, a random ``sv_busy`` and controller resets. A model
+written from the interface note predicts every read, ``pslverr``, ``irq``,
+the control pulses and every configuration output in every cycle,
+including the held boot configuration. Events are sent in the cycle of
+a clearing write of the same bits about 2,000 times per run. The run fails
+if it reaches too few of these races, writes during a boot, table reads,
+slave errors or falls of ``irq``.
 
 Not yet covered
 ---------------

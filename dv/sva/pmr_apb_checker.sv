@@ -13,12 +13,25 @@ module pmr_apb_checker (
     pslverr,
     irq,
     ctrl_boot,
+    ctrl_retrain,
+    ctrl_retrain_lanes,
+    sv_busy,
+    boot_bus,
     cfg_bus,
     sticky,
     irq_en,
     parity_pi,
+    lane_fail,
+    wdog_status,
+    lane_fallback,
+    pi_fallback,
     ev_bus,
     ev_parity,
+    ev_wdog,
+    ev_lane_fallback,
+    ev_pi_fallback,
+    tp_res_valid,
+    tp_res_bits,
     dbg_req,
     dbg_pi,
     dbg_index,
@@ -34,9 +47,11 @@ module pmr_apb_checker (
   localparam SWEEP_COUNT_W = 8;
   localparam TBL_SEL_W = 4;
   localparam CTRL_EN_W = 3;
-  localparam CFG_BUS_W = CTRL_EN_W + SETTLE_W + LOG2_W + MONO_TOL_W + 2 * FREQ_SHORT_W +
-      2 * QMAX_W + LIMIT_W + LOST_W + PI_NUM * CODE_W + 3 * TRN_FIELD_W + 3 * LAT_W +
-      CODE_W + SWEEP_COUNT_W + TBL_SEL_W;
+  localparam LANE_FAIL_W = LANE_NUM * DQ_W;
+  localparam BOOT_BUS_W = CTRL_EN_W + LOG2_W + MONO_TOL_W + 2 * FREQ_SHORT_W + 2 * QMAX_W +
+      LIMIT_W + PI_NUM * CODE_W + 3 * TRN_FIELD_W + 3 * LAT_W + CODE_W + SWEEP_COUNT_W;
+  localparam CFG_BUS_W = SETTLE_W + LOST_W + 2 + 4 * TRK_FIELD_W + TRK_HYST_W +
+      TRK_INTERVAL_W + RETRY_MAX_W + 3 * RETRY_FIELD_W + WDOG_NUM * WDOG_W + TBL_SEL_W;
 
   input clk;
   input rst_n;
@@ -52,12 +67,25 @@ module pmr_apb_checker (
   input pslverr;
   input irq;
   input ctrl_boot;
-  input [CFG_BUS_W-1:0] cfg_bus;  // every configuration output and TBL_SEL
+  input ctrl_retrain;
+  input [LANE_NUM-1:0] ctrl_retrain_lanes;
+  input sv_busy;
+  input [BOOT_BUS_W-1:0] boot_bus;  // configuration a boot holds
+  input [CFG_BUS_W-1:0] cfg_bus;  // every other configuration output and TBL_SEL
   input [STICKY_W-1:0] sticky;
   input [STICKY_W-1:0] irq_en;
   input [PI_NUM-1:0] parity_pi;
+  input [LANE_FAIL_W-1:0] lane_fail;
+  input [WDOG_NUM-1:0] wdog_status;
+  input [LANE_NUM-1:0] lane_fallback;
+  input [PI_NUM-1:0] pi_fallback;
   input [STICKY_W-1:0] ev_bus;  // events in STICKY bit order
   input [PI_NUM-1:0] ev_parity;
+  input [WDOG_NUM-1:0] ev_wdog;
+  input [LANE_NUM-1:0] ev_lane_fallback;
+  input [PI_NUM-1:0] ev_pi_fallback;
+  input [LANE_NUM-1:0] tp_res_valid;
+  input [LANE_FAIL_W-1:0] tp_res_bits;
   input dbg_req;
   input [PI_W-1:0] dbg_pi;
   input [CODE_W-1:0] dbg_index;
@@ -92,6 +120,18 @@ module pmr_apb_checker (
   a_cfg_by_write :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(cfg_bus) |-> $past(write_done));
 
+  a_boot_cfg_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      boot_bus
+  ) |-> $past(
+      write_done
+  ) || $fell(
+      sv_busy
+  ));
+
+  a_boot_cfg_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sv_busy |-> $stable(boot_bus));
+
   a_boot_by_write :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_boot |-> $past(
       write_done && addr_word == REG_CTRL && pwdata[CTRL_BOOT]
@@ -100,6 +140,25 @@ module pmr_apb_checker (
   a_boot_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_boot |=> !ctrl_boot);
 
+  a_retrain_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_retrain |-> $past(
+      write_done && addr_word == REG_CTRL && pwdata[CTRL_RETRAIN]
+  ) && ctrl_retrain_lanes == $past(
+      pwdata[CTRL_RETRAIN_LANES_LSB+:LANE_NUM]
+  ));
+
+  a_retrain_write_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_done && addr_word == REG_CTRL && pwdata[CTRL_RETRAIN] |=> ctrl_retrain);
+
+  a_retrain_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_retrain |=> !ctrl_retrain);
+
+  a_retrain_lanes_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      ctrl_retrain_lanes
+  ) |-> ctrl_retrain);
+
   a_irq_en_by_write :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       irq_en
@@ -107,44 +166,94 @@ module pmr_apb_checker (
       write_done && addr_word == REG_IRQ_EN
   ));
 
-  a_sticky_clear_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
-      sticky
-  ) & ~sticky) != 0 |-> $past(
-      write_done && addr_word == REG_STICKY
-  ) && (($past(
-      sticky
-  ) & ~sticky & ~$past(
-      pwdata[STICKY_W-1:0]
-  )) == 0));
+  // W1C REGISTERS
+  wire [LANE_FAIL_W-1:0] lane_fail_set;
 
-  a_parity_clear_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
-      parity_pi
-  ) & ~parity_pi) != 0 |-> $past(
-      write_done && addr_word == REG_PARITY_PI
-  ) && (($past(
-      parity_pi
-  ) & ~parity_pi & ~$past(
-      pwdata[PI_NUM-1:0]
-  )) == 0));
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANE_NUM; lane = lane + 1) begin : g_fail_set
+      assign lane_fail_set[lane*DQ_W+:DQ_W] = tp_res_valid[lane] ? tp_res_bits[lane*DQ_W+:DQ_W] : 0;
+    end
+  endgenerate
 
-  // STICKY STATUS AND INTERRUPT
-  a_event_sets_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_bus != 0 |=> (sticky & $past(
-      ev_bus
-  )) == $past(
-      ev_bus
-  ));
+  pmr_w1c_checker #(
+      .W(STICKY_W)
+  ) u_sticky (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_write(write_done && addr_word == REG_STICKY),
+      .wdata(pwdata[STICKY_W-1:0]),
+      .set(ev_bus),
+      .value(sticky)
+  );
 
-  a_parity_event :
+  pmr_w1c_checker #(
+      .W(PI_NUM)
+  ) u_parity_pi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_write(write_done && addr_word == REG_PARITY_PI),
+      .wdata(pwdata[PI_NUM-1:0]),
+      .set(ev_parity),
+      .value(parity_pi)
+  );
+
+  pmr_w1c_checker #(
+      .W(LANE_FAIL_W)
+  ) u_lane_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_write(write_done && addr_word == REG_LANE_FAIL),
+      .wdata(pwdata[LANE_FAIL_W-1:0]),
+      .set(lane_fail_set),
+      .value(lane_fail)
+  );
+
+  pmr_w1c_checker #(
+      .W(WDOG_NUM)
+  ) u_wdog_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_write(write_done && addr_word == REG_WDOG_STATUS),
+      .wdata(pwdata[WDOG_NUM-1:0]),
+      .set(ev_wdog),
+      .value(wdog_status)
+  );
+
+  pmr_w1c_checker #(
+      .W(LANE_NUM)
+  ) u_lane_fallback (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_write(write_done && addr_word == REG_LANE_FALLBACK),
+      .wdata(pwdata[LANE_NUM-1:0]),
+      .set(ev_lane_fallback),
+      .value(lane_fallback)
+  );
+
+  pmr_w1c_checker #(
+      .W(PI_NUM)
+  ) u_pi_fallback (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear_write(write_done && addr_word == REG_PI_FALLBACK),
+      .wdata(pwdata[PI_NUM-1:0]),
+      .set(ev_pi_fallback),
+      .value(pi_fallback)
+  );
+
+  // SUMMARY BITS
+  a_parity_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_parity != 0 |=> sticky[STK_PARITY]);
+
+  a_wdog_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_wdog != 0 |=> sticky[STK_WDOG]);
+
+  a_fallback_summary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_parity != 0 |=> sticky[STK_PARITY] && ((parity_pi & $past(
-      ev_parity
-  )) == $past(
-      ev_parity
-  )));
+      ev_lane_fallback != 0 || ev_pi_fallback != 0 |=> sticky[STK_FALLBACK]);
 
+  // INTERRUPT
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(sticky & irq_en));
 
@@ -180,11 +289,13 @@ bind pmr_apb_regs pmr_apb_checker u_apb_checker (
     .pslverr(pslverr),
     .irq(irq),
     .ctrl_boot(ctrl_boot),
-    .cfg_bus({
+    .ctrl_retrain(ctrl_retrain),
+    .ctrl_retrain_lanes(ctrl_retrain_lanes),
+    .sv_busy(sv_busy),
+    .boot_bus({
       ctrl_wl_en,
       ctrl_rdeye_en,
       ctrl_wreye_en,
-      cfg_settle,
       cfg_log2,
       cfg_mono_tol,
       cfg_band_min,
@@ -192,7 +303,6 @@ bind pmr_apb_regs pmr_apb_checker u_apb_checker (
       cfg_qmax,
       cfg_qmax_short,
       cfg_limit,
-      cfg_lost_limit,
       cfg_start_code,
       cfg_wl_votes,
       cfg_wl_confirm,
@@ -201,13 +311,41 @@ bind pmr_apb_regs pmr_apb_checker u_apb_checker (
       cfg_lat_max,
       cfg_wr_lat,
       cfg_sweep_first,
-      cfg_sweep_count,
+      cfg_sweep_count
+    }),
+    .cfg_bus({
+      cfg_settle,
+      cfg_lost_limit,
+      cfg_track_en,
+      cfg_recover_en,
+      cfg_span,
+      cfg_trk_reads,
+      cfg_edge_set,
+      cfg_hyst,
+      cfg_acc,
+      cfg_interval,
+      cfg_retry_max,
+      cfg_retry_votes,
+      cfg_retry_reads,
+      cfg_retry_span,
+      cfg_wdog,
       tbl_sel_q
     }),
-    .sticky(sticky_q),
-    .irq_en(irq_en_q),
-    .parity_pi(parity_pi_q),
+    .sticky(sticky),
+    .irq_en(irq_en),
+    .parity_pi(parity_pi),
+    .lane_fail(lane_fail),
+    .wdog_status(wdog_status),
+    .lane_fallback(lane_fallback),
+    .pi_fallback(pi_fallback),
     .ev_bus({
+      ev_recal_refused,
+      ev_retrain_ok,
+      ev_win_drop,
+      ev_lane_fault,
+      ev_fallback | (|ev_lane_fallback) | (|ev_pi_fallback),
+      ev_retry,
+      |ev_wdog,
       ev_eye_fail,
       ev_wl_fail,
       ev_proto,
@@ -219,6 +357,11 @@ bind pmr_apb_regs pmr_apb_checker u_apb_checker (
       ev_boot_done
     }),
     .ev_parity(ev_parity),
+    .ev_wdog(ev_wdog),
+    .ev_lane_fallback(ev_lane_fallback),
+    .ev_pi_fallback(ev_pi_fallback),
+    .tp_res_valid(tp_res_valid),
+    .tp_res_bits(tp_res_bits),
     .dbg_req(dbg_req),
     .dbg_pi(dbg_pi),
     .dbg_index(dbg_index),
