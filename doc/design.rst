@@ -439,8 +439,9 @@ wide. Lane vectors carry lane L in bit L.
    * - ``sv_busy``
      - boot sequencer
      - registers
-     - level, a boot runs; rises in the cycle after ``ctrl_boot`` and
-       holds the boot configuration while high
+     - level, ``STATUS.BUSY`` (a boot, RECHECK included); rises in the
+       cycle after a ``ctrl_boot`` that starts a boot or RECHECK, and holds
+       the boot configuration while high
    * - ``ctrl_retrain``, ``ctrl_retrain_lanes``
      - registers
      - supervisor
@@ -453,9 +454,9 @@ wide. Lane vectors carry lane L in bit L.
      - registers
      - tracker, supervisor
      - levels, the TRK_CFG and TRK_INTERVAL fields; the tracker samples
-       them at each rise of ``maint_req`` (``cfg_track_en`` before each
-       request, ``cfg_recover_en`` when a lane becomes faulty);
-       ``cfg_trk_reads`` is never 0
+       them at each rise of ``maint_req`` (``cfg_interval`` also when
+       tracking becomes enabled), and acts on ``cfg_track_en`` and
+       ``cfg_recover_en`` in every cycle; ``cfg_trk_reads`` is never 0
    * - ``cfg_retry_max``, ``cfg_retry_votes``, ``cfg_retry_reads``,
        ``cfg_retry_span``
      - registers

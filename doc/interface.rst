@@ -1433,26 +1433,28 @@ the write. When the engines see it depends on the field.
    * - ``CTRL.WL_EN``, ``RDEYE_EN``, ``WREYE_EN``, CAL_CFG, BAND_MIN,
        BAND_MAX, RATIO_QMAX, RATIO_LIMIT, START_CODE0 to 3, TRN_CFG,
        TRN_LAT, SWEEP
-     - in the next cycle while ``STATUS.BUSY`` is low. A boot uses the
-       values that these fields held when it started, and a write during a
-       boot takes effect when ``STATUS.BUSY`` falls.
+     - in the next cycle while ``STATUS.BUSY`` is low. While it is high (a
+       boot, RECHECK included) the engines use the values that these fields
+       held when it rose, and a write takes effect when it falls.
    * - TRN_CFG, SWEEP in mission
-     - at the start of the next leveling or eye run, which samples them
+     - as above, and then at the start of the next leveling or eye run,
+       which samples them
    * - TRN_LAT in mission
-     - in the next cycle, also for reads in flight, so it is written only
-       while ``TRACK_EN`` is clear and no retrain runs
+     - as above, and then at once, also for reads in flight, so it is
+       written only while ``TRACK_EN`` is clear and no retrain runs
    * - SETTLE
      - at the next update of each interpolator, which loads it
    * - LOST_LIMIT, IRQ_EN
      - in the next cycle
    * - TBL_SEL
      - at the next ``TBL_ENTRY`` read
-   * - ``TRK_CFG.TRACK_EN``
-     - checked before each window request. Clearing it raises no further
-       request, and a window already requested or open runs to its end.
-   * - ``TRK_CFG.RECOVER_EN``
-     - checked when a lane becomes faulty
-   * - TRK_CFG (other fields), TRK_INTERVAL, ``RETRY_CFG.SPAN``
+   * - ``TRK_CFG.TRACK_EN``, ``TRK_CFG.RECOVER_EN``
+     - in the next cycle, by the rules of the sections Window protocol and
+       Retrain in mission
+   * - TRK_INTERVAL
+     - sampled when tracking becomes enabled and at each rise of
+       ``maint_req``, for the time to the next rise
+   * - TRK_CFG (other fields), ``RETRY_CFG.SPAN``
      - at the next rise of ``maint_req``, at which the tracker samples them
    * - RETRY_CFG (other fields)
      - at the start of the next retry
