@@ -106,6 +106,7 @@
 #define PMR_BOOT_WREYE        7u
 #define PMR_BOOT_FINISH       8u
 #define PMR_BOOT_DONE         9u
+#define PMR_BOOT_RECHECK      10u
 
 /* STICKY and IRQ_EN */
 #define PMR_STK_BOOT_DONE     (1u << 0)
@@ -221,6 +222,14 @@
 #define PMR_RECOV_LANE(v)     (((v) >> 4) & 0x3u)
 #define PMR_RECOV_ATTEMPT(v)  (((v) >> 8) & 0x3u)
 #define PMR_RECOV_DETECT(v)   (((v) >> 16) & 0xFFu)
+
+/* RECOV_STATUS.RECOV_STATE */
+#define PMR_RECOV_IDLE        0u
+#define PMR_RECOV_WAIT        1u
+#define PMR_RECOV_RDEYE       2u
+#define PMR_RECOV_WREYE       3u
+#define PMR_RECOV_FALLBACK    4u
+#define PMR_RECOV_RETRY       5u
 
 /* TRK_EDGE(l), signed, 1/4 step from the working index */
 #define PMR_TRK_EDGE_EST(v, e) ((int8_t)(((v) >> (8u * (e))) & 0xFFu))
