@@ -131,6 +131,81 @@ Top-level tests
    * - ``train_rules``
      - the training reference against cases worked by hand
 
+Register tests
+--------------
+
+The register tests take the register map, reset values and access rules
+from the interface note, not from the register header. Tests named
+``regs_*_mission`` and the tests of the watchdog, retry, fallback,
+recalibration, retrain, window and fault bits cover the tracking and
+recovery registers. They are written against the note and join the test
+list once that RTL is in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``regs_reset``, ``regs_reset_mission``
+     - every register after power-on, then after ``rst_n``, ``por_n`` and
+       ``tone_rst_n`` alone, each after non-reset values were written
+   * - ``regs_masks``, ``regs_masks_mission``
+     - all ones, all zeros and random values in every read-write register,
+       read back through its mask with no other register disturbed; writes
+       to read-only registers and to ``TBL_ENTRY`` before and after a boot;
+       W1C registers cleared bit by bit; byte addresses of every register
+   * - ``regs_unmapped``
+     - every unlisted word address of the 4 KiB space, at a random byte
+       offset, read and written: ``pslverr``, read data 0, one access
+       cycle, every register unchanged
+   * - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``
+     - a STICKY clear whose access phase ends on the edge that sets the bit,
+       and on the edges either side of it
+   * - ``regs_irq_*``
+     - one test per STICKY bit that a stimulus can raise, with the bit's
+       enable on and with every other enable on
+   * - ``regs_boot_in_boot``
+     - ``CTRL.BOOT`` written in every boot state that the polls catch
+   * - ``regs_cfg_in_boot``
+     - training fields, ``SWEEP``, ``START_CODE3`` and the enables written
+       in WL, against the leveling and eye commands of that boot and of the
+       recalibration after it
+   * - ``regs_ctrl_requests``
+     - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
+       ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
+       and with the tone present
+   * - ``regs_apb_after_reset``
+     - a read and a write whose setup phase is the first cycle after the
+       release of each reset alone, and whose access phase starts inside
+       the reset
+
+The same-cycle tests rebuild the testbench from one seed for every run, so
+the event lands on the same edge each time. The first run finds that edge
+from ``irq`` with only the bit enabled, and the clears and reads of the
+later runs are placed on edges around it.
+
+The interface note leaves some points open. We decided them as follows.
+
+* Result registers without a stated reset value (``TONE_SHORT``,
+  ``TONE_LONG``, ``FAIL_*``, ``LANE_RD``, ``LANE_WR``, ``WORK``) must read 0
+  after ``por_n``, because nothing has run since. After ``por_n`` a
+  ``CODE`` register must show raw code 0, index 0 and residue 0 with
+  ``BUSY`` clear. Its ``SETTLED`` bit is not checked.
+* The note does not say whether a read returns its register as it stood at
+  the end of the setup phase or of the access phase. The tests accept
+  either, so they read no register on the edge after an event and compare
+  ``irq`` with read data at both ends of the setup phase.
+* ``pready`` after ``rst_n`` or ``por_n`` is read as low up to and
+  including the second rising edge after the release, which releases the
+  synchronized reset, and high on the third. An access whose setup phase is
+  the first cycle after the release therefore takes two access cycles.
+* A short count too large for the 17 bits of ``TONE_SHORT`` must not read
+  at or below ``BAND_MAX``.
+* Bit 17 of ``TBL_ENTRY`` is the even-parity check of the stored bit
+  against code and residue, also for entries that no build has written.
+* The note sets no upper limit on the tone frequency other than the band,
+  so ``tone_fast_restart`` programs the band around a tone near 200 MHz.
+
 Unit testbenches
 ----------------
 

@@ -1,0 +1,1499 @@
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../sw/pmr_regs.h"
+#include "../models/ctrl_model.h"
+#include "../models/dram_model.h"
+#include "Vpmr_top.h"
+#include "cal_env.h"
+#include "pmr_fields.h"
+
+namespace {
+
+// SETTINGS
+const double kToneMhz = 77.3;
+const unsigned kSampleLog2 = 6;
+const unsigned kQmaxLong = 16;
+const uint32_t kBootBits = 0x01FFu;     // STICKY bits of the boot path
+const uint32_t kMissionBits = 0xFE00u;  // STICKY bits of tracking and recovery
+const uint32_t kAllEnables =
+    PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN | PMR_CTRL_WREYE_EN;
+const uint64_t kQuickBoot = 100000;
+const uint64_t kTrainBoot = 1500000;
+const uint64_t kCalBoot = 700000;
+const uint32_t kStateRecheck = 10;  // STATUS.STATE of RECHECK
+const uint32_t kNoRetries = 0x00048900;  // RETRY_CFG at reset with RETRY_MAX 0
+
+// REGISTER MAP OF THE INTERFACE NOTE
+enum Access { kRo, kRw, kW1c };
+
+struct RegSpec {
+  std::string name;
+  uint32_t addr;
+  Access access;
+  uint32_t mask;          // bits that exist
+  uint32_t reset;         // after por_n
+  uint32_t mission_bits;  // bits added with tracking and recovery
+  uint32_t open_bits;     // bits whose reset value the note leaves open
+};
+
+std::vector<RegSpec> register_map() {
+  const uint32_t all = 0xFFFFFFFFu;
+  std::vector<RegSpec> map = {
+      {"ID", PMR_ID, kRo, all, 0x504D5201u, 0, 0},
+      {"CTRL", PMR_CTRL, kRw, 0x700, 0x700, 0, 0},
+      {"STATUS", PMR_STATUS, kRo, 0x0F1F, 0, 0, 0},
+      {"STICKY", PMR_STICKY, kW1c, 0xFFFF, 0, kMissionBits, 0},
+      {"IRQ_EN", PMR_IRQ_EN, kRw, 0xFFFF, 0, kMissionBits, 0},
+      {"SETTLE", PMR_SETTLE, kRw, 0xFF, 4, 0, 0},
+      {"CAL_CFG", PMR_CAL_CFG, kRw, 0x7F0F, 0x400E, 0, 0},
+      {"BAND_MIN", PMR_BAND_MIN, kRw, 0x1FFFF, 62415, 0, 0},
+      {"BAND_MAX", PMR_BAND_MAX, kRw, 0x1FFFF, 74898, 0, 0},
+      {"RATIO_QMAX", PMR_RATIO_QMAX, kRw, 0x01FF01FF, 0x00080100, 0, 0},
+      {"RATIO_LIMIT", PMR_RATIO_LIMIT, kRw, 0xFFFF, 655, 0, 0},
+      {"LOST_LIMIT", PMR_LOST_LIMIT, kRw, 0xFFFF, 64, 0, 0},
+      {"TONE_SHORT", PMR_TONE_SHORT, kRo, 0x1FFFF, 0, 0, 0},
+      {"TONE_LONG", PMR_TONE_LONG, kRo, 0xFFFFFF, 0, 0, 0},
+      {"TABLE_VALID", PMR_TABLE_VALID, kRo, 0x1FFF, 0, 0, 0},
+      {"FAIL_MONO", PMR_FAIL_MONO, kRo, 0x1FFF, 0, 0, 0},
+      {"FAIL_GAP", PMR_FAIL_GAP, kRo, 0x1FFF, 0, 0, 0},
+      {"FAIL_SPAN", PMR_FAIL_SPAN, kRo, 0x1FFF, 0, 0, 0},
+      {"START_CODE0", PMR_START_CODE(0), kRw, 0x7F7F7F7F, 0, 0, 0},
+      {"START_CODE1", PMR_START_CODE(4), kRw, 0x7F7F7F7F, 0, 0, 0},
+      {"START_CODE2", PMR_START_CODE(8), kRw, 0x7F7F7F7F, 0, 0, 0},
+      {"START_CODE3", PMR_START_CODE(12), kRw, 0x7F, 0, 0, 0},
+      {"TBL_SEL", PMR_TBL_SEL, kRw, 0xF, 0, 0, 0},
+      {"PARITY_PI", PMR_PARITY_PI, kW1c, 0x1FFF, 0, 0, 0},
+      {"TRN_CFG", PMR_TRN_CFG, kRw, 0x000F0F0F, 0x00040405, 0, 0},
+      {"TRN_LAT", PMR_TRN_LAT, kRw, 0x00FFFFFF, 0x00082004, 0, 0},
+      {"SWEEP", PMR_SWEEP, kRw, 0xFF7F, 0x8000, 0, 0},
+      {"TRK_CFG", PMR_TRK_CFG, kRw, 0x0FFFFFF3, 0x0420F122, all, 0},
+      {"TRK_INTERVAL", PMR_TRK_INTERVAL, kRw, 0xFFFF, 1000, all, 0},
+      {"TRK_STATUS", PMR_TRK_STATUS, kRo, 0xFFFFFF, 0, all, 0},
+      {"RETRY_CFG", PMR_RETRY_CFG, kRw, 0x000FFF03, 0x00048903, all, 0},
+      {"WDOG_STATUS", PMR_WDOG_STATUS, kW1c, 0x7F, 0, all, 0},
+      {"LANE_FAIL", PMR_LANE_FAIL, kW1c, all, 0, 0, 0},
+      {"LANE_STATE", PMR_LANE_STATE, kRo, 0xFFFF, 0, all, 0},
+      {"LANE_FALLBACK", PMR_LANE_FALLBACK, kW1c, 0xF, 0, all, 0},
+      {"PI_FALLBACK", PMR_PI_FALLBACK, kW1c, 0x1FFF, 0, all, 0},
+      {"RECOV_STATUS", PMR_RECOV_STATUS, kRo, 0x00FF0337, 0, all, 0},
+  };
+  const uint32_t budgets[7] = {0xFFFFFF, 0x040000, 0x100000, 0x100000,
+                               0x001000, 0x000400, 0x004000};
+  for (int n = 0; n < 7; n++)
+    map.push_back({"WDOG" + std::to_string(n), PMR_WDOG(n), kRw, 0xFFFFFF,
+                   budgets[n], all, 0});
+  for (int l = 0; l < 4; l++) {
+    map.push_back({"LANE_RD" + std::to_string(l), PMR_LANE_RD(l), kRo,
+                   0x7F7F7F7F, 0, 0, 0});
+    map.push_back({"LANE_WR" + std::to_string(l), PMR_LANE_WR(l), kRo,
+                   0x077F7F7F, 0, 0, 0});
+    map.push_back({"TRK_EDGE" + std::to_string(l), PMR_TRK_EDGE(l), kRo, all,
+                   0, all, 0});
+  }
+  // after por_n every code is 0, index 0 of an invalid table
+  for (int pi = 0; pi < 13; pi++) {
+    map.push_back({"CODE" + std::to_string(pi), PMR_CODE(pi), kRo, 0x03FF7F7F,
+                   0, 0, PMR_CODE_SETTLED});
+    map.push_back({"WORK" + std::to_string(pi), PMR_WORK(pi), kRo, 0x7F7F, 0,
+                   0, 0});
+  }
+  return map;
+}
+
+const uint32_t kEntryMask = 0x0003FF7Fu;
+
+bool mapped(uint32_t addr) {
+  uint32_t word = addr & 0xFFCu;
+  if (word >= 0x800 && word <= 0x9FC) return true;
+  for (const RegSpec &reg : register_map())
+    if (reg.addr == word) return true;
+  return false;
+}
+
+// Bits of a register that one group of tests checks. The boot group covers
+// the registers that the boot path uses, the mission group the fields added
+// for drift tracking and recovery.
+uint32_t group_bits(const RegSpec &reg, bool mission) {
+  return mission ? reg.mission_bits : reg.mask & ~reg.mission_bits;
+}
+
+bool in_group(const RegSpec &reg, bool mission) {
+  return group_bits(reg, mission) != 0;
+}
+
+// unlisted bits belong to the group that owns the whole register
+bool owns_register(const RegSpec &reg, bool mission) {
+  return mission ? reg.mission_bits == reg.mask : reg.mission_bits != reg.mask;
+}
+
+// APB AND IRQ OBSERVER
+// Samples the bus and irq before every rising clk edge, so that a value can
+// be tied to the edge that takes it.
+struct ApbWatch : public Agent {
+  bool access = false;  // an access phase ends at this edge
+  bool ready = false;
+  bool error = false;
+  uint32_t data = 0;
+  bool irq_at_setup = false;
+  bool irq_at_access = false;
+  bool irq_seen = false;
+  uint64_t irq_first = 0;  // first edge after which irq was high
+
+  void clk_before_edge(Bench &bench) override {
+    Vpmr_top *top = bench.top;
+    access = top->psel && top->penable;
+    ready = access && top->pready;
+    error = top->pslverr;
+    data = top->prdata;
+    if (top->psel && !top->penable) irq_at_setup = top->irq;
+    if (ready) irq_at_access = top->irq;
+  }
+  // The interface note leaves open whether a read returns its register as
+  // it stood at the end of the setup phase or of the access phase, so irq
+  // may match either.
+  bool irq_matches(bool expect) const {
+    return irq_at_setup == expect || irq_at_access == expect;
+  }
+  void clk_after_edge(Bench &bench) override {
+    if (bench.top->irq && !irq_seen) {
+      irq_seen = true;
+      irq_first = bench.clk_cycles;
+    }
+  }
+  void rearm() { irq_seen = false; }
+};
+
+// MAINTENANCE WINDOW GRANTS
+struct MaintAgent : public Agent {
+  unsigned ack_delay = 3;
+  int drop_after = -1;  // cycles into the first window at which ack falls
+  unsigned waited = 0;
+  unsigned held = 0;
+  unsigned windows = 0;
+  unsigned drops = 0;
+  bool hold_off = false;
+
+  void clk_before_edge(Bench &bench) override {
+    Vpmr_top *top = bench.top;
+    bool request = top->maint_req;
+    if (!top->maint_ack) {
+      if (!request) hold_off = false;
+      waited = request && !hold_off ? waited + 1 : 0;
+      if (waited >= ack_delay) {
+        top->maint_ack = 1;
+        held = 0;
+        windows++;
+      }
+      return;
+    }
+    held++;
+    if (!request) {
+      top->maint_ack = 0;
+    } else if (drop_after >= 0 && held >= unsigned(drop_after)) {
+      top->maint_ack = 0;
+      hold_off = true;
+      drop_after = -1;
+      drops++;
+    }
+  }
+};
+
+// BENCH WITH EVERY MODEL
+class RegEnv {
+ public:
+  RegEnv(uint64_t seed, double tone_mhz)
+      : cal(bench_config(seed, tone_mhz), seed * 3 + 1),
+        bench(cal.bench),
+        dram(cal.bench, cal.bank, seed * 5 + 2),
+        ctrl(cal.bench, dram, CtrlConfig(), seed * 7 + 3) {
+    bench.add_agent(&dram);
+    bench.add_agent(&ctrl);
+    bench.add_agent(&watch);
+    bench.add_agent(&maint);
+    dram.randomize(16, 40, 16, 40);
+    cal.ref.sample_log2 = kSampleLog2;
+    cal.ref.qmax = kQmaxLong;
+  }
+
+  CalEnv cal;
+  Bench &bench;
+  DramModel dram;
+  CtrlModel ctrl;
+  ApbWatch watch;
+  MaintAgent maint;
+
+  void reset_all();
+  void hold_tone_reset();
+  void boot(uint32_t enables);
+  bool wait_done(uint64_t max_cycles);
+  uint32_t sticky() { return bench.apb_read(PMR_STICKY); }
+
+ private:
+  static BenchConfig bench_config(uint64_t seed, double tone_mhz) {
+    BenchConfig config;
+    config.seed = seed;
+    config.tone_mhz = tone_mhz;
+    return config;
+  }
+};
+
+// The tone domain leaves reset ahead of the controller, so no lost tone
+// shows in STICKY after power-on.
+void RegEnv::reset_all() {
+  bench.set_por_n(false);
+  bench.set_rst_n(false);
+  bench.set_tone_rst_n(false);
+  bench.run_clk(4);
+  bench.set_tone_rst_n(true);
+  bench.set_por_n(true);
+  bench.run_clk(16);
+  bench.set_rst_n(true);
+  bench.run_clk(8);
+}
+
+// every boot then goes straight from TONE to START
+void RegEnv::hold_tone_reset() {
+  bench.set_tone_rst_n(false);
+  bench.run_clk(8);
+}
+
+// BOOT_DONE is cleared first, because a boot without calibration can end
+// before the first STATUS poll sees BUSY.
+void RegEnv::boot(uint32_t enables) {
+  ctrl.clear_log();
+  cal.probe.clear();
+  bench.apb_write(PMR_STICKY, PMR_STK_BOOT_DONE);
+  bench.apb_write(PMR_CTRL, enables | PMR_CTRL_BOOT);
+}
+
+bool RegEnv::wait_done(uint64_t max_cycles) {
+  uint64_t limit = bench.clk_cycles + max_cycles;
+  bool running = false;
+  while (bench.clk_cycles < limit) {
+    uint32_t status = bench.apb_read(PMR_STATUS);
+    if (status & PMR_STATUS_BUSY) running = true;
+    if (PMR_STATUS_STATE(status) == PMR_BOOT_DONE &&
+        (running || (sticky() & PMR_STK_BOOT_DONE)))
+      return true;
+    bench.run_clk(64);
+  }
+  bench.error("boot did not reach DONE in %llu cycles",
+              static_cast<unsigned long long>(max_cycles));
+  return false;
+}
+
+void checked_write(Bench &bench, uint32_t addr, uint32_t value,
+                   const std::string &name) {
+  bool slverr = false;
+  bench.apb_write(addr, value, &slverr);
+  if (slverr) bench.error("%s: pslverr on a write", name.c_str());
+  if (bench.apb_cycles != 1)
+    bench.error("%s: write took %u access cycles", name.c_str(),
+                bench.apb_cycles);
+}
+
+uint32_t checked_read(Bench &bench, uint32_t addr, const std::string &name) {
+  bool slverr = false;
+  uint32_t value = bench.apb_read(addr, &slverr);
+  if (slverr) bench.error("%s: pslverr on a read", name.c_str());
+  if (bench.apb_cycles != 1)
+    bench.error("%s: read took %u access cycles", name.c_str(),
+                bench.apb_cycles);
+  return value;
+}
+
+// RESET VALUES
+void check_reset_values(RegEnv &env, bool mission, const char *after,
+                        bool codes) {
+  Bench &bench = env.bench;
+  for (const RegSpec &reg : register_map()) {
+    if (!in_group(reg, mission)) continue;
+    bool code_reg = reg.name.compare(0, 4, "CODE") == 0 ||
+                    reg.name.compare(0, 4, "WORK") == 0;
+    if (code_reg && !codes) continue;
+    uint32_t value = checked_read(bench, reg.addr, reg.name);
+    uint32_t bits = group_bits(reg, mission) & ~reg.open_bits;
+    if ((value & bits) != (reg.reset & bits))
+      bench.error("after %s: %s reads 0x%08x, reset value 0x%08x (bits "
+                  "0x%08x)",
+                  after, reg.name.c_str(), value, reg.reset, bits);
+    if (owns_register(reg, mission) && (value & ~reg.mask))
+      bench.error("after %s: %s sets unlisted bits, 0x%08x", after,
+                  reg.name.c_str(), value);
+  }
+  if (mission) {
+    if (env.bench.top->maint_req) bench.error("after %s: maint_req high", after);
+    return;
+  }
+  Vpmr_top *top = bench.top;
+  if (top->init_done) bench.error("after %s: init_done high", after);
+  if (top->irq) bench.error("after %s: irq high", after);
+  if (top->trn_req) bench.error("after %s: trn_req high", after);
+}
+
+// Non-reset values in every read-write field of the group.
+void write_other_values(RegEnv &env, bool mission) {
+  std::mt19937_64 rng(99);
+  for (const RegSpec &reg : register_map()) {
+    if (reg.access != kRw || !in_group(reg, mission)) continue;
+    uint32_t bits = group_bits(reg, mission);
+    uint32_t value = (reg.reset ^ static_cast<uint32_t>(rng())) & bits;
+    if (value == (reg.reset & bits)) value = ~reg.reset & bits;
+    if (reg.addr == PMR_CTRL) value &= ~(PMR_CTRL_BOOT | PMR_CTRL_RETRAIN);
+    // a short lost limit would flag the running tone
+    if (reg.addr == PMR_LOST_LIMIT) value |= 0x100;
+    checked_write(env.bench, reg.addr, value, reg.name);
+  }
+}
+
+int reset_test(const TestArgs &args, bool mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(200000);
+
+  env.reset_all();
+  check_reset_values(env, mission, "power-on", true);
+  Vpmr_top *top = bench.top;
+  for (int pi = 0; pi < 13; pi++)
+    if (pi_code_field(top->pi_code, pi) != 0)
+      bench.error("pi %d: code not 0 after power-on", pi);
+
+  // rst_n alone
+  write_other_values(env, mission);
+  bench.run_clk(3);
+  bench.set_rst_n(false);
+  bench.run_clk(5);
+  bench.set_rst_n(true);
+  bench.run_clk(8);
+  check_reset_values(env, mission, "rst_n", false);
+
+  // por_n alone
+  write_other_values(env, mission);
+  bench.run_clk(3);
+  bench.set_por_n(false);
+  bench.run_clk(5);
+  bench.set_por_n(true);
+  bench.run_clk(8);
+  // The tone domain leaves por_n with the controller, so a lost tone may
+  // show for a few cycles after it.
+  uint32_t lost = bench.apb_read(PMR_STICKY) & PMR_STK_TONE_LOST;
+  if (lost) {
+    bench.info("STICKY.TONE_LOST set after por_n, cleared for the check");
+    bench.apb_write(PMR_STICKY, PMR_STK_TONE_LOST);
+  }
+  check_reset_values(env, mission, "por_n", true);
+
+  // tone_rst_n alone keeps every controller register
+  write_other_values(env, mission);
+  std::vector<uint32_t> before;
+  std::vector<RegSpec> map = register_map();
+  for (const RegSpec &reg : map) before.push_back(bench.apb_read(reg.addr));
+  bench.set_tone_rst_n(false);
+  bench.run_clk(5);
+  bench.set_tone_rst_n(true);
+  bench.run_clk(40);
+  for (size_t i = 0; i < map.size(); i++) {
+    const RegSpec &reg = map[i];
+    if (reg.access != kRw || !in_group(reg, mission)) continue;
+    uint32_t bits = group_bits(reg, mission);
+    uint32_t value = bench.apb_read(reg.addr);
+    if ((value & bits) != (before[i] & bits))
+      bench.error("tone_rst_n: %s 0x%08x, was 0x%08x", reg.name.c_str(), value,
+                  before[i]);
+  }
+  if (!mission && !(bench.apb_read(PMR_STICKY) & PMR_STK_TONE_LOST))
+    bench.error("tone_rst_n: STICKY.TONE_LOST clear");
+  return static_cast<int>(bench.errors());
+}
+
+// MASKS
+// Every read-write field takes all ones, all zeros and random values, and
+// no write disturbs another register.
+void check_rw_masks(RegEnv &env, bool mission, std::mt19937_64 &rng) {
+  Bench &bench = env.bench;
+  std::vector<RegSpec> map = register_map();
+  std::vector<uint32_t> model(map.size(), 0);
+  for (size_t i = 0; i < map.size(); i++) model[i] = map[i].reset;
+
+  auto check_all = [&](const char *when) {
+    for (size_t i = 0; i < map.size(); i++) {
+      const RegSpec &reg = map[i];
+      if (reg.access != kRw || !in_group(reg, mission)) continue;
+      uint32_t bits = group_bits(reg, mission);
+      uint32_t value = bench.apb_read(reg.addr);
+      if ((value & bits) != (model[i] & bits))
+        bench.error("%s: %s 0x%08x, last written 0x%08x", when,
+                    reg.name.c_str(), value, model[i]);
+    }
+  };
+
+  for (size_t i = 0; i < map.size(); i++) {
+    const RegSpec &reg = map[i];
+    if (reg.access != kRw || !in_group(reg, mission)) continue;
+    uint32_t bits = group_bits(reg, mission);
+    std::vector<uint32_t> values = {0xFFFFFFFFu, 0u, 0xAAAAAAAAu, 0x55555555u};
+    for (int k = 0; k < 8; k++) values.push_back(static_cast<uint32_t>(rng()));
+    for (uint32_t value : values) {
+      if (reg.addr == PMR_CTRL) value &= ~(PMR_CTRL_BOOT | PMR_CTRL_RETRAIN);
+      if (reg.addr == PMR_LOST_LIMIT) value |= 0x100;
+      checked_write(bench, reg.addr, value, reg.name);
+      model[i] = value & reg.mask;
+      uint32_t read = checked_read(bench, reg.addr, reg.name);
+      if ((read & bits) != (value & bits))
+        bench.error("%s: wrote 0x%08x, reads 0x%08x (field bits 0x%08x)",
+                    reg.name.c_str(), value, read, bits);
+      if (owns_register(reg, mission) && (read & ~reg.mask))
+        bench.error("%s: unlisted bits read back, 0x%08x", reg.name.c_str(),
+                    read);
+      // bits 1:0 of paddr are ignored
+      uint32_t offset = 1 + static_cast<uint32_t>(rng() % 3);
+      uint32_t aliased = bench.apb_read(reg.addr | offset);
+      if (aliased != read)
+        bench.error("%s: byte address 0x%03x reads 0x%08x, word 0x%08x",
+                    reg.name.c_str(), reg.addr | offset, aliased, read);
+    }
+    check_all(reg.name.c_str());
+  }
+
+  // back to reset values
+  for (size_t i = 0; i < map.size(); i++) {
+    const RegSpec &reg = map[i];
+    if (reg.access != kRw || !in_group(reg, mission)) continue;
+    bench.apb_write(reg.addr, reg.reset);
+    model[i] = reg.reset;
+  }
+  check_all("reset values restored");
+}
+
+// Read-only registers keep their value and raise no error on a write.
+void check_ro_writes(RegEnv &env, bool mission, std::mt19937_64 &rng,
+                     const char *when) {
+  Bench &bench = env.bench;
+  std::vector<RegSpec> map = register_map();
+  std::vector<uint32_t> rw_before;
+  for (const RegSpec &reg : map)
+    rw_before.push_back(reg.access == kRw ? bench.apb_read(reg.addr) : 0);
+
+  for (const RegSpec &reg : map) {
+    if (reg.access != kRo || !in_group(reg, mission)) continue;
+    uint32_t bits = group_bits(reg, mission);
+    uint32_t value = checked_read(bench, reg.addr, reg.name);
+    if (owns_register(reg, mission) && (value & ~reg.mask))
+      bench.error("%s: %s sets unlisted bits, 0x%08x", when, reg.name.c_str(),
+                  value);
+    uint32_t writes[3] = {0xFFFFFFFFu, 0u, static_cast<uint32_t>(rng())};
+    for (uint32_t data : writes) {
+      checked_write(bench, reg.addr, data, reg.name);
+      uint32_t after = bench.apb_read(reg.addr);
+      if ((after & bits) != (value & bits))
+        bench.error("%s: %s changed from 0x%08x to 0x%08x by a write of "
+                    "0x%08x",
+                    when, reg.name.c_str(), value, after, data);
+    }
+  }
+  for (size_t i = 0; i < map.size(); i++) {
+    if (map[i].access != kRw) continue;
+    uint32_t value = bench.apb_read(map[i].addr);
+    if (value != rw_before[i])
+      bench.error("%s: %s changed from 0x%08x to 0x%08x by writes to "
+                  "read-only registers",
+                  when, map[i].name.c_str(), rw_before[i], value);
+  }
+}
+
+// W1C registers: zeros change nothing, ones clear exactly their bits.
+void check_w1c(RegEnv &env, bool mission, const char *when) {
+  Bench &bench = env.bench;
+  for (const RegSpec &reg : register_map()) {
+    if (reg.access != kW1c || !in_group(reg, mission)) continue;
+    uint32_t bits = group_bits(reg, mission);
+    uint32_t value = checked_read(bench, reg.addr, reg.name) & bits;
+    bench.info("%s: %s holds 0x%08x", when, reg.name.c_str(), value);
+    checked_write(bench, reg.addr, 0, reg.name);
+    checked_write(bench, reg.addr, ~value & bits, reg.name);
+    uint32_t after = bench.apb_read(reg.addr) & bits;
+    if (after != value)
+      bench.error("%s: %s 0x%08x after writing zeros over its set bits, was "
+                  "0x%08x",
+                  when, reg.name.c_str(), after, value);
+    uint32_t lowest = value & (~value + 1);
+    if (lowest) {
+      checked_write(bench, reg.addr, lowest, reg.name);
+      after = bench.apb_read(reg.addr) & bits;
+      if (after != (value & ~lowest))
+        bench.error("%s: %s 0x%08x after clearing 0x%08x from 0x%08x", when,
+                    reg.name.c_str(), after, lowest, value);
+    }
+    checked_write(bench, reg.addr, 0xFFFFFFFFu, reg.name);
+    after = bench.apb_read(reg.addr);
+    if (after & bits)
+      bench.error("%s: %s 0x%08x after writing all ones", when,
+                  reg.name.c_str(), after);
+  }
+}
+
+// Debug reads of every entry: no unlisted bits, the parity error bit is the
+// even-parity check of the stored bit, and writes change nothing.
+void check_entries(RegEnv &env, std::mt19937_64 &rng, const char *when) {
+  Bench &bench = env.bench;
+  for (uint32_t sel = 0; sel < 16; sel++) {
+    bench.apb_write(PMR_TBL_SEL, sel);
+    for (int k = 0; k < 128; k++) {
+      bool slverr = false;
+      uint32_t entry = bench.apb_read(PMR_TBL_ENTRY(k), &slverr);
+      if (sel > 12) {
+        if (!slverr)
+          bench.error("%s: TBL_ENTRY%d with TBL_SEL %u without pslverr", when,
+                      k, sel);
+        if (k > 2) break;
+        continue;
+      }
+      if (slverr) bench.error("%s: TBL_ENTRY%d pslverr", when, k);
+      if (entry & ~kEntryMask)
+        bench.error("%s: pi %u entry %d sets unlisted bits, 0x%08x", when, sel,
+                    k, entry);
+      int code = PMR_TBL_CODE(entry);
+      int residue = PMR_TBL_RESIDUE(entry);
+      bool stored = entry & PMR_TBL_PARITY_BIT;
+      bool flagged = entry & PMR_TBL_PARITY_ERR;
+      bool wrong = stored != (calref::entry_parity(code, residue) != 0);
+      if (flagged != wrong)
+        bench.error("%s: pi %u entry %d 0x%08x, parity error bit %d", when, sel,
+                    k, entry, flagged);
+    }
+  }
+  // writes to entries are ignored
+  bench.apb_write(PMR_TBL_SEL, 0);
+  for (int trial = 0; trial < 8; trial++) {
+    int k = static_cast<int>(rng() % 128);
+    uint32_t entry = bench.apb_read(PMR_TBL_ENTRY(k));
+    checked_write(bench, PMR_TBL_ENTRY(k), static_cast<uint32_t>(rng()),
+                  "TBL_ENTRY");
+    uint32_t after = bench.apb_read(PMR_TBL_ENTRY(k));
+    if (after != entry)
+      bench.error("%s: entry %d 0x%08x changed to 0x%08x by a write", when, k,
+                  entry, after);
+  }
+}
+
+int mask_test(const TestArgs &args, bool mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  std::mt19937_64 rng(args.seed);
+  pmr_set_watchdog(4000000);
+  env.reset_all();
+
+  check_rw_masks(env, mission, rng);
+  check_ro_writes(env, mission, rng, "idle");
+
+  // a boot fills the result registers, and a stuck sampler bit LANE_FAIL
+  int lane = static_cast<int>(rng() % 4);
+  env.dram.lane[lane].dq_stuck_bit = 1 + static_cast<int>(rng() % 7);
+  env.dram.lane[lane].dq_stuck_value = 1;
+  env.cal.configure();
+  env.boot(kAllEnables);
+  env.wait_done(kTrainBoot);
+  check_ro_writes(env, mission, rng, "after a boot");
+  if (!mission) check_entries(env, rng, "after a boot");
+  check_w1c(env, mission, "after a boot");
+  return static_cast<int>(bench.errors());
+}
+
+// UNMAPPED ADDRESSES
+int unmapped_test(const TestArgs &args) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  std::mt19937_64 rng(args.seed);
+  pmr_set_watchdog(3000000);
+  env.reset_all();
+
+  std::vector<RegSpec> map = register_map();
+  // a short lost limit would flag the running tone
+  for (const RegSpec &reg : map)
+    if (reg.access == kRw && reg.addr != PMR_CTRL)
+      bench.apb_write(reg.addr, (static_cast<uint32_t>(rng()) & reg.mask) |
+                                    (reg.addr == PMR_LOST_LIMIT ? 0x100 : 0));
+  auto snapshot = [&]() {
+    std::vector<uint32_t> values;
+    for (const RegSpec &reg : map)
+      if (reg.addr != PMR_STATUS) values.push_back(bench.apb_read(reg.addr));
+    return values;
+  };
+  std::vector<uint32_t> before = snapshot();
+
+  unsigned words = 0;
+  for (uint32_t word = 0; word < 0x1000; word += 4) {
+    if (mapped(word)) continue;
+    words++;
+    uint32_t addr = word | static_cast<uint32_t>(rng() % 4);
+    bool slverr = false;
+    uint32_t value = bench.apb_read(addr, &slverr);
+    if (!slverr || value != 0 || bench.apb_cycles != 1)
+      bench.error("read of 0x%03x: 0x%08x, pslverr %d, %u access cycles", addr,
+                  value, slverr, bench.apb_cycles);
+    slverr = false;
+    bench.apb_write(addr, static_cast<uint32_t>(rng()), &slverr);
+    if (!slverr || bench.apb_cycles != 1)
+      bench.error("write of 0x%03x: pslverr %d, %u access cycles", addr, slverr,
+                  bench.apb_cycles);
+    // the full compare every 16 words and at the edges of the ranges
+    bool edge = mapped(word - 4) || mapped(word + 4);
+    if (edge || words % 16 == 0) {
+      std::vector<uint32_t> after = snapshot();
+      if (after != before) {
+        bench.error("a write of unmapped 0x%03x changed a register", addr);
+        before = after;
+      }
+    }
+  }
+  bench.info("%u unmapped word addresses read and written", words);
+  if (snapshot() != before) bench.error("registers changed at the end");
+  return static_cast<int>(bench.errors());
+}
+
+// EVENTS THAT SET A STICKY BIT
+struct EventCase {
+  const char *name;
+  uint32_t bit;
+  uint32_t side_bits;  // other bits the scenario may raise
+  uint64_t budget;     // clk cycles from the trigger to the event
+  bool once;           // the event does not repeat, so a later clear holds
+  double tone_mhz;
+  std::function<void(RegEnv &)> prepare;
+  std::function<void(RegEnv &)> trigger;
+};
+
+EventCase boot_done_case() {
+  EventCase c{"BOOT_DONE", PMR_STK_BOOT_DONE, PMR_STK_TONE_LOST, kQuickBoot,
+              true, kToneMhz, nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.hold_tone_reset();
+  };
+  c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+EventCase tone_band_case() {
+  EventCase c{"TONE_BAND", PMR_STK_TONE_BAND,
+              PMR_STK_TONE_RATIO | PMR_STK_BOOT_DONE, 2 * kQuickBoot, true,
+              kToneMhz, nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.bench.apb_write(PMR_BAND_MAX, 1000);
+  };
+  c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+// RATIO_LIMIT at its top rejects every tone at order 1
+EventCase tone_ratio_case() {
+  EventCase c{"TONE_RATIO", PMR_STK_TONE_RATIO, PMR_STK_BOOT_DONE,
+              2 * kQuickBoot, true, kToneMhz, nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.bench.apb_write(PMR_RATIO_LIMIT, 0xFFFF);
+  };
+  c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+EventCase tone_lost_case() {
+  EventCase c{"TONE_LOST", PMR_STK_TONE_LOST, 0, 20000, false, kToneMhz,
+              nullptr, nullptr};
+  c.prepare = [](RegEnv &env) { env.reset_all(); };
+  c.trigger = [](RegEnv &env) { env.cal.bank.set_tone_running(false); };
+  return c;
+}
+
+// interpolator 0 steps back six steps at every quadrant
+EventCase table_fail_case() {
+  EventCase c{"TABLE_FAIL", PMR_STK_TABLE_FAIL,
+              PMR_STK_BOOT_DONE | PMR_STK_TONE_RATIO, kCalBoot, true, 0.0,
+              nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.cal.bank.make_backstep(0, 0.5, 6.0);
+    env.cal.configure();
+  };
+  c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+// a flipped code bit in the entry of a start index
+EventCase parity_case() {
+  EventCase c{"PARITY", PMR_STK_PARITY, PMR_STK_BOOT_DONE, kCalBoot, true, 0.0,
+              nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.cal.ref.sample_log2 = 10;
+    std::mt19937_64 rng(env.bench.cfg.seed);
+    random_models(env.cal.bank, 1.0, rng);
+    env.cal.start_index[5] = 40;
+    env.cal.configure();
+  };
+  c.trigger = [](RegEnv &env) {
+    env.boot(0);
+    int results = 13 * (40 + 24);
+    if (!env.bench.run_until(
+            [&]() { return env.cal.probe.result_count() >= results; },
+            kCalBoot))
+      env.bench.error("sweep did not pass code 64");
+    if (!sram_flip(env.bench, 5 * 64 + 20, 0))
+      env.bench.error("table SRAM model memory not found");
+  };
+  return c;
+}
+
+EventCase training_case(const char *name, uint32_t bit, uint32_t enables,
+                        std::function<void(RegEnv &)> fault) {
+  EventCase c{name, bit, PMR_STK_TONE_LOST | PMR_STK_BOOT_DONE, kTrainBoot,
+              true, kToneMhz, nullptr, nullptr};
+  c.prepare = [fault](RegEnv &env) {
+    env.reset_all();
+    env.hold_tone_reset();
+    fault(env);
+  };
+  c.trigger = [enables](RegEnv &env) { env.boot(enables); };
+  return c;
+}
+
+EventCase proto_case() {
+  return training_case("PROTO", PMR_STK_PROTO, PMR_CTRL_WL_EN, [](RegEnv &env) {
+    env.ctrl.faults.push_back({FAULT_DROP, ctrl::kWlPulse, 3, 0, 0});
+  });
+}
+
+EventCase wl_fail_case() {
+  return training_case("WL_FAIL", PMR_STK_WL_FAIL, PMR_CTRL_WL_EN,
+                       [](RegEnv &env) { env.dram.lane[0].feedback_stuck = 0; });
+}
+
+EventCase eye_fail_case() {
+  return training_case("EYE_FAIL", PMR_STK_EYE_FAIL, PMR_CTRL_RDEYE_EN,
+                       [](RegEnv &env) { env.dram.lane[0].rd_width = 0; });
+}
+
+// the tone check watchdog with a budget of one cycle
+EventCase wdog_case() {
+  EventCase c{"WDOG", PMR_STK_WDOG, kBootBits, 2 * kQuickBoot, true, kToneMhz,
+              nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.cal.configure();
+    env.bench.apb_write(PMR_WDOG(PMR_WDOG_TONE), 1);
+  };
+  c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+// mission after a boot without training, with windows every 300 cycles
+void start_mission(RegEnv &env) {
+  env.reset_all();
+  env.hold_tone_reset();
+  env.bench.apb_write(PMR_TRK_INTERVAL, 300);
+  env.boot(kAllEnables);
+  env.wait_done(kTrainBoot);
+}
+
+EventCase win_drop_case() {
+  EventCase c{"WIN_DROP", PMR_STK_WIN_DROP, kBootBits, 20000, true, kToneMhz,
+              nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    start_mission(env);
+    env.maint.drop_after = 6;
+  };
+  c.trigger = [](RegEnv &env) {
+    env.bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  };
+  return c;
+}
+
+// the read eye of lane 0 vanishes in mission, recovery off
+EventCase lane_fault_case() {
+  EventCase c{"LANE_FAULT", PMR_STK_LANE_FAULT, kBootBits, 40000, true,
+              kToneMhz, nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    start_mission(env);
+    env.bench.apb_write(PMR_TRK_CFG,
+                        (PMR_TRK_CFG_RESET & ~PMR_TRK_RECOVER_EN) |
+                            PMR_TRK_TRACK_EN);
+    env.bench.run_clk(2000);
+  };
+  c.trigger = [](RegEnv &env) { env.dram.lane[0].rd_width = 0; };
+  return c;
+}
+
+// stuck leveling feedback on lane 0 fails attempt 0, so a retry follows
+EventCase retry_case() {
+  EventCase c = training_case("RETRY", PMR_STK_RETRY, PMR_CTRL_WL_EN,
+                              [](RegEnv &env) {
+                                env.dram.lane[0].feedback_stuck = 0;
+                              });
+  c.side_bits = kBootBits;
+  return c;
+}
+
+// the same without retries falls back at once
+EventCase fallback_case() {
+  EventCase c = training_case("FALLBACK", PMR_STK_FALLBACK, PMR_CTRL_WL_EN,
+                              [](RegEnv &env) {
+                                env.bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+                                env.dram.lane[0].feedback_stuck = 0;
+                              });
+  c.side_bits = kBootBits;
+  return c;
+}
+
+// a BOOT write in DONE while the tone is lost
+EventCase recal_refused_case() {
+  EventCase c{"RECAL_REFUSED", PMR_STK_RECAL_REFUSED, kBootBits, 2000, true,
+              kToneMhz, nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.hold_tone_reset();
+    env.boot(0);
+    env.wait_done(kQuickBoot);
+  };
+  c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+// a retrain of lane 1 in mission, asked for by CTRL.RETRAIN
+EventCase retrain_ok_case() {
+  EventCase c{"RETRAIN_OK", PMR_STK_RETRAIN_OK, kBootBits, 400000, true,
+              kToneMhz, nullptr, nullptr};
+  c.prepare = [](RegEnv &env) {
+    start_mission(env);
+    env.bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  };
+  c.trigger = [](RegEnv &env) {
+    env.bench.apb_write(PMR_CTRL,
+                        PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1u << 1));
+  };
+  return c;
+}
+
+double case_tone(const EventCase &c, uint64_t seed) {
+  if (c.tone_mhz > 0.0) return c.tone_mhz;
+  calref::Config ref;
+  ref.sample_log2 = c.bit == PMR_STK_PARITY ? 10 : static_cast<int>(kSampleLog2);
+  ref.qmax = kQmaxLong;
+  std::mt19937_64 rng(seed);
+  return pick_tone(ref, 80.0, rng);
+}
+
+// SAME-CYCLE CLEAR
+// Each run rebuilds the bench from the seed, so the event lands on the same
+// edge every time. The first run finds that edge from irq, the others read
+// or clear STICKY with their access phase ending on an edge around it. No
+// read ends one edge after the event, because the note does not say which
+// phase of a read samples the register.
+struct EdgeRun {
+  bool write = false;
+  int offset = 0;  // access edge against the event edge
+};
+
+bool run_event(const TestArgs &args, const EventCase &c, const EdgeRun *run,
+               uint64_t &event_edge, bool &bit_after) {
+  RegEnv env(args.seed, case_tone(c, args.seed));
+  Bench &bench = env.bench;
+  c.prepare(env);
+  bench.apb_write(PMR_IRQ_EN, c.bit);
+  bench.apb_write(PMR_STICKY, 0xFFFF);
+  env.watch.rearm();
+  c.trigger(env);
+
+  if (!run) {
+    if (!bench.run_until([&]() { return env.watch.irq_seen; }, c.budget)) {
+      bench.error("%s: irq never rose", c.name);
+      return false;
+    }
+    event_edge = env.watch.irq_first;
+    if (!(env.sticky() & c.bit))
+      bench.error("%s: irq rose without the STICKY bit", c.name);
+    return bench.errors() == 0;
+  }
+
+  uint64_t access = event_edge + run->offset;
+  if (bench.clk_cycles + 2 > access) {
+    bench.error("%s: the trigger ran past the access edge", c.name);
+    return false;
+  }
+  bench.run_clk(access - 2 - bench.clk_cycles);
+  uint32_t value = 0;
+  if (run->write)
+    bench.apb_write(PMR_STICKY, c.bit);
+  else
+    value = bench.apb_read(PMR_STICKY);
+  if (bench.clk_cycles != access || bench.apb_cycles != 1)
+    bench.error("%s: access ended on edge %llu, meant for %llu", c.name,
+                static_cast<unsigned long long>(bench.clk_cycles),
+                static_cast<unsigned long long>(access));
+  if (run->write) {
+    bench.run_clk(4);
+    value = env.sticky();
+  }
+  bit_after = value & c.bit;
+  if (env.watch.irq_first != event_edge)
+    bench.error("%s: irq first rose on edge %llu, in the first run on %llu",
+                c.name, static_cast<unsigned long long>(env.watch.irq_first),
+                static_cast<unsigned long long>(event_edge));
+  return bench.errors() == 0;
+}
+
+int same_cycle_test(const TestArgs &args, const EventCase &c) {
+  pmr_set_watchdog(12 * (c.budget + 400000));
+  uint64_t edge = 0;
+  bool bit = false;
+  if (!run_event(args, c, nullptr, edge, bit))
+    return static_cast<int>(pmr_total_errors()) + 1;
+
+  struct Expect {
+    EdgeRun run;
+    bool set;
+    const char *what;
+  };
+  std::vector<Expect> expects = {
+      {{false, 0}, false, "read ending on the event edge"},
+      {{false, 2}, true, "read ending two edges later"},
+      {{true, -1}, true, "clear one edge before the event"},
+      {{true, 0}, true, "clear on the event edge"},
+  };
+  if (c.once) expects.push_back({{true, 1}, false, "clear one edge later"});
+  int failures = 0;
+  for (const Expect &e : expects) {
+    bool after = false;
+    if (!run_event(args, c, &e.run, edge, after)) failures++;
+    std::printf("INFO  %s: %s leaves the bit %s\n", c.name, e.what,
+                after ? "set" : "clear");
+    if (after != e.set) {
+      std::printf("ERROR %s: %s, bit %s, expected %s\n", c.name, e.what,
+                  after ? "set" : "clear", e.set ? "set" : "clear");
+      failures++;
+    }
+  }
+  return static_cast<int>(pmr_total_errors()) + failures;
+}
+
+// IRQ PER BIT AND PER ENABLE
+// Every STICKY read checks irq against the bits read and the enables
+// written.
+void poll_event(RegEnv &env, const EventCase &c, uint32_t enables,
+                uint32_t &seen) {
+  Bench &bench = env.bench;
+  uint64_t limit = bench.clk_cycles + c.budget;
+  seen = 0;
+  while (bench.clk_cycles < limit) {
+    seen = env.sticky();
+    bool expect = (seen & enables) != 0;
+    if (!env.watch.irq_matches(expect)) {
+      bench.error("%s: irq %d with STICKY 0x%04x and IRQ_EN 0x%04x", c.name,
+                  env.watch.irq_at_access, seen, enables);
+      return;
+    }
+    if (seen & c.bit) return;
+  }
+  bench.error("%s: STICKY bit not set in %llu cycles", c.name,
+              static_cast<unsigned long long>(c.budget));
+}
+
+void check_irq_now(Bench &bench, const EventCase &c, bool expect,
+                   const char *when) {
+  if (bool(bench.top->irq) != expect)
+    bench.error("%s: irq %d %s, expected %d", c.name, bench.top->irq, when,
+                expect);
+}
+
+int irq_test(const TestArgs &args, const EventCase &c, uint32_t universe) {
+  pmr_set_watchdog(3 * (c.budget + kTrainBoot));
+
+  // enable on
+  {
+    RegEnv env(args.seed, case_tone(c, args.seed));
+    Bench &bench = env.bench;
+    c.prepare(env);
+    bench.apb_write(PMR_STICKY, 0xFFFF);
+    bench.apb_write(PMR_IRQ_EN, c.bit);
+    check_irq_now(bench, c, false, "before the event");
+    c.trigger(env);
+    uint32_t seen = 0;
+    poll_event(env, c, c.bit, seen);
+    if (seen & c.bit) {
+      check_irq_now(bench, c, true, "with the bit set");
+      bench.apb_write(PMR_IRQ_EN, 0);
+      check_irq_now(bench, c, false, "right after IRQ_EN went to 0");
+      bench.apb_write(PMR_IRQ_EN, c.bit);
+      check_irq_now(bench, c, true, "right after IRQ_EN enabled the bit");
+      bench.apb_write(PMR_STICKY, c.bit);
+      bool left = env.sticky() & c.bit;
+      if (c.once && left) bench.error("%s: bit not cleared", c.name);
+      check_irq_now(bench, c, left, "after the clear");
+    }
+  }
+
+  // enable off, every other bit on
+  {
+    RegEnv env(args.seed + 1000, case_tone(c, args.seed + 1000));
+    Bench &bench = env.bench;
+    uint32_t enables = universe & ~c.bit & ~c.side_bits;
+    c.prepare(env);
+    bench.apb_write(PMR_STICKY, 0xFFFF);
+    bench.apb_write(PMR_IRQ_EN, enables);
+    c.trigger(env);
+    uint32_t seen = 0;
+    poll_event(env, c, enables, seen);
+    bool exercised = false;
+    for (int attempt = 0; attempt < 4 && (seen & c.bit) && !exercised;
+         attempt++) {
+      bench.apb_write(PMR_STICKY, universe & ~c.bit);
+      seen = env.sticky();
+      bool expect = (seen & enables) != 0;
+      if (!env.watch.irq_matches(expect))
+        bench.error("%s: irq %d with STICKY 0x%04x and IRQ_EN 0x%04x", c.name,
+                    env.watch.irq_at_access, seen, enables);
+      exercised = (seen & c.bit) && !(seen & enables);
+    }
+    if (!exercised)
+      bench.error("%s: never read the bit alone with its enable off", c.name);
+  }
+  return static_cast<int>(pmr_total_errors());
+}
+
+// Detail registers and their STICKY bits clear apart.
+void check_detail_pair(RegEnv &env, uint32_t detail_addr, uint32_t detail_bits,
+                       uint32_t sticky_bit, const char *name) {
+  Bench &bench = env.bench;
+  uint32_t detail = bench.apb_read(detail_addr) & detail_bits;
+  if (!detail || !(env.sticky() & sticky_bit)) {
+    bench.error("%s: detail 0x%08x or its STICKY bit not set", name, detail);
+    return;
+  }
+  bench.apb_write(detail_addr, detail);
+  if (!(env.sticky() & sticky_bit))
+    bench.error("%s: clearing the detail bits cleared STICKY", name);
+  bench.apb_write(PMR_STICKY, sticky_bit);
+  if (env.sticky() & sticky_bit) bench.error("%s: STICKY bit stuck", name);
+}
+
+}  // namespace
+
+// RESET VALUES AND MASKS
+PMR_TEST(regs_reset) { return reset_test(args, false); }
+PMR_TEST(regs_reset_mission) { return reset_test(args, true); }
+PMR_TEST(regs_masks) { return mask_test(args, false); }
+PMR_TEST(regs_masks_mission) { return mask_test(args, true); }
+PMR_TEST(regs_unmapped) { return unmapped_test(args); }
+
+// HARDWARE SET AGAINST A CLEARING WRITE
+PMR_TEST(regs_w1c_boot_done) { return same_cycle_test(args, boot_done_case()); }
+PMR_TEST(regs_w1c_tone_lost) { return same_cycle_test(args, tone_lost_case()); }
+PMR_TEST(regs_w1c_wl_fail) { return same_cycle_test(args, wl_fail_case()); }
+
+// IRQ
+PMR_TEST(regs_irq_boot_done) {
+  return irq_test(args, boot_done_case(), kBootBits);
+}
+PMR_TEST(regs_irq_tone_band) {
+  return irq_test(args, tone_band_case(), kBootBits);
+}
+PMR_TEST(regs_irq_tone_ratio) {
+  return irq_test(args, tone_ratio_case(), kBootBits);
+}
+PMR_TEST(regs_irq_tone_lost) {
+  return irq_test(args, tone_lost_case(), kBootBits);
+}
+PMR_TEST(regs_irq_table_fail) {
+  return irq_test(args, table_fail_case(), kBootBits);
+}
+PMR_TEST(regs_irq_parity) { return irq_test(args, parity_case(), kBootBits); }
+PMR_TEST(regs_irq_proto) { return irq_test(args, proto_case(), kBootBits); }
+PMR_TEST(regs_irq_wl_fail) { return irq_test(args, wl_fail_case(), kBootBits); }
+PMR_TEST(regs_irq_eye_fail) {
+  return irq_test(args, eye_fail_case(), kBootBits);
+}
+
+PMR_TEST(regs_irq_wdog) {
+  int errors = irq_test(args, wdog_case(), 0xFFFF);
+  RegEnv env(args.seed, kToneMhz);
+  EventCase c = wdog_case();
+  c.prepare(env);
+  c.trigger(env);
+  env.wait_done(kTrainBoot);
+  uint32_t status = env.bench.apb_read(PMR_WDOG_STATUS);
+  if (status != PMR_WDOG_BIT(PMR_WDOG_TONE))
+    env.bench.error("WDOG_STATUS 0x%02x, expected the tone check only", status);
+  check_detail_pair(env, PMR_WDOG_STATUS, 0x7F, PMR_STK_WDOG, "WDOG");
+  return errors + static_cast<int>(env.bench.errors());
+}
+PMR_TEST(regs_irq_retry) { return irq_test(args, retry_case(), 0xFFFF); }
+PMR_TEST(regs_irq_fallback) {
+  int errors = irq_test(args, fallback_case(), 0xFFFF);
+  RegEnv env(args.seed, kToneMhz);
+  EventCase c = fallback_case();
+  c.prepare(env);
+  c.trigger(env);
+  env.wait_done(kTrainBoot);
+  uint32_t lanes = env.bench.apb_read(PMR_LANE_FALLBACK);
+  uint32_t pis = env.bench.apb_read(PMR_PI_FALLBACK);
+  uint32_t write_pis = (1u << dram::pi_wdqs(0)) | (1u << dram::pi_wdq(0));
+  if (lanes != 1u || pis != write_pis)
+    env.bench.error("LANE_FALLBACK 0x%x PI_FALLBACK 0x%04x, expected 0x1 "
+                    "0x%04x",
+                    lanes, pis, write_pis);
+  check_detail_pair(env, PMR_LANE_FALLBACK, PMR_LANE_FALLBACK_MASK,
+                    PMR_STK_FALLBACK, "LANE_FALLBACK");
+  env.bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  if (env.sticky() & PMR_STK_FALLBACK)
+    env.bench.error("FALLBACK came back after the clear");
+  if ((env.bench.apb_read(PMR_PI_FALLBACK) & PMR_PI_FALLBACK_MASK) != write_pis)
+    env.bench.error("clearing STICKY.FALLBACK changed PI_FALLBACK");
+  return errors + static_cast<int>(env.bench.errors());
+}
+PMR_TEST(regs_irq_recal_refused) {
+  return irq_test(args, recal_refused_case(), 0xFFFF);
+}
+PMR_TEST(regs_irq_retrain_ok) {
+  return irq_test(args, retrain_ok_case(), 0xFFFF);
+}
+PMR_TEST(regs_irq_win_drop) {
+  return irq_test(args, win_drop_case(), 0xFFFF);
+}
+PMR_TEST(regs_irq_lane_fault) {
+  return irq_test(args, lane_fault_case(), 0xFFFF);
+}
+
+// CTRL.BOOT DURING A BOOT
+// A BOOT write in every state that the polls catch is ignored, so the boot
+// runs once through its states with one sweep and one training pass.
+PMR_TEST(regs_boot_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  env.reset_all();
+  env.cal.configure();
+  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  env.boot(kAllEnables);
+
+  bool written[PMR_BOOT_DONE + 1] = {};
+  uint32_t last = PMR_BOOT_IDLE;
+  uint64_t limit = bench.clk_cycles + kTrainBoot;
+  while (bench.clk_cycles < limit) {
+    uint32_t status = bench.apb_read(PMR_STATUS);
+    uint32_t state = PMR_STATUS_STATE(status);
+    if (state == PMR_BOOT_DONE) break;
+    if (state > PMR_BOOT_DONE) {
+      bench.error("STATUS 0x%08x names no state", status);
+      break;
+    }
+    if (state < last)
+      bench.error("STATE went back from %u to %u", last, state);
+    if (state != PMR_BOOT_IDLE && !(status & PMR_STATUS_BUSY))
+      bench.error("STATUS 0x%08x, BUSY low in a running boot", status);
+    last = state;
+    // a write in FINISH could land in DONE, where it means a recalibration
+    if (state != PMR_BOOT_IDLE && state < PMR_BOOT_FINISH && !written[state]) {
+      written[state] = true;
+      bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT);
+    }
+  }
+  if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_DONE)
+    bench.error("boot did not reach DONE");
+  const uint32_t needed[] = {PMR_BOOT_TONE, PMR_BOOT_CAL, PMR_BOOT_START,
+                             PMR_BOOT_WL, PMR_BOOT_RDEYE, PMR_BOOT_WREYE};
+  for (uint32_t state : needed)
+    if (!written[state])
+      bench.error("no BOOT write landed in state %u", state);
+  std::string states;
+  for (uint32_t state = 0; state < PMR_BOOT_FINISH; state++)
+    if (written[state]) states += " " + std::to_string(state);
+  bench.info("BOOT written in states%s", states.c_str());
+
+  // one sweep and one training pass
+  if (env.cal.probe.result_count() != 13 * 128)
+    bench.error("%d sweep results", env.cal.probe.result_count());
+  int enters[16] = {};
+  for (const CmdRecord &cmd : env.ctrl.cmds) enters[cmd.cmd & 0xF]++;
+  if (enters[ctrl::kWlEnter] != 1 || enters[ctrl::kMprEnter] != 1 ||
+      enters[ctrl::kPatWrite] != 128)
+    bench.error("WL_ENTER %d, MPR_ENTER %d, PAT_WRITE %d for one boot",
+                enters[ctrl::kWlEnter], enters[ctrl::kMprEnter],
+                enters[ctrl::kPatWrite]);
+  if (!(env.sticky() & PMR_STK_BOOT_DONE)) bench.error("BOOT_DONE clear");
+  return static_cast<int>(bench.errors());
+}
+
+// CONFIGURATION WRITTEN DURING A BOOT
+// Fields written in WL read back at once, and the boot goes on with the
+// values it started with. The recalibration that follows uses the new ones.
+// Retries are off, so every leveling and eye run happens once.
+PMR_TEST(regs_cfg_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kTrainBoot);
+  env.reset_all();
+  env.cal.configure();
+  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  const uint32_t start_a = 10, start_b = 20;
+  const uint32_t trn_b =
+      PMR_TRN_WL_VOTES(3) | PMR_TRN_WL_CONFIRM(2) | PMR_TRN_READS(2);
+  const uint32_t sweep_b = PMR_SWEEP_FIRST(32) | PMR_SWEEP_COUNT(64);
+  bench.apb_write(PMR_START_CODE(12), start_a);
+  env.boot(kAllEnables);
+
+  bool changed = false;
+  uint64_t limit = bench.clk_cycles + kTrainBoot;
+  while (bench.clk_cycles < limit && !changed) {
+    if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_WL) continue;
+    std::pair<uint32_t, uint32_t> writes[] = {{PMR_TRN_CFG, trn_b},
+                                              {PMR_SWEEP, sweep_b},
+                                              {PMR_START_CODE(12), start_b},
+                                              {PMR_CTRL, PMR_CTRL_WL_EN}};
+    for (auto &w : writes) {
+      bench.apb_write(w.first, w.second);
+      uint32_t value = bench.apb_read(w.first);
+      if (value != w.second)
+        bench.error("0x%03x reads 0x%08x right after a write of 0x%08x",
+                    w.first, value, w.second);
+    }
+    changed = true;
+  }
+  if (!changed) bench.error("WL never seen");
+  env.wait_done(kTrainBoot);
+
+  // counts per boot against the fields each one started with
+  auto check_boot = [&](const char *which, unsigned votes, unsigned points,
+                        unsigned reads, bool eyes, uint32_t start) {
+    size_t pulses = env.ctrl.reads_of(ctrl::kWlPulse).size();
+    size_t mpr = env.ctrl.reads_of(ctrl::kMprRead).size();
+    size_t pat = env.ctrl.reads_of(ctrl::kPatRead).size();
+    if (pulses != votes * points)
+      bench.error("%s: %zu WL_PULSE, expected %u", which, pulses,
+                  votes * points);
+    size_t eye_reads = eyes ? reads * points : 0;
+    if (mpr != eye_reads || pat != eye_reads)
+      bench.error("%s: %zu MPR_READ and %zu PAT_READ, expected %zu", which, mpr,
+                  pat, eye_reads);
+    uint32_t code = bench.apb_read(PMR_CODE(12));
+    if (PMR_CODE_INDEX(code) != start)
+      bench.error("%s: CK/CA index %u, start index %u", which,
+                  PMR_CODE_INDEX(code), start);
+  };
+  check_boot("first boot", 5, 128, 4, true, start_a);
+  env.boot(PMR_CTRL_WL_EN);
+  env.wait_done(kTrainBoot);
+  check_boot("recalibration", 3, 64, 2, false, start_b);
+  return static_cast<int>(bench.errors());
+}
+
+// CTRL REQUESTS AGAINST THE BOOT STATE
+// RETRAIN outside DONE and alongside BOOT is ignored, BOOT in DONE is
+// refused while the tone is lost and otherwise runs RECHECK, and RETRAIN in
+// DONE queues its lanes. Tracking stays off, so queued lanes stay queued.
+PMR_TEST(regs_ctrl_requests) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(6 * kTrainBoot);
+  env.reset_all();
+  env.cal.configure();
+  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  const uint32_t retrain_all = PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(0xF);
+  auto recovery = [&](const char *when, uint32_t state, uint32_t tracked) {
+    uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+    uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+    if (PMR_RECOV_STATE(recov) != state || (lanes & 0xF) != tracked ||
+        (lanes & 0xF00) != 0)
+      bench.error("%s: RECOV_STATUS 0x%08x LANE_STATE 0x%04x, expected "
+                  "RECOV_STATE %u and TRACKED 0x%x",
+                  when, recov, lanes, state, tracked);
+  };
+
+  // RETRAIN in IDLE
+  bench.apb_write(PMR_CTRL, kAllEnables | retrain_all);
+  bench.run_clk(50);
+  uint32_t status = bench.apb_read(PMR_STATUS);
+  if (status & PMR_STATUS_BUSY) bench.error("RETRAIN in IDLE started a boot");
+  recovery("RETRAIN in IDLE", 0, 0);
+
+  // BOOT with RETRAIN, and RETRAIN in CAL and in WL
+  env.boot(kAllEnables | retrain_all);
+  bool in_cal = false, in_wl = false;
+  uint64_t limit = bench.clk_cycles + kTrainBoot;
+  while (bench.clk_cycles < limit) {
+    uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
+    if (state == PMR_BOOT_DONE) break;
+    bool hit = (state == PMR_BOOT_CAL && !in_cal) ||
+               (state == PMR_BOOT_WL && !in_wl);
+    if (!hit) continue;
+    in_cal = in_cal || state == PMR_BOOT_CAL;
+    in_wl = in_wl || state == PMR_BOOT_WL;
+    bench.apb_write(PMR_CTRL, kAllEnables | retrain_all);
+    uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+    if (PMR_RECOV_STATE(recov) != 0)
+      bench.error("RETRAIN in state %u: RECOV_STATUS 0x%08x", state, recov);
+  }
+  if (!in_cal || !in_wl) bench.error("CAL or WL never seen");
+  if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_DONE)
+    bench.error("boot did not reach DONE");
+  recovery("DONE after the ignored RETRAIN writes", 0, 0xF);
+
+  // RETRAIN in DONE queues lanes 1 and 2
+  const uint32_t retrain_12 = PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(0x6);
+  bench.apb_write(PMR_CTRL, kAllEnables | retrain_12);
+  bench.run_clk(20);
+  recovery("RETRAIN of lanes 1 and 2 in DONE", 1, 0x9);
+  bench.apb_write(PMR_CTRL, kAllEnables | retrain_12);
+  bench.run_clk(20);
+  recovery("RETRAIN of queued lanes", 1, 0x9);
+
+  // BOOT with RETRAIN in DONE while the tone is lost
+  std::vector<uint32_t> kept;
+  const uint32_t watched[] = {PMR_TABLE_VALID, PMR_CODE(0), PMR_CODE(5),
+                              PMR_WORK(7), PMR_LANE_RD(2), PMR_TONE_SHORT};
+  for (uint32_t addr : watched) kept.push_back(bench.apb_read(addr));
+  env.cal.bank.set_tone_running(false);
+  bench.run_until(
+      [&]() { return bench.apb_read(PMR_STATUS) & PMR_STATUS_TONE_LOST; },
+      5000);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT |
+                                PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1));
+  bench.run_clk(20);
+  status = bench.apb_read(PMR_STATUS);
+  if (PMR_STATUS_STATE(status) != PMR_BOOT_DONE || !top->init_done)
+    bench.error("refused recalibration left STATUS 0x%08x, init_done %d",
+                status, top->init_done);
+  if (!(env.sticky() & PMR_STK_RECAL_REFUSED))
+    bench.error("RECAL_REFUSED clear after a BOOT write with the tone lost");
+  for (size_t i = 0; i < kept.size(); i++)
+    if (bench.apb_read(watched[i]) != kept[i])
+      bench.error("refused recalibration changed register 0x%03x",
+                  watched[i]);
+  recovery("BOOT and RETRAIN of lane 0 with the tone lost", 1, 0x9);
+
+  // BOOT in DONE with the tone back runs RECHECK, then the boot from CAL
+  env.cal.bank.set_tone_running(true);
+  bench.run_until(
+      [&]() { return !(bench.apb_read(PMR_STATUS) & PMR_STATUS_TONE_LOST); },
+      5000);
+  env.boot(kAllEnables);
+  bool recheck = false, passed = false;
+  limit = bench.clk_cycles + kTrainBoot;
+  while (bench.clk_cycles < limit) {
+    status = bench.apb_read(PMR_STATUS);
+    uint32_t state = PMR_STATUS_STATE(status);
+    if (state == kStateRecheck) {
+      recheck = true;
+      if (!(status & PMR_STATUS_BUSY))
+        bench.error("RECHECK with BUSY low (STATUS 0x%08x)", status);
+      if (!(status & PMR_STATUS_TONE_OK) && !top->init_done)
+        bench.error("init_done low in RECHECK before the check passed");
+    } else if (recheck) {
+      passed = true;
+      if (state != PMR_BOOT_CAL)
+        bench.error("state %u after RECHECK, expected CAL", state);
+      if (top->init_done) bench.error("init_done high after RECHECK passed");
+      if (bench.apb_read(PMR_TABLE_VALID) != 0)
+        bench.error("tables valid after RECHECK passed");
+      break;
+    } else if (state != PMR_BOOT_DONE) {
+      bench.error("state %u after a BOOT write in DONE, expected RECHECK",
+                  state);
+      break;
+    }
+  }
+  if (!passed) bench.error("RECHECK not seen or not left");
+  env.wait_done(kTrainBoot);
+  recovery("DONE after the recalibration", 0, 0xF);
+  return static_cast<int>(bench.errors());
+}
+
+// APB IN THE FIRST CYCLE AFTER EACH RESET
+// The bus is driven cycle by cycle. After rst_n or por_n the access phase
+// holds pready low on the two edges that release the synchronized reset and
+// completes on the next one. tone_rst_n does not touch the bus.
+PMR_TEST(regs_apb_after_reset) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(40000);
+  env.reset_all();
+  const char *names[] = {"rst_n", "por_n", "tone_rst_n"};
+  auto set_reset = [&](int kind, bool level) {
+    if (kind == 0) bench.set_rst_n(level);
+    if (kind == 1) bench.set_por_n(level);
+    if (kind == 2) bench.set_tone_rst_n(level);
+  };
+
+  for (int kind = 0; kind < 3; kind++) {
+    bool controller = kind != 2;
+    for (int variant = 0; variant < 4; variant++) {
+      bool write = variant & 1;
+      bool early = variant & 2;  // access phase starts inside the reset
+      bench.apb_write(PMR_SETTLE, 9);
+      bench.run_clk(5);
+      set_reset(kind, false);
+      bench.run_clk(early ? 2 : 4);
+
+      // setup phase
+      top->psel = 1;
+      top->penable = 0;
+      top->pwrite = write;
+      top->paddr = PMR_SETTLE;
+      top->pwdata = write ? 7 : 0;
+      if (!early) set_reset(kind, true);
+      bench.run_clk(1);
+      top->penable = 1;
+
+      // access phase, released after its first edge when early
+      unsigned cycles = 0, low_after_release = 0;
+      bool released = !early;
+      while (cycles < 16) {
+        bench.run_clk(1);
+        cycles++;
+        if (env.watch.ready) break;
+        if (released) low_after_release++;
+        if (!released) {
+          set_reset(kind, true);
+          released = true;
+        }
+      }
+      if (!released) set_reset(kind, true);
+      bool ready = env.watch.ready;
+      top->psel = 0;
+      top->penable = 0;
+      top->pwrite = 0;
+      bool error = env.watch.error;
+      uint32_t data = env.watch.data;
+      bench.run_clk(2);
+
+      std::string what = std::string(names[kind]) + (write ? " write" : " read") +
+                         (early ? " from inside the reset" : "");
+      bench.info("%s: %u access cycles, %u with pready low after the release",
+                 what.c_str(), cycles, low_after_release);
+      unsigned expect_low = controller ? (early ? 2 : 1) : 0;
+      if (!ready)
+        bench.error("%s: no pready in 16 cycles", what.c_str());
+      else if (low_after_release != expect_low)
+        bench.error("%s: pready low on %u access edges after the release, "
+                    "expected %u",
+                    what.c_str(), low_after_release, expect_low);
+      if (error) bench.error("%s: pslverr", what.c_str());
+      uint32_t expect = write ? 7 : (controller ? 4 : 9);
+      if (!write && data != expect)
+        bench.error("%s: SETTLE read 0x%x, expected 0x%x", what.c_str(), data,
+                    expect);
+      uint32_t value = bench.apb_read(PMR_SETTLE);
+      if (value != expect)
+        bench.error("%s: SETTLE 0x%x afterwards, expected 0x%x", what.c_str(),
+                    value, expect);
+      bench.run_clk(8);
+    }
+  }
+  return static_cast<int>(bench.errors());
+}
