@@ -130,6 +130,14 @@ Top-level tests
        that bit
    * - ``train_rules``
      - the training reference against cases worked by hand
+   * - ``tone_count_wrap``
+     - tones of 26.25 and 40.5 MHz, whose short count passes or nearly
+       fills the 17 bits of ``TONE_SHORT``; the band verdict follows the
+       ideal count
+   * - ``tone_fast_restart``
+     - eight rounds of ``rst_n`` in early CAL and a new boot, on a tone near
+       200 MHz with the band set around it; the new long window is counted
+       on its own
 
 Register tests
 --------------
@@ -250,7 +258,18 @@ when the training engines were restructured and their lines went away, and
 five new draws replaced them. CI runs the rows of the stepper and the
 builder, whose unit testbenches catch them quickly. The others each need a
 rebuild of the top-level testbench and run with ``make mutants``. The last
-full run killed 28 of 30. The two survivors are waived in the table with
-their reasons: one is equivalent at the ports, and the other removes a
-margin that only a tone faster than ``clk`` can need, which no test at a
-fixed seed hits reliably.
+full run killed 28 of 30. The two survivors now name tests that kill
+them, and no row is waived.
+
+* M07 lets the short window count wrap instead of saturating. It is not
+  equivalent at the ports: a tone near 26 MHz wraps its count into the band,
+  and ``tone_count_wrap`` sees the band verdict fail.
+* M01 shortens the gap of a restarted long window from four tone cycles to
+  two. The cut follows the request by a fixed number of tone edges, so the
+  gap always spans a ``clk`` edge at ratios near 3.5 (tones of 280 to
+  300 MHz) and can miss one near 2.5. On a tone near 200 MHz
+  ``tone_fast_restart`` at seed 1 reads a long count of 80,165 against an
+  ideal 53,406 in three of its eight rounds.
+
+Both were run on their own (``dv/mutants/run.sh M01 M07``) and killed. The
+other rows were not run again.

@@ -104,7 +104,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.70 ns; 53,368 cells, 10,122 flops, 1.035 mm² with the SRAM macro | `make synth` |
-| mutants | every one killed, at most two waived | 28 of 30 killed, 2 waived with reasons | `make mutants` |
+| mutants | every one killed, at most two waived | 28 of 30 killed in the last full run; the other 2 killed on their own since, none waived | `make mutants` |
 | drift tracking | read DQS within one step of the eye center | not measured, tracker not built | none |
 | fault recovery | detection within two windows | not measured, not built | none |
 
@@ -134,5 +134,6 @@ The tools behind each target are listed in `tools/README.rst`.
   routed netlist have not been run to the end, and the synthesized netlist
   has not been simulated.
 - Line and branch coverage and formal proofs are not run yet. Only the
-  stepper and builder mutants run in CI; `make mutants` runs all 30. Two
-  survivors are waived in the mutant table, each with its reason.
+  stepper and builder mutants run in CI; `make mutants` runs all 30. The
+  last full run predates the tests that kill M01 and M07, which were run on
+  their own.
