@@ -598,7 +598,18 @@ int mask_test(const TestArgs &args, bool mission) {
   env.boot(kAllEnables);
   env.wait_done(kTrainBoot);
   check_ro_writes(env, mission, rng, "after a boot");
-  if (!mission) check_entries(env, rng, "after a boot");
+  if (!mission) {
+    check_entries(env, rng, "after a boot");
+    // LANE_FAIL has no path to irq
+    uint32_t lane_fail = bench.apb_read(PMR_LANE_FAIL);
+    bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+    bench.apb_write(PMR_IRQ_EN, kBootBits);
+    if (lane_fail == 0) bench.error("LANE_FAIL clear after a stuck DQ bit");
+    if (bench.top->irq)
+      bench.error("irq high with STICKY cleared and LANE_FAIL 0x%08x",
+                  lane_fail);
+    bench.apb_write(PMR_IRQ_EN, 0);
+  }
   check_w1c(env, mission, "after a boot");
   return static_cast<int>(bench.errors());
 }
@@ -1110,7 +1121,19 @@ PMR_TEST(regs_irq_tone_lost) {
 PMR_TEST(regs_irq_table_fail) {
   return irq_test(args, table_fail_case(), kBootBits);
 }
-PMR_TEST(regs_irq_parity) { return irq_test(args, parity_case(), kBootBits); }
+PMR_TEST(regs_irq_parity) {
+  int errors = irq_test(args, parity_case(), kBootBits);
+  RegEnv env(args.seed, case_tone(parity_case(), args.seed));
+  EventCase c = parity_case();
+  c.prepare(env);
+  c.trigger(env);
+  env.wait_done(kCalBoot);
+  uint32_t parity = env.bench.apb_read(PMR_PARITY_PI);
+  if (parity != 1u << 5)
+    env.bench.error("PARITY_PI 0x%04x, expected interpolator 5", parity);
+  check_detail_pair(env, PMR_PARITY_PI, PMR_PI_MASK, PMR_STK_PARITY, "PARITY");
+  return errors + static_cast<int>(env.bench.errors());
+}
 PMR_TEST(regs_irq_proto) { return irq_test(args, proto_case(), kBootBits); }
 PMR_TEST(regs_irq_wl_fail) { return irq_test(args, wl_fail_case(), kBootBits); }
 PMR_TEST(regs_irq_eye_fail) {
