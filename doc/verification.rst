@@ -144,9 +144,10 @@ Register tests
 
 The register tests take the register map, reset values and access rules
 from the interface note, not from the register header. Tests named
-``regs_*_mission`` and the tests of the watchdog, retry, fallback,
-recalibration, retrain, window and fault bits cover the tracking and
-recovery registers. They are written against the note and join the test
+``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests`` and the
+tests of the watchdog, retry, fallback, recalibration, retrain, window and
+fault bits cover the tracking and recovery registers and the rules that
+came with them. They are written against the note and join the test
 list once that RTL is in the design.
 
 .. list-table::
@@ -178,6 +179,12 @@ list once that RTL is in the design.
      - training fields, ``SWEEP``, ``START_CODE3`` and the enables written
        in WL, against the leveling and eye commands of that boot and of the
        recalibration after it
+   * - ``regs_settle_in_walk``
+     - ``SETTLE`` raised in a 64-step walk: every step takes ``SETTLE`` + 6
+       cycles, with the new value from the update after the write
+   * - ``regs_cfg_in_mission``
+     - ``TRK_INTERVAL`` written between two window requests, and
+       ``TRACK_EN`` cleared in an open window
    * - ``regs_ctrl_requests``
      - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost

@@ -26,6 +26,7 @@ const uint64_t kTrainBoot = 1500000;
 const uint64_t kCalBoot = 700000;
 const uint32_t kStateRecheck = 10;  // STATUS.STATE of RECHECK
 const uint32_t kNoRetries = 0x00048900;  // RETRY_CFG at reset with RETRY_MAX 0
+const uint64_t kStepCycles = 6;          // cycles of a walk step beyond SETTLE
 
 // REGISTER MAP OF THE INTERFACE NOTE
 enum Access { kRo, kRw, kW1c };
@@ -167,6 +168,23 @@ struct ApbWatch : public Agent {
   void rearm() { irq_seen = false; }
 };
 
+// STROBES OF INTERPOLATOR 0 AND WINDOW REQUESTS
+struct EdgeLog : public Agent {
+  std::vector<uint64_t> strobes;
+  std::vector<uint64_t> requests;
+  bool last_strobe = false;
+  bool last_request = false;
+
+  void clk_after_edge(Bench &bench) override {
+    bool strobe = bench.top->pi_update & 1u;
+    bool request = bench.top->maint_req;
+    if (strobe && !last_strobe) strobes.push_back(bench.clk_cycles);
+    if (request && !last_request) requests.push_back(bench.clk_cycles);
+    last_strobe = strobe;
+    last_request = request;
+  }
+};
+
 // MAINTENANCE WINDOW GRANTS
 struct MaintAgent : public Agent {
   unsigned ack_delay = 3;
@@ -214,6 +232,7 @@ class RegEnv {
     bench.add_agent(&ctrl);
     bench.add_agent(&watch);
     bench.add_agent(&maint);
+    bench.add_agent(&log);
     dram.randomize(16, 40, 16, 40);
     cal.ref.sample_log2 = kSampleLog2;
     cal.ref.qmax = kQmaxLong;
@@ -225,6 +244,7 @@ class RegEnv {
   CtrlModel ctrl;
   ApbWatch watch;
   MaintAgent maint;
+  EdgeLog log;
 
   void reset_all();
   void hold_tone_reset();
@@ -1433,6 +1453,95 @@ PMR_TEST(regs_ctrl_requests) {
   if (!passed) bench.error("RECHECK not seen or not left");
   env.wait_done(kTrainBoot);
   recovery("DONE after the recalibration", 0, 0xF);
+  return static_cast<int>(bench.errors());
+}
+
+// SETTLE WRITTEN IN A WALK
+// Interpolator 0 walks 64 steps in START. SETTLE goes from 4 to 24 after its
+// tenth strobe, and every update from the first one after the write keeps
+// the new distance.
+PMR_TEST(regs_settle_in_walk) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(200000);
+  const uint32_t settle_old = 4, settle_new = 24;
+  env.reset_all();
+  env.hold_tone_reset();
+  bench.apb_write(PMR_SETTLE, settle_old);
+  bench.apb_write(PMR_START_CODE(0), 64);
+  env.boot(0);
+  if (!bench.run_until([&]() { return env.log.strobes.size() >= 10; }, 20000))
+    bench.error("fewer than ten strobes in the walk");
+  bench.apb_write(PMR_SETTLE, settle_new);
+  uint64_t written = bench.clk_cycles;
+  env.wait_done(kQuickBoot);
+
+  // The first strobe after the write may follow an update that loaded the
+  // old value, so the new one holds from the gap after it.
+  const std::vector<uint64_t> &at = env.log.strobes;
+  if (at.size() != 64) bench.error("%zu strobes for 64 steps", at.size());
+  size_t first = 0;
+  while (first < at.size() && at[first] <= written) first++;
+  for (size_t i = 0; i + 1 < at.size(); i++) {
+    uint64_t gap = at[i + 1] - at[i];
+    uint64_t low = settle_old + kStepCycles, high = settle_new + kStepCycles;
+    if (at[i + 1] <= written) high = low;
+    if (i > first) low = high;
+    if (gap < low || gap > high)
+      bench.error("strobes %zu and %zu are %llu cycles apart, expected %llu "
+                  "to %llu",
+                  i, i + 1, static_cast<unsigned long long>(gap),
+                  static_cast<unsigned long long>(low),
+                  static_cast<unsigned long long>(high));
+  }
+  if (at.size() > 1)
+    bench.info("first gap %llu cycles, last gap %llu cycles",
+               static_cast<unsigned long long>(at[1] - at[0]),
+               static_cast<unsigned long long>(at[at.size() - 1] -
+                                               at[at.size() - 2]));
+  return static_cast<int>(bench.errors());
+}
+
+// TRACKING FIELDS WRITTEN IN MISSION
+// TRK_INTERVAL written between two requests times the requests from the next
+// rise on. TRACK_EN cleared in an open window lets that window end and
+// raises no further request.
+PMR_TEST(regs_cfg_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const uint32_t interval_a = 300, interval_b = 700;
+  start_mission(env);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  std::vector<uint64_t> &rises = env.log.requests;
+  if (!bench.run_until([&]() { return rises.size() >= 4; }, 20000)) {
+    bench.error("fewer than four window requests");
+    return static_cast<int>(bench.errors());
+  }
+  bench.run_clk(interval_a / 2);
+  bench.apb_write(PMR_TRK_INTERVAL, interval_b);
+  size_t before = rises.size();
+  bench.run_until([&]() { return rises.size() >= before + 3; }, 20000);
+  for (size_t i = 1; i < rises.size(); i++) {
+    uint64_t gap = rises[i] - rises[i - 1];
+    uint64_t want = i < before ? interval_a : interval_b;
+    if (gap != want)
+      bench.error("requests %zu and %zu are %llu cycles apart, interval %llu",
+                  i - 1, i, static_cast<unsigned long long>(gap),
+                  static_cast<unsigned long long>(want));
+  }
+
+  // TRACK_EN cleared inside a window
+  if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
+    bench.error("no window opened");
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+  size_t open = rises.size();
+  if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
+    bench.error("the open window did not end");
+  bench.run_clk(3 * interval_b);
+  if (rises.size() != open)
+    bench.error("%zu requests after TRACK_EN was cleared",
+                rises.size() - open);
   return static_cast<int>(bench.errors());
 }
 
