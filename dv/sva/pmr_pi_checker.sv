@@ -6,6 +6,7 @@ module pmr_pi_checker (
     pi_code,
     pi_update,
     out_pending,
+    step_req_sync,
     init_done_sync,
     maint_req_sync,
     maint_ack
@@ -21,6 +22,7 @@ module pmr_pi_checker (
   input [CODE_W-1:0] pi_code;
   input pi_update;
   input out_pending;
+  input step_req_sync;
   input init_done_sync;
   input maint_req_sync;
   input maint_ack;
@@ -58,6 +60,24 @@ module pmr_pi_checker (
     end
   end
 
+  // HELD STROBES
+  logic pending_last_q;
+  logic pending_prev_q;
+  logic held_out_q;  // a strobe that waited for the window went out last cycle
+  wire  held_strobe = pi_update && pending_prev_q;
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      pending_last_q <= 1'b0;
+      pending_prev_q <= 1'b0;
+      held_out_q <= 1'b0;
+    end else begin
+      pending_last_q <= out_pending;
+      pending_prev_q <= pending_last_q;
+      held_out_q <= held_strobe;
+    end
+  end
+
   // CLOCKING
   default clocking @(posedge clk);
   endclocking
@@ -80,6 +100,14 @@ module pmr_pi_checker (
   a_code_not_strobe :
   assert property (code_moved |-> !$past(pi_update))
   else $error("pi_code changed at the fall of a strobe");
+
+  a_code_from_request :
+  assert property (code_moved |-> $past(step_req_sync))
+  else $error("pi_code changed with no step request");
+
+  a_request_dropped :
+  assert property (step_req_sync && (out_pending || pi_update || held_out_q) |=> !code_moved)
+  else $error("step request taken over a pending or fresh strobe");
 
   a_strobe_between :
   assert property (code_moved |-> !strobe_owed_q)
@@ -110,6 +138,7 @@ bind pmr_pi_out pmr_pi_checker u_pi_checker (
     .pi_code(pi_code),
     .pi_update(pi_update),
     .out_pending(out_pending),
+    .step_req_sync(step_req_sync),
     .init_done_sync(init_done_sync),
     .maint_req_sync(maint_req_sync),
     .maint_ack(maint_ack)

@@ -70,21 +70,35 @@ module pmr_pi_out (
 
   assign window_open = !init_done_sync || (maint_req_sync && maint_ack);
 
-  // CODE, PENDING AND STROBE
-  reg pending_q;
-  reg update_q;
+  // STEP GUARD
+  // A request is dropped while a strobe is pending or going out, and in the
+  // cycle after a strobe that the window held back. The stepper sends its
+  // next request before it has seen the strobe of the last one, and it
+  // counts on these drops to keep the settle time after a late strobe.
+  reg  pending_q;
+  reg  update_q;
+  reg  held_q;  // the pending strobe has waited for the window
+  reg  late_q;  // a held strobe went out in the last cycle
+  wire step_take;
 
+  assign step_take = step_req_sync && !pending_q && !update_q && !late_q;
+
+  // CODE, PENDING AND STROBE
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       code_q <= {CODE_W{1'b0}};
       pending_q <= 1'b0;
       update_q <= 1'b0;
+      held_q <= 1'b0;
+      late_q <= 1'b0;
     end else begin
-      if (step_req_sync) begin
+      if (step_take) begin
         code_q <= next_code;
       end
-      pending_q <= step_req_sync || (pending_q && !window_open);
-      update_q  <= pending_q && window_open;
+      pending_q <= step_take || (pending_q && !window_open);
+      update_q <= pending_q && window_open;
+      held_q <= pending_q && (held_q || !window_open);
+      late_q <= update_q && held_q;
     end
   end
 

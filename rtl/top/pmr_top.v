@@ -440,6 +440,7 @@ module pmr_top (
           .mv_ready     (mv_ready[pi]),
           .mv_done      (mv_done[pi]),
           .mv_err       (mv_err[pi]),
+          .mv_abort     (1'b0),
           .save_work    (save_work[pi]),
           .save_good    (save_good[pi]),
           .lk_req       (lk_req[pi]),

@@ -11,6 +11,7 @@ module pmr_stepper_tb (
     mv_ready,
     mv_done,
     mv_err,
+    mv_abort,
     save_work,
     save_good,
     lk_req,
@@ -34,7 +35,8 @@ module pmr_stepper_tb (
     st_busy,
     st_settled,
     st_work_index,
-    st_good_index
+    st_good_index,
+    launch_probe
 );
 
   `include "pmr_defs.vh"
@@ -49,6 +51,7 @@ module pmr_stepper_tb (
   output mv_ready;
   output mv_done;
   output mv_err;
+  input mv_abort;
   input save_work;
   input save_good;
   output lk_req;
@@ -73,6 +76,7 @@ module pmr_stepper_tb (
   output st_settled;
   output [CODE_W-1:0] st_work_index;
   output [CODE_W-1:0] st_good_index;
+  output launch_probe;  // internal launch of the stepper
 
   // The controller reset of the block also follows por_n.
   wire ctrl_rst_n;
@@ -80,6 +84,7 @@ module pmr_stepper_tb (
 
   assign ctrl_rst_n = rst_n && por_n;
   assign stage_step_req = step_req || force_step;
+  assign launch_probe = u_stepper.launch;
 
   pmr_stepper u_stepper (
       .clk(clk),
@@ -91,6 +96,7 @@ module pmr_stepper_tb (
       .mv_ready(mv_ready),
       .mv_done(mv_done),
       .mv_err(mv_err),
+      .mv_abort(mv_abort),
       .save_work(save_work),
       .save_good(save_good),
       .lk_req(lk_req),

@@ -27,10 +27,14 @@ const int kMvGood = 3;
 // after the first sample with rst_n low.
 const uint64_t kLateStepSamples = 3;
 
-// Upper bounds on latency, in cycles
-const uint64_t kDoneSlack = 3;   // settle expiry to mv_done
-const uint64_t kAtOnceCycles = 3;  // move to the current code
-const uint64_t kStepOverhead = 6;  // strobe to strobe on a walk, beyond the settle time
+// WALK TIMING OF THE DESIGN NOTE
+// The code never changes as a strobe falls, so a walk advances one code
+// every SETTLE + 2 cycles, and every 3 cycles at SETTLE 0.
+const uint64_t kWalkConstant = 6;  // acceptance to mv_done beyond n periods
+const int kSinceMax = 255;
+
+int step_period(int settle) { return (settle < 1 ? 1 : settle) + 2; }
+
 const int kMaxPrinted = 20;
 const int kGiveUpErrors = 200;  // a broken design ends its test early
 
@@ -82,6 +86,7 @@ struct Inputs {
   bool maint_req = false;
   bool maint_ack = false;
   bool force_step = false;
+  bool mv_abort = false;
   bool lk_ack = false;
   int lk_code = 0;
   int lk_residue = 0;
@@ -108,6 +113,7 @@ struct Sample {
   bool st_settled = false;
   int st_work_index = 0;
   int st_good_index = 0;
+  bool launch = false;  // the stepper's internal launch, for reset tests
 };
 
 // TABLE LOOKUP PORT MODEL
@@ -191,6 +197,36 @@ class LookupModel {
   bool have_last_ = false;
 };
 
+// OUTPUT STAGE MODEL
+// The stage as the interface and design notes describe it: the request
+// passes two flops, a request is dropped while a strobe is pending or going
+// out and in the cycle after a strobe that waited for the window, and a
+// pending strobe goes out in the first cycle with the window open.
+struct StageModel {
+  int code = 0;  // binary
+  bool pending = false;
+  bool update = false;
+  bool held = false;
+  bool late = false;
+  bool meta = false;
+  bool sync = false;
+  bool dropped = false;  // a synchronized request was dropped at the last edge
+
+  void reset() { *this = StageModel(); }
+
+  void edge(bool request, bool dir, bool open) {
+    bool take = sync && !pending && !update && !late;
+    dropped = sync && !take;
+    late = update && held;
+    held = pending && (held || !open);
+    update = pending && open;
+    pending = take || (pending && !open);
+    if (take) code = (code + (dir ? 1 : -1)) & kCodeMask;
+    sync = meta;
+    meta = request;
+  }
+};
+
 // PROTOCOL AND MOVE CHECKER
 struct Saved {
   int raw = 0;
@@ -205,11 +241,18 @@ struct Move {
   int end = 0;
   int index = 0;
   int residue = 0;
+  int settle = 0;
   bool perr = false;
   bool up = true;
   int steps = 0;
   uint64_t accepted = 0;
-  bool settled_at_accept = false;
+  uint64_t walk_from = 0;  // first sample in which the walk may run
+  bool walking = false;
+  bool done_due = false;
+  uint64_t done_at = 0;  // sample of the expected mv_done
+  bool aborting = false;
+  bool exit_due = false;
+  uint64_t exit_at = 0;  // last busy sample of an aborted move
 };
 
 class Checker {
@@ -223,15 +266,21 @@ class Checker {
   uint64_t moves_done = 0;
   uint64_t moves_failed = 0;
   uint64_t moves_accepted = 0;
-  uint64_t window_holds = 0;  // cycles with a strobe pending and the window closed
-  uint64_t late_steps = 0;    // code changes after rst_n from a cut request
-  uint64_t periods = 0;       // strobe to strobe intervals measured inside walks
+  uint64_t moves_aborted = 0;
+  uint64_t aborts_pending = 0;  // aborts that ended with a strobe still pending
+  uint64_t window_holds = 0;    // cycles with a strobe pending and the window closed
+  uint64_t late_steps = 0;      // code changes after rst_n from a cut request
+  uint64_t dropped = 0;         // step requests the stage dropped
+  uint64_t periods = 0;         // strobe to strobe intervals measured inside walks
   uint64_t period_errors = 0;
+  uint64_t last_accept = 0;
+  uint64_t last_done = 0;
 
   Checker(Report &report, const LookupModel &lookup) : report_(report), lookup_(lookup) {}
 
   bool move_active() const { return active_; }
   bool recovering() const { return recovering_; }
+  int move_steps() const { return move_.steps; }
 
   void observe(const Sample &cur) {
     report_.now = cur.index;
@@ -253,6 +302,8 @@ class Checker {
     }
     check_outcomes(cur);
     check_status(cur);
+    check_move(cur);
+    if (cur.in.mv_abort) abort(cur);
     if (cur.in.mv_valid && cur.mv_ready) accept(cur);
     take_inputs(cur);
     finish(cur);
@@ -268,20 +319,26 @@ class Checker {
   bool init_sync_[2] = {false, false};
   bool maint_sync_[2] = {false, false};
   bool last_stage_open_ = true;
+  StageModel stage_;
 
   // interpolator and strobe bookkeeping
   int taken_code_ = 0;
   bool strobe_owed_ = false;
   bool have_strobe_ = false;
   bool held_since_strobe_ = false;
+  bool last_strobe_held_ = false;
+  int drops_since_change_ = 0;
   uint64_t strobe_index_ = 0;
-  int strobe_settle_ = 0;
 
   // controller side model
   bool recovering_ = true;
+  bool rearm_ = true;          // settle not yet restarted after rst_n
+  uint64_t since_base_ = 0;    // last strobe, or the end of the rearm
+  bool step_hist_[2] = {false, false};  // step_req one and two samples back
   uint64_t reset_index_ = 0;
   bool cut_walk_ = false;
   bool cut_walk_up_ = false;
+  int cut_settle_ = 0;
   bool active_ = false;
   Move move_;
   int model_index_ = 0;
@@ -297,6 +354,22 @@ class Checker {
     return !sample.in.init_done || (sample.in.maint_req && sample.in.maint_ack);
   }
 
+  // STEPPER TIMING RULES
+  bool in_flight(const Sample &cur) const { return cur.step_req || step_hist_[0] || step_hist_[1]; }
+
+  bool strobe_now(const Sample &cur) const { return last_.out_pending && !cur.out_pending; }
+
+  uint64_t since(const Sample &cur) const {
+    uint64_t cycles = cur.index - since_base_ - 1;
+    return cycles > static_cast<uint64_t>(kSinceMax) ? kSinceMax : cycles;
+  }
+
+  // settled as the design note defines it, for a settle value
+  bool settled(const Sample &cur, int settle) const {
+    return !in_flight(cur) && !cur.out_pending && !strobe_now(cur) && !rearm_ &&
+           since(cur) >= static_cast<uint64_t>(settle);
+  }
+
   void por_reset(const Sample &cur) {
     if (cur.pi_code != 0 || cur.pi_update || cur.out_pending)
       report_.error("por_n low but code %d, update %d, pending %d", cur.pi_code, cur.pi_update,
@@ -306,6 +379,7 @@ class Checker {
     have_strobe_ = false;
     init_sync_[0] = init_sync_[1] = false;
     maint_sync_[0] = maint_sync_[1] = false;
+    stage_.reset();
     ctrl_reset(cur);
     last_ = cur;
     have_last_ = true;
@@ -319,8 +393,11 @@ class Checker {
       reset_index_ = cur.index;
       cut_walk_ = active_;
       cut_walk_up_ = move_.up;
+      cut_settle_ = move_.settle;
     }
     recovering_ = true;
+    rearm_ = true;
+    step_hist_[0] = step_hist_[1] = false;
     active_ = false;
     work_ = Saved();
     good_ = Saved();
@@ -330,6 +407,18 @@ class Checker {
   void check_stage(const Sample &cur) {
     bool changed = cur.pi_code != last_.pi_code;
     bool rose = cur.pi_update && !last_.pi_update;
+
+    // stage model
+    int model_gray = stage_.code ^ (stage_.code >> 1);
+    if (cur.pi_code != model_gray || cur.pi_update != stage_.update || cur.out_pending != stage_.pending)
+      report_.error("stage shows gray %02x update %d pending %d, model gray %02x update %d pending %d",
+                    cur.pi_code, cur.pi_update, cur.out_pending, model_gray, stage_.update, stage_.pending);
+    // The stepper sends at most one request that the stage must drop after
+    // each code change, the one it sent before it could see the strobe held.
+    if (stage_.dropped) {
+      dropped++;
+      if (++drops_since_change_ > 1) report_.error("a second step request dropped after one code change");
+    }
 
     if (last_.pi_update && cur.pi_update) report_.error("pi_update high for two cycles");
     if (last_.out_pending && !last_stage_open_) {
@@ -357,10 +446,13 @@ class Checker {
       if (strobe_owed_) report_.error("pi_code changed again before its strobe");
       if (cur.pi_update || last_.pi_update) report_.error("pi_code changed next to a strobe");
       if (last_.out_pending) report_.error("pi_code changed while a strobe was pending");
-      if (have_strobe_ && cur.index - strobe_index_ - 1 < static_cast<uint64_t>(strobe_settle_))
+      bool late = !active_ && reset_index_ != 0 && cur.index - reset_index_ <= kLateStepSamples;
+      int settle = active_ ? move_.settle : late ? cut_settle_ : cur.in.cfg_settle;
+      if (have_strobe_ && cur.index - strobe_index_ - 1 < static_cast<uint64_t>(settle))
         report_.error("only %llu cycles after the strobe before the next change, settle %d",
-                      static_cast<unsigned long long>(cur.index - strobe_index_ - 1), strobe_settle_);
+                      static_cast<unsigned long long>(cur.index - strobe_index_ - 1), settle);
       strobe_owed_ = true;
+      drops_since_change_ = 0;
       check_walk_step(cur, from, to);
     }
 
@@ -372,15 +464,20 @@ class Checker {
         report_.error("interpolator saw gray %02x after %02x", cur.pi_code, taken_code_);
       if (walk_length(gray_to_binary(taken_code_), gray_to_binary(cur.pi_code)) != 1)
         report_.error("interpolator skipped codes");
-      if (active_ && move_.steps >= 2 && !held_since_strobe_) {
+      // a strobe that waited for the window delays the next step as well
+      if (active_ && !move_.aborting && move_.steps >= 2 && !held_since_strobe_ && !last_strobe_held_) {
         periods++;
-        if (cur.index - strobe_index_ != strobe_settle_ + kStepOverhead) period_errors++;
+        if (cur.index - strobe_index_ != static_cast<uint64_t>(step_period(move_.settle))) {
+          period_errors++;
+          report_.error("strobe %llu cycles after the last one in a walk, settle %d",
+                        static_cast<unsigned long long>(cur.index - strobe_index_), move_.settle);
+        }
       }
+      last_strobe_held_ = held_since_strobe_;
       held_since_strobe_ = false;
       taken_code_ = cur.pi_code;
       have_strobe_ = true;
       strobe_index_ = cur.index;
-      strobe_settle_ = cur.in.cfg_settle;
     }
   }
 
@@ -408,14 +505,14 @@ class Checker {
     if (cur.mv_done && cur.mv_err) report_.error("mv_done and mv_err together");
 
     if (cur.mv_done) {
-      if (!active_ || move_.perr) {
+      if (!active_ || move_.perr || move_.aborting) {
         report_.error("mv_done with no move that can complete");
       } else {
         check_done(cur);
       }
       active_ = false;
     } else if (cur.mv_err) {
-      if (!active_ || !move_.perr) {
+      if (!active_ || !move_.perr || move_.aborting) {
         report_.error("mv_err with no lookup parity error");
       } else {
         moves_failed++;
@@ -424,6 +521,8 @@ class Checker {
           report_.error("failed lookup changed index or residue");
       }
       active_ = false;
+    } else if (active_ && move_.aborting && !cur.st_busy) {
+      end_abort(cur);
     }
 
     if (cur.mv_ready && recovering_) {
@@ -435,6 +534,7 @@ class Checker {
 
   void check_done(const Sample &cur) {
     moves_done++;
+    last_done = cur.index;
     int raw = gray_to_binary(cur.pi_code);
     if (raw != move_.end) report_.error("move ended on %d, expected %d", raw, move_.end);
     if (cur.st_raw != move_.end) report_.error("st_raw %d at mv_done, expected %d", cur.st_raw, move_.end);
@@ -443,32 +543,81 @@ class Checker {
       report_.error("st_residue %d, expected %d", cur.st_residue, move_.residue);
     if (move_.steps != walk_length(move_.start, move_.end))
       report_.error("walk %d to %d took %d steps", move_.start, move_.end, move_.steps);
-    if (!cur.st_settled || cur.st_busy) report_.error("mv_done without st_settled");
+    if (cur.st_busy) report_.error("mv_done with st_busy");
     if (last_.st_settled) report_.error("st_settled already high before mv_done");
-    if (move_.steps > 0) {
-      uint64_t after = cur.index - strobe_index_ - 1;
-      if (strobe_owed_) report_.error("mv_done before the last strobe");
-      if (after < static_cast<uint64_t>(strobe_settle_) || after > strobe_settle_ + kDoneSlack)
-        report_.error("mv_done %llu cycles after the last strobe, settle %d",
-                      static_cast<unsigned long long>(after), strobe_settle_);
-    } else if (move_.kind != kMvLin && move_.settled_at_accept &&
-               cur.index - move_.accepted > kAtOnceCycles) {
-      report_.error("move to the current code took %llu cycles",
-                    static_cast<unsigned long long>(cur.index - move_.accepted));
-    }
+    if (strobe_owed_) report_.error("mv_done before the last strobe");
+    if (!move_.done_due || cur.index != move_.done_at)
+      report_.error("mv_done in sample %llu, expected %s %llu", static_cast<unsigned long long>(cur.index),
+                    move_.done_due ? "in" : "none before", static_cast<unsigned long long>(move_.done_at));
     model_index_ = move_.index;
     model_residue_ = move_.residue;
+  }
+
+  // Ends an aborted move when st_busy falls.
+  void end_abort(const Sample &cur) {
+    moves_aborted++;
+    if (!move_.exit_due || cur.index != move_.exit_at + 1)
+      report_.error("abort ended in sample %llu, expected %s %llu", static_cast<unsigned long long>(cur.index),
+                    move_.exit_due ? "in" : "none before",
+                    static_cast<unsigned long long>(move_.exit_at + 1));
+    if (cur.out_pending) aborts_pending++;
+    if (in_flight(cur)) report_.error("abort ended with a step in flight");
+    if (!cur.mv_ready) report_.error("no mv_ready after an abort");
+    model_index_ = gray_to_binary(cur.pi_code);
+    model_residue_ = 0;
+    active_ = false;
+  }
+
+  // Expected end of the running move, from the rules of the design note.
+  void check_move(const Sample &cur) {
+    if (!active_) return;
+    int raw = gray_to_binary(cur.pi_code);
+    if (move_.aborting) {
+      if (cur.step_req) report_.error("step request after mv_abort");
+      if (move_.exit_due) {
+        if (cur.index > move_.exit_at) report_.error("aborted move still busy");
+        return;
+      }
+      bool held = cur.out_pending && last_.out_pending;
+      if (!cur.lk_req && !in_flight(cur) && (settled(cur, move_.settle) || held)) {
+        move_.exit_due = true;
+        move_.exit_at = cur.index;
+      }
+      return;
+    }
+    if (move_.done_due) {
+      if (cur.index >= move_.done_at) report_.error("no mv_done for a finished walk");
+      return;
+    }
+    if (move_.kind == kMvLin && !move_.walking && cur.lk_req && cur.in.lk_ack) {
+      move_.walking = !move_.perr;
+      move_.walk_from = cur.index + 1;
+      return;
+    }
+    if (move_.walking && cur.index >= move_.walk_from && raw == move_.end && settled(cur, move_.settle)) {
+      move_.done_due = true;
+      move_.done_at = cur.index + 1;
+    }
+  }
+
+  void abort(const Sample &cur) {
+    if (!active_ || move_.aborting) return;
+    move_.aborting = true;
+    move_.done_due = false;
   }
 
   void accept(const Sample &cur) {
     if (active_) report_.error("move accepted during a move");
     moves_accepted++;
+    last_accept = cur.index;
     Move move;
     move.kind = cur.in.mv_kind;
     move.target = cur.in.mv_target;
     move.start = gray_to_binary(cur.pi_code);
     move.accepted = cur.index;
-    move.settled_at_accept = cur.st_settled;
+    move.settle = cur.in.cfg_settle;
+    move.walking = move.kind != kMvLin;
+    move.walk_from = cur.index + 1;
     switch (move.kind) {
       case kMvRaw:
         move.end = move.target;
@@ -505,16 +654,23 @@ class Checker {
     if (cur.st_raw != raw) report_.error("st_raw %d but the stage holds %d", cur.st_raw, raw);
     if (cur.st_work_index != work_.index) report_.error("st_work_index %d, expected %d", cur.st_work_index, work_.index);
     if (cur.st_good_index != good_.index) report_.error("st_good_index %d, expected %d", cur.st_good_index, good_.index);
+    if (recovering_ && cur.st_settled) report_.error("st_settled before the stepper recovered from rst_n");
     if (!active_ && !recovering_) {
       if (cur.st_busy) report_.error("st_busy with no move");
+      if (cur.step_req) report_.error("step request with no move");
       if (cur.st_index != model_index_ || cur.st_residue != model_residue_)
         report_.error("idle index %d residue %d, expected %d and %d", cur.st_index, cur.st_residue,
                       model_index_, model_residue_);
+      bool expect_settled = settled(cur, cur.in.cfg_settle);
+      if (cur.st_settled != expect_settled)
+        report_.error("st_settled %d, expected %d (since %llu, settle %d, pending %d)", cur.st_settled,
+                      expect_settled, static_cast<unsigned long long>(since(cur)), cur.in.cfg_settle,
+                      cur.out_pending);
     }
     if (cur.st_settled) {
       if (cur.out_pending || strobe_owed_) report_.error("st_settled with a strobe to come");
       if (cur.st_busy || active_) report_.error("st_settled during a move");
-      if (have_strobe_ && cur.index - strobe_index_ - 1 < static_cast<uint64_t>(strobe_settle_))
+      if (have_strobe_ && cur.index - strobe_index_ - 1 < static_cast<uint64_t>(cur.in.cfg_settle))
         report_.error("st_settled before the settle time expired");
     }
   }
@@ -532,7 +688,17 @@ class Checker {
   }
 
   void finish(const Sample &cur) {
-    last_stage_open_ = stage_open(cur);
+    bool open = stage_open(cur);
+    // stepper timing state, as the design note gives it
+    if (cur.in.rst_n && have_last_) {
+      bool rearm_done = rearm_ && !recovering_ && !cur.out_pending;
+      if (strobe_now(cur) || rearm_done) since_base_ = cur.index;
+      if (rearm_done) rearm_ = false;
+    }
+    step_hist_[1] = step_hist_[0];
+    step_hist_[0] = cur.step_req;
+    stage_.edge(cur.step_req || cur.in.force_step, cur.step_dir, open);
+    last_stage_open_ = open;
     init_sync_[1] = init_sync_[0];
     init_sync_[0] = cur.in.init_done;
     maint_sync_[1] = maint_sync_[0];
@@ -552,6 +718,7 @@ class Bench {
   Checker checker;
   Sample last;
   uint64_t cycles = 1;
+  uint64_t runts = 0;  // cut step requests taken by the stage
 
   explicit Bench(uint64_t seed) : rng(seed), lookup(report), checker(report, lookup) {
     context_.reset(new VerilatedContext);
@@ -573,12 +740,17 @@ class Bench {
   unsigned assertion_failures() const { return context_->errorCount(); }
 
   int result() {
-    std::printf("  %llu strobes, %llu moves done, %llu failed, %llu late steps, %llu held cycles, %llu grants\n",
+    std::printf("  %llu strobes, %llu moves done, %llu failed, %llu aborted (%llu pending), %llu late steps, "
+                "%llu held cycles, %llu dropped requests, %llu periods, %llu grants\n",
                 static_cast<unsigned long long>(checker.strobes),
                 static_cast<unsigned long long>(checker.moves_done),
                 static_cast<unsigned long long>(checker.moves_failed),
+                static_cast<unsigned long long>(checker.moves_aborted),
+                static_cast<unsigned long long>(checker.aborts_pending),
                 static_cast<unsigned long long>(checker.late_steps),
                 static_cast<unsigned long long>(checker.window_holds),
+                static_cast<unsigned long long>(checker.dropped),
+                static_cast<unsigned long long>(checker.periods),
                 static_cast<unsigned long long>(lookup.grants));
     unsigned failures = assertion_failures();
     if (failures != 0) std::printf("  ERROR %u bound assertion failures\n", failures);
@@ -673,6 +845,41 @@ class Bench {
     return run_until([this] { return last.step_req; }, max_cycles);
   }
 
+  // Asserts rst_n for a number of samples. A launch in the sample before
+  // the reset raises step_req just as rst_n clears it. Half of these cut
+  // pulses are taken by the stage's first synchronizer flop, as they can be
+  // in silicon, which the simulator does not model.
+  void controller_reset(int samples) {
+    bool runt = last.launch && rng() % 2 == 0;
+    in.rst_n = false;
+    in.force_step = runt;
+    tick();
+    in.force_step = false;
+    run(samples - 1);
+    in.rst_n = true;
+    if (runt) runts++;
+  }
+
+  void abort_move() {
+    in.mv_abort = true;
+    tick();
+    in.mv_abort = false;
+  }
+
+  // Waits until an aborted or finished move has left the stepper idle.
+  bool wait_idle(int max_cycles = 2000) {
+    if (!last.st_busy) return true;
+    bool idle = run_until([this] { return !last.st_busy; }, max_cycles);
+    if (!idle) report.error("stepper still busy after %d cycles", max_cycles);
+    return idle;
+  }
+
+  bool wait_settled(int max_cycles = 5000) {
+    bool settled = last.st_settled || run_until([this] { return last.st_settled; }, max_cycles);
+    if (!settled) report.error("stepper not settled after %d cycles", max_cycles);
+    return settled;
+  }
+
  private:
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vpmr_stepper_tb> top_;
@@ -694,6 +901,7 @@ class Bench {
     top_->maint_req = in.maint_req;
     top_->maint_ack = in.maint_ack;
     top_->force_step = in.force_step;
+    top_->mv_abort = in.mv_abort;
   }
 
   Sample capture() const {
@@ -717,6 +925,7 @@ class Bench {
     sample.st_settled = top_->st_settled;
     sample.st_work_index = top_->st_work_index;
     sample.st_good_index = top_->st_good_index;
+    sample.launch = top_->launch_probe;
     return sample;
   }
 };
@@ -725,6 +934,7 @@ void expect(Bench &bench, bool condition, const char *what) {
   if (!condition) bench.report.error("%s", what);
 }
 
+// TESTS
 // TESTS
 int test_power_on(uint64_t seed) {
   Bench bench(seed);
@@ -763,7 +973,7 @@ int test_raw_walks(uint64_t seed) {
   expect(bench, bench.checker.strobes == bench.checker.code_changes, "strobes and changes differ");
   expect(bench, bench.checker.strobes > 500, "too few steps walked");
   expect(bench, bench.checker.periods > 300 && bench.checker.period_errors == 0,
-         "step period differs from the settle time plus six cycles");
+         "step period differs from the walk rate of the design note");
   return bench.result();
 }
 
@@ -845,14 +1055,144 @@ int test_settle(uint64_t seed) {
     expect(bench, bench.move(kMvRaw, settle == 255 ? bench.raw() + 3 : target, 100000) == 1,
            "move did not complete");
   }
-  // settle changed during a walk: each update uses the value after its strobe
+  // settle changed during a walk: the move keeps the value it was accepted with
   bench.issue(kMvRaw, bench.raw() + 40);
   for (int cycle = 0; cycle < 400 && !bench.last.mv_done && bench.ok(); cycle++) {
     if (cycle % 7 == 0) bench.in.cfg_settle = static_cast<int>(bench.rng() % 12);
     bench.tick();
   }
-  bench.finish_move();
+  if (!bench.last.mv_done) bench.finish_move();
   expect(bench, bench.checker.moves_done == bench.checker.moves_accepted, "moves lost");
+  return bench.result();
+}
+
+// Acceptance to mv_done with the window open, for SETTLE 0 to 8.
+int test_pace(uint64_t seed) {
+  Bench bench(seed);
+  bench.power_on();
+  const int lengths[] = {1, 2, 3, 7, 20, 64};
+  for (int settle = 0; settle <= 8; settle++) {
+    bench.in.cfg_settle = settle;
+    uint64_t longest = 0;
+    for (int length : lengths) {
+      for (int down = 0; down < 2; down++) {
+        bench.wait_settled();
+        int target = bench.raw() + (down ? -length : length);
+        if (!bench.issue(kMvRaw, target)) continue;
+        uint64_t accepted = bench.checker.last_accept;
+        if (bench.finish_move() != 1) continue;
+        uint64_t cycles = bench.checker.last_done - accepted;
+        uint64_t limit = static_cast<uint64_t>(length * step_period(settle)) + kWalkConstant;
+        if (cycles > limit)
+          bench.report.error("walk of %d codes at settle %d took %llu cycles, limit %llu", length, settle,
+                             static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(limit));
+        if (length == 64) longest = cycles;
+      }
+    }
+    std::printf("  settle %d: 64 codes in %llu cycles, %.2f cycles per code\n", settle,
+                static_cast<unsigned long long>(longest), static_cast<double>(longest) / 64.0);
+  }
+  expect(bench, bench.checker.periods > 1000 && bench.checker.period_errors == 0,
+         "step period differs from the walk rate of the design note");
+  expect(bench, bench.checker.moves_done == bench.checker.moves_accepted, "moves lost");
+  return bench.result();
+}
+
+// maint_ack dropped at every cycle of a walk with steps in flight, for one
+// cycle, two, three and longer, then raised again.
+int test_window_offsets(uint64_t seed) {
+  Bench bench(seed);
+  bench.in.init_done = true;
+  bench.in.maint_req = true;
+  bench.in.maint_ack = true;
+  bench.power_on();
+  const int settles[] = {0, 1, 2, 3, 4, 6};
+  for (int settle : settles) {
+    bench.in.cfg_settle = settle;
+    int offsets = 3 * step_period(settle) + 8;
+    for (int offset = 0; offset < offsets && bench.ok(); offset++) {
+      for (int closure = 1; closure <= 4; closure++) {
+        int cycles = closure < 4 ? closure : 4 + static_cast<int>(bench.rng() % 40);
+        bench.wait_settled();
+        int length = 8 + static_cast<int>(bench.rng() % 5);
+        bench.issue(kMvRaw, bench.raw() + (bench.rng() % 2 ? length : -length));
+        bench.run(offset);
+        bench.in.maint_ack = false;
+        bench.run(cycles);
+        bench.in.maint_ack = true;
+        if (bench.finish_move() != 1)
+          bench.report.error("walk with maint_ack low for %d cycles at offset %d did not complete", cycles, offset);
+      }
+    }
+  }
+  expect(bench, bench.checker.window_holds > 500, "the window held too few strobes");
+  expect(bench, bench.checker.dropped > 50, "the stage dropped too few requests");
+  expect(bench, bench.checker.moves_done == bench.checker.moves_accepted, "moves lost");
+  return bench.result();
+}
+
+// mv_abort at every cycle of a walk or lookup, with the window open, closed
+// before the abort, or closing as it comes; then a new move from the stage's
+// code.
+int test_abort_offsets(uint64_t seed) {
+  Bench bench(seed);
+  bench.lookup.randomize(bench.rng, 0.1);
+  bench.in.init_done = true;
+  bench.in.maint_req = true;
+  bench.in.maint_ack = true;
+  bench.power_on();
+  const int settles[] = {0, 1, 2, 4, 7};
+  for (int pass = 0; pass < 3; pass++) {
+    for (int settle : settles) {
+      bench.in.cfg_settle = settle;
+      int offsets = 3 * step_period(settle) + 8;
+      for (int offset = 0; offset < offsets && bench.ok(); offset++) {
+        bench.in.maint_ack = true;
+        bench.wait_settled();
+        bool linear = offset % 3 == 1;
+        bench.lookup.grant_probability = 0.3;
+        if (linear) {
+          bench.issue(kMvLin, static_cast<int>(bench.rng() & kCodeMask));
+        } else {
+          bench.issue(kMvRaw, bench.raw() + (bench.rng() % 2 ? 12 : -12));
+        }
+        int before = offset - static_cast<int>(bench.rng() % 3);
+        if (pass == 1) {
+          // closed a little before the abort
+          bench.run(before < 0 ? 0 : before);
+          bench.in.maint_ack = false;
+          bench.run(offset - (before < 0 ? 0 : before));
+        } else {
+          bench.run(offset);
+          if (pass == 2) bench.in.maint_ack = false;
+        }
+        bench.abort_move();
+        bench.wait_idle();
+        expect(bench, bench.last.mv_ready, "no mv_ready after an abort");
+
+        // an abort while idle does nothing
+        bench.run(3);
+        bench.abort_move();
+        bench.run(3);
+        expect(bench, !bench.last.st_busy, "abort while idle started something");
+
+        // the next move waits for the window and goes on from the stage's code
+        int resume = bench.raw() + (bench.rng() % 2 ? 4 : -4);
+        bool pending = bench.last.out_pending;
+        bench.issue(kMvRaw, resume);
+        if (pass > 0) {
+          uint64_t changes = bench.checker.code_changes;
+          bench.run(40);
+          uint64_t allowed = pending ? 0 : 1;
+          expect(bench, bench.checker.code_changes - changes == allowed, "walk went on with the window closed");
+          bench.in.maint_ack = true;
+        }
+        expect(bench, bench.finish_move() == 1, "move after an abort did not complete");
+      }
+    }
+  }
+  expect(bench, bench.checker.moves_aborted > 100, "too few aborts");
+  expect(bench, bench.checker.aborts_pending > 10, "no abort ended with a strobe pending");
   return bench.result();
 }
 
@@ -906,33 +1246,33 @@ int test_window(uint64_t seed) {
   return bench.result();
 }
 
-// rst_n at every cycle offset from a step request inside a walk
+// rst_n at every cycle offset from a step request inside a walk, with the
+// steps pipelined at settle values of 0 to 2
 int test_reset_offsets(uint64_t seed) {
   Bench bench(seed);
   bench.power_on();
-  const int kOffsets = 14;
-  for (int pass = 0; pass < 4; pass++) {
-    bool closed_after = pass >= 2;
+  for (int pass = 0; pass < 8; pass++) {
+    bool closed_after = pass >= 4;
+    int settle_choice = pass % 4;
     bench.checker.strict_window = !closed_after;
-    for (int offset = 0; offset < kOffsets; offset++) {
-      bench.in.cfg_settle = pass % 2 == 0 ? 2 : static_cast<int>(bench.rng() % 4);
+    int offsets = 2 * step_period(settle_choice < 3 ? settle_choice : 4) + 6;
+    for (int offset = 0; offset < offsets; offset++) {
+      bench.in.cfg_settle = settle_choice < 3 ? settle_choice : static_cast<int>(bench.rng() % 5);
       bench.in.init_done = false;
       bench.in.maint_req = false;
       bench.in.maint_ack = false;
-      int distance = 8;
+      int distance = 14;
       int start = bench.raw();
       int target = bench.rng() % 2 ? start + distance : start - distance;
       bench.issue(kMvRaw, target);
       for (int step = 0; step < 3; step++) expect(bench, bench.wait_step_req(), "walk stalled");
       bench.run(offset);
 
-      bench.in.rst_n = false;
       if (closed_after) {
         // window closed before the stage can strobe a step still in flight
         bench.in.init_done = true;
       }
-      bench.run(1 + static_cast<int>(bench.rng() % 3));
-      bench.in.rst_n = true;
+      bench.controller_reset(1 + static_cast<int>(bench.rng() % 3));
       if (!bench.run_until([&bench] { return bench.last.mv_ready; }, 20))
         bench.report.error("no mv_ready after rst_n at offset %d", offset);
       expect(bench, bench.last.st_index == bench.raw() && bench.last.st_residue == 0,
@@ -948,7 +1288,8 @@ int test_reset_offsets(uint64_t seed) {
       expect(bench, bench.finish_move() == 1, "walk after rst_n did not complete");
     }
   }
-  expect(bench, bench.checker.late_steps > 0, "no cut request ever landed after rst_n");
+  std::printf("  %llu cut requests taken by the stage\n", static_cast<unsigned long long>(bench.runts));
+  expect(bench, bench.checker.late_steps > 0 && bench.runts > 0, "no cut request ever landed after rst_n");
   return bench.result();
 }
 
@@ -985,9 +1326,7 @@ int test_random(uint64_t seed) {
   for (int trial = 0; trial < 1500; trial++) {
     int roll = static_cast<int>(bench.rng() % 100);
     if (roll < 3) {
-      bench.in.rst_n = false;
-      bench.run(1 + static_cast<int>(bench.rng() % 3));
-      bench.in.rst_n = true;
+      bench.controller_reset(1 + static_cast<int>(bench.rng() % 3));
       bench.run_until([&bench] { return bench.last.mv_ready; }, 20);
       continue;
     }
@@ -995,37 +1334,96 @@ int test_random(uint64_t seed) {
       bench.save(bench.rng() % 2, bench.rng() % 2);
       continue;
     }
-    if (roll < 15) bench.in.cfg_settle = static_cast<int>(bench.rng() % 8);
+    if (roll < 12) {
+      bench.abort_move();
+      continue;
+    }
+    if (roll < 20) bench.in.cfg_settle = static_cast<int>(bench.rng() % 9);
     bench.lookup.grant_probability = 0.1 + 0.9 * (bench.rng() % 10) / 10.0;
     int kind = static_cast<int>(bench.rng() % 4);
     bench.issue(kind, static_cast<int>(bench.rng() & kCodeMask));
-    bool cut = bench.rng() % 10 == 0;
-    int limit = cut ? static_cast<int>(bench.rng() % 40) : 100000;
+    int ending = static_cast<int>(bench.rng() % 10);  // 0 cut by rst_n, 1 and 2 aborted
+    int limit = ending < 3 ? static_cast<int>(bench.rng() % 60) : 100000;
     for (int cycle = 0; cycle < limit && !bench.last.mv_done && !bench.last.mv_err && bench.ok(); cycle++) {
       if (bench.rng() % 16 == 0) bench.in.maint_ack = !bench.in.maint_ack;
+      if (bench.rng() % 64 == 0) bench.in.cfg_settle = static_cast<int>(bench.rng() % 9);
       bench.tick();
     }
-    bench.in.maint_ack = true;
-    if (cut && !bench.last.mv_done && !bench.last.mv_err) {
-      bench.in.rst_n = false;
-      bench.run(1);
-      bench.in.rst_n = true;
-      bench.run_until([&bench] { return bench.last.mv_ready; }, 20);
+    if (ending < 3 && !bench.last.mv_done && !bench.last.mv_err) {
+      if (ending == 0) {
+        bench.in.maint_ack = true;
+        bench.controller_reset(1);
+        bench.run_until([&bench] { return bench.last.mv_ready; }, 20);
+      } else {
+        bench.abort_move();
+        bench.run(static_cast<int>(bench.rng() % 30));
+        bench.in.maint_ack = true;
+        bench.wait_idle();
+      }
     }
+    bench.in.maint_ack = true;
   }
-  expect(bench, bench.checker.moves_done > 1000, "too few moves completed");
+  expect(bench, bench.checker.moves_done > 800, "too few moves completed");
+  expect(bench, bench.checker.moves_aborted > 50, "too few moves aborted");
   return bench.result();
 }
 
-// The checkers must catch a step forced into the stage while a strobe waits.
-int test_checker_catches(uint64_t seed) {
+// Requests forced into the stage while a strobe waits, as the held strobe
+// goes out and in the cycle after it are dropped.
+int test_stage_guard(uint64_t seed) {
   Bench bench(seed);
   bench.in.init_done = true;
   bench.in.maint_req = true;
   bench.in.maint_ack = false;
   bench.power_on();
-  bench.issue(kMvRaw, 20);
-  bench.run_until([&bench] { return bench.last.out_pending; }, 50);
+  bench.in.cfg_settle = 4;
+  bench.issue(kMvRaw, bench.raw() + 30);
+  // A request in sample f is judged by the stage in sample f + 2. The held
+  // strobe shows in the sample after maint_ack rises.
+  for (int lead = 0; lead < 3 && bench.ok(); lead++) {
+    if (!bench.run_until([&bench] { return bench.last.out_pending; }, 200))
+      bench.report.error("no pending strobe");
+    bench.run(5);
+    if (lead == 0) {
+      // judged while the strobe waits
+      bench.in.force_step = true;
+      bench.tick();
+      bench.in.force_step = false;
+      bench.run(4);
+      bench.in.maint_ack = true;
+      bench.tick();
+    } else if (lead == 1) {
+      // judged in the cycle of the strobe
+      bench.in.force_step = true;
+      bench.tick();
+      bench.in.force_step = false;
+      bench.in.maint_ack = true;
+      bench.run(2);
+    } else {
+      // judged in the cycle after the strobe
+      bench.in.maint_ack = true;
+      bench.in.force_step = true;
+      bench.tick();
+      bench.in.force_step = false;
+      bench.run(2);
+    }
+    bench.in.maint_ack = false;
+  }
+  bench.in.maint_ack = true;
+  expect(bench, bench.finish_move() == 1, "walk did not complete");
+  uint64_t forced_drops = bench.checker.dropped;  // the walk itself drops none at settle 4
+  std::printf("  %llu forced requests dropped\n", static_cast<unsigned long long>(forced_drops));
+  expect(bench, forced_drops == 3, "the stage took a request over a strobe");
+  return bench.result();
+}
+
+// The checkers must catch a step forced into the stage right after a strobe.
+int test_checker_catches(uint64_t seed) {
+  Bench bench(seed);
+  bench.power_on();
+  bench.in.cfg_settle = 8;
+  bench.issue(kMvRaw, bench.raw() + 20);
+  bench.run_until([&bench] { return bench.last.pi_update && bench.checker.move_steps() >= 2; }, 200);
   bench.report.quiet = true;
   bench.in.force_step = true;
   bench.tick();
@@ -1036,11 +1434,11 @@ int test_checker_catches(uint64_t seed) {
   std::printf("  provoked %d testbench errors and %u assertion failures\n", caught, asserted);
   int errors = 0;
   if (caught == 0) {
-    std::printf("  ERROR testbench checker missed a double code change\n");
+    std::printf("  ERROR testbench checker missed a step inside the settle time\n");
     errors++;
   }
   if (asserted == 0) {
-    std::printf("  ERROR bound assertions missed a double code change\n");
+    std::printf("  ERROR bound assertions missed a step inside the settle time\n");
     errors++;
   }
   return errors;
@@ -1058,10 +1456,14 @@ const TestCase kTests[] = {
     {"linear_moves", test_linear_moves, false},
     {"work_good", test_work_good, false},
     {"settle", test_settle, false},
+    {"pace", test_pace, false},
     {"window", test_window, false},
+    {"window_offsets", test_window_offsets, false},
+    {"abort_offsets", test_abort_offsets, false},
     {"reset_offsets", test_reset_offsets, false},
     {"por", test_por, false},
     {"random", test_random, false},
+    {"stage_guard", test_stage_guard, false},
     {"checker_catches", test_checker_catches, true},
 };
 

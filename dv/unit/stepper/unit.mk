@@ -5,5 +5,6 @@ UNIT_VFILES = \
 	rtl/step/pmr_pi_out.v \
 	rtl/step/pmr_stepper.v \
 	dv/sva/pmr_pi_checker.sv \
+	dv/sva/pmr_stepper_checker.sv \
 	dv/unit/stepper/pmr_stepper_tb.v
 UNIT_CPP = dv/unit/stepper/stepper_tb.cpp
