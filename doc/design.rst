@@ -236,28 +236,230 @@ index and residue). A lookup that returns a parity error pulses ``mv_err``
 instead of walking, and the code stays. Every other move ends with
 ``mv_done`` when the walk is over and the settle time of its last update has
 expired, which is also when ``st_settled`` rises. A move to the current code
-ends at once.
+ends at once. ``save_work`` copies the current raw code, index and residue
+into the working code. ``save_good`` copies the working code, as updated by
+a ``save_work`` in the same cycle, into the last-good code. Both start at
+raw code 0, index 0, residue 0.
 
-The walk goes the shorter way. For each step the stepper sets ``step_dir``,
-pulses ``step_req``, waits until ``out_code`` has changed and
-``out_pending`` is low (the strobe has gone out), and then counts
-``cfg_settle`` cycles. ``save_work`` copies the current raw code, index and
-residue into the working code. ``save_good`` copies the working code, as
-updated by a ``save_work`` in the same cycle, into the last-good code. Both
-start at raw code 0, index 0, residue 0.
+A move takes ``cfg_settle`` when it is accepted and keeps it to its end,
+because each step is launched before the strobe of the step ahead of it.
+While the stepper is idle, ``st_settled`` uses the current ``cfg_settle``.
 
-The output stage takes the synchronized step request, sets its code to the
-next gray code in ``step_dir`` and sets pending. While pending and with the
-window open in that cycle it raises ``pi_update`` for one cycle and clears
-pending at the same edge. Three cycles pass from ``step_req`` to the code
-change and at least one more to the strobe. With the window open, one step
-of a walk takes ``cfg_settle`` + 6 cycles from strobe to strobe.
+Walk
+~~~~
 
-After ``rst_n`` the stepper leaves the output stage alone for three cycles,
-because a step request cut by the reset can still change the code. It then
-takes the stage's code as its raw code and index, with residue 0, and
-starts its first update only once no strobe is pending and a full settle
-time has passed.
+The walk goes the shorter way. For each step the stepper sets ``step_dir``
+and pulses ``step_req``. The output stage takes the request through its
+two-flop synchronizer, sets its code to the next gray code in ``step_dir``
+and sets pending at the same edge. While pending, and with the window open
+in that cycle, it raises ``pi_update`` for one cycle and clears pending at
+the same edge. The stepper reads the stage's code and pending flag back.
+
+A step launched in cycle L (the cycle in which the stepper decides it)
+shows as follows, with the window open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stepper
+     - output stage
+   * - L+1
+     - ``step_req`` high
+     -
+   * - L+2
+     -
+     - request in the first synchronizer flop
+   * - L+3
+     -
+     - request in the second flop, taken or dropped at the end of the cycle
+   * - L+4
+     - sees the new code and pending
+     - new code, pending
+   * - L+5
+     - sees pending fall
+     - ``pi_update`` high
+
+A code change in cycle c after a strobe in cycle s needs c >= s + SETTLE + 1
+(SETTLE full cycles between them) and c >= s + 2, because the code must not
+change as the strobe falls. A walk can therefore advance one code every
+P = max(SETTLE, 1) + 2 cycles. The stepper keeps this pace by launching
+the next step before the strobe of the current one, under three rules. Let
+c be the cycle in which the current step's code change shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - launch in cycle
+     - condition
+     - next change
+   * - quiet
+     - after the strobe s, or in it
+     - no request in flight, no strobe pending, and SETTLE <= 3 in the
+       strobe cycle or at least SETTLE - 4 cycles after it
+     - s + SETTLE + 1 or later
+   * - in sync
+     - c - 1
+     - SETTLE <= 1, the current step in the second flop, no strobe
+       pending, two or more codes to go
+     - c + 3
+   * - at landing
+     - c
+     - SETTLE = 2, the code change seen in this cycle
+     - c + 4
+
+The quiet rule also starts every walk. Requests are at least three cycles
+apart, so at most one is in flight when another is launched.
+
+The output stage drops a request that reaches its second flop while a
+strobe is pending, in the cycle of a strobe, or in the cycle after a strobe
+that the window held back. The stepper sees the drop as a landing cycle with
+no code change and walks on from the stage's code, so a dropped request
+costs time but never a code.
+
+Timing argument
+~~~~~~~~~~~~~~~
+
+*One bit per change.* The stage computes the next code from its own code
+register, one step up or down, in gray code. ``step_dir`` changes only at a
+launch with nothing in flight. An in-sync or at-landing launch writes the
+same direction again, because the target is the same and the raw code has
+moved towards it. Every request therefore lands with the direction it was
+launched with.
+
+*One strobe per change.* The code change and pending are set at one edge
+by the one synchronized request. Pending is cleared only by the strobe, and
+the stage takes no request while pending or while the strobe is high, so a
+second change can never come before the strobe of the first.
+
+*Settle after a strobe.* A quiet launch is made after the strobe has been
+seen, so its change is at s + SETTLE + 1 or later. The other two rules
+launch before the strobe of the current step. If that strobe comes on time
+(s = c + 1), the in-sync step changes the code at c + 3 = s + 2 and the
+at-landing step at c + 4 = s + 3, which meets SETTLE 1 and 2. If the window
+holds the strobe back (s >= c + 2), the early request is dropped.
+
+* An in-sync request reaches the second flop in c + 2. The strobe is
+  pending then if s > c + 2 and is high if s = c + 2.
+* An at-landing request reaches the second flop in c + 3. The strobe is
+  pending then if s > c + 3, is high if s = c + 3, and went out held in the
+  cycle before if s = c + 2.
+
+The stage's drops alone already keep the code from changing as a strobe
+falls, and keep two cycles after a held strobe, whatever the stepper sends.
+
+*Strobe only in a window.* The stage raises ``pi_update`` only if it saw
+the window open in the cycle before, as the interface note defines it.
+Nothing in the stepper can raise it.
+
+*Window closed with steps in flight.* When ``maint_ack`` falls, the step
+that lands keeps its strobe pending and the code stays. At most one further
+request is on its way (in sync or at landing), and the stage drops it. The
+stepper launches nothing while a strobe is pending: the quiet and in-sync
+rules need pending low and the at-landing rule needs a code change. When
+the window reopens the strobe goes out first, and the next step is a quiet
+launch counted from that strobe. So a closed window costs one dropped
+request per held strobe and never an extra code change.
+
+*rst_n at any offset.* The stage is reset by ``por_n`` only, so ``rst_n``
+leaves its code, pending flag, strobe and drop flags alone.
+
+* A request already in the synchronizer lands with the timing it was
+  launched with. With SETTLE <= 1 two requests can be on their way, one in
+  the second flop and one just launched, spaced as the rules above.
+* A ``step_req`` pulse cut by ``rst_n`` reaches the first flop only, which
+  resolves to a step or to none. The code and pending both follow the
+  second flop, so the stage takes a whole step or nothing, and a cut
+  request lands no later than the third cycle after the one in which
+  ``rst_n`` asserted.
+* ``step_dir`` has no reset. Its input changes only at a launch with
+  nothing in flight, so a reset at that edge can disturb only the request
+  launched there, which the stage uses two cycles later, after the flop
+  has settled to either direction. Either is a one-bit change to a
+  neighbouring code with its own strobe.
+* After ``rst_n`` the stepper counts three cycles before it raises
+  ``mv_ready`` and treats the stage's code as final. The controller reset
+  is released through ``pmr_reset_sync``, so these cycles start after every
+  cut request has landed. Until then the index follows the raw code, with
+  residue 0. The settle time restarts in the first cycle after that with no
+  strobe pending, and ``st_settled`` and the first launch wait for it.
+
+After any ``rst_n`` the code bus therefore holds a code the interpolator
+has taken, or a neighbouring code with its one strobe still to come, which
+goes out once the window is open.
+
+Walk rate
+~~~~~~~~~
+
+With the window open, a walk advances one code every SETTLE + 2 cycles, or
+every 3 cycles at SETTLE 0 (6 cycles at the reset value of 4). A walk of n
+codes that starts settled takes n times that period plus 6 cycles from the
+acceptance of the move to ``mv_done`` (plus 5 at SETTLE 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - SETTLE
+     - cycles per code
+     - 64 codes, acceptance to ``mv_done``
+   * - 0
+     - 3
+     - 197
+   * - 1
+     - 3
+     - 198
+   * - 2
+     - 4
+     - 262
+   * - 4
+     - 6
+     - 390
+   * - 8
+     - 10
+     - 646
+
+At SETTLE 0 the walk rate is 3 cycles and not 2, because the interface note
+keeps the code constant until the strobe has fallen.
+
+Abort
+~~~~~
+
+``mv_abort`` is a one-cycle pulse from the owner of the move port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``mv_abort``
+     - in
+     - pulse, ends the move in progress with neither ``mv_done`` nor
+       ``mv_err``
+
+A stepper that is idle ignores it, including in the cycle in which it
+accepts a move. A stepper that is busy (``st_busy``) takes it in any cycle,
+also in the cycle in which its walk would end or its lookup is
+acknowledged. From that cycle on it launches no step. A lookup in progress
+keeps ``lk_req`` up until its acknowledge, whose result is dropped. The
+stepper goes idle in the cycle after the first cycle in which all of these
+hold.
+
+* No lookup is outstanding.
+* No request is in flight, that is the last request launched has reached
+  the cycle in which its code change shows or its drop is seen.
+* The stepper is settled (no strobe pending and SETTLE cycles passed after
+  the last strobe), or a strobe has been pending for two cycles in a row,
+  which means the window is holding it.
+
+While the abort runs, the index follows the raw code with residue 0, so the
+stepper ends with index equal to the raw code and residue 0, as after a
+reset. If it ends with a strobe pending it is idle with ``mv_ready`` high
+and ``st_settled`` low. The strobe goes out when the window opens, and a
+move accepted in the meantime makes its first step only after that strobe
+and its settle time, from the code the stage holds. This lets a watchdog
+end a walk whose window never opens.
 
 Training path
 -------------
@@ -414,10 +616,9 @@ the review of the plan.
   holds a different raw code, and still moves the working index by at most
   one per window. Otherwise a run of repeated codes would hold the working
   code for good.
-* A window must fit its interval. At reset settings one update costs about
-  eight cycles (two synchronizer cycles, the code and strobe cycles and a
-  settle of four), so a probe excursion of 26 codes out and back costs over
-  400 cycles per edge. The tracker must therefore overlap the read DQS and
+* A window must fit its interval. At reset settings a walk advances one
+  code every six cycles, so a probe excursion of 26 codes out and back
+  costs over 300 cycles per edge. The tracker must therefore overlap the read DQS and
   write DQ excursions, take one or two reads per probe point and accumulate
   pass fractions over windows, and keep all four edges in every window.
   The window length at reset settings will be stated here and measured by

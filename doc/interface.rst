@@ -164,7 +164,8 @@ raises ``init_done`` only when no strobe is pending, so this delay never
 lets a strobe out of a window.
 
 Between updates of one interpolator at least ``SETTLE`` cycles pass after the
-strobe. A walk from raw code a to raw code b goes the shorter way round
+strobe. A walk that is running when ``SETTLE`` is written keeps the value it
+started with. A walk from raw code a to raw code b goes the shorter way round
 (up when ``(b - a) mod 128`` is 64 or less, otherwise down) and passes
 through every code in between.
 
@@ -811,7 +812,7 @@ counts as failed.
    * - 6
      - per interpolator, while a move is in progress (``CODE.BUSY``); it
        restarts at every new move
-     - the move ends once its launched step has landed; the owner of the
+     - the move ends once its launched steps have landed; the owner of the
        interpolator is aborted as on its own watchdog. A move of the boot
        sequencer or of a fallback ends there and the interpolator stays
        where it stopped
@@ -821,8 +822,8 @@ drain, returns its lanes to their working codes and ends the window with
 no slot. A command that waits for its grant is never withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
-drained. The budget of watchdog 6 must cover the longest walk, 64 steps of
-``SETTLE + 6`` cycles.
+drained. The budget of watchdog 6 must cover the longest walk, 64 codes
+of ``SETTLE + 2`` cycles each (3 at ``SETTLE`` 0) and 6 cycles more.
 
 Retries
 ~~~~~~~

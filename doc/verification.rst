@@ -136,9 +136,16 @@ Unit testbenches
 
 ``unit:stepper`` checks power-on, raw walks (wrap, the half-turn tie, a move
 to the current code), linear moves with random grant delays and parity
-errors, working and last-good codes, settle values, the window closing in a
-walk, ``rst_n`` at every offset of an update, ``por_n`` in a walk and a random
-soak, and that its own checks catch a forced bad step.
+errors, working and last-good codes, settle values, the walk rate for
+SETTLE 0 to 8, ``maint_ack`` dropped at every cycle of a walk for one, two,
+three and more cycles, ``mv_abort`` at every cycle of a walk or lookup with
+the window open, closed and closing, ``rst_n`` at every offset of a
+pipelined walk (with cut requests that the stage takes), ``por_n`` in a walk,
+a random soak with aborts, resets, window changes and settle changes,
+requests forced into the stage over a strobe, and that its own checks catch
+a forced bad step. Its model of the output stage and of the stepper's
+timing rules predicts every code change, strobe, ``mv_done``, end of an
+abort and ``st_settled`` to the cycle.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,

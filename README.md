@@ -46,7 +46,8 @@ in parallel. The RTL is Verilog-2005.
   the limit widened by the count uncertainty at each order.
 - Code steppers that walk the shorter way through every raw code, one gray
   bit and one strobe per update, with a programmable settle time and updates
-  only in permitted windows. The output stage is reset by `por_n` alone, so
+  only in permitted windows. Steps are pipelined, one code every settle
+  time plus two cycles, and a move can be aborted. The output stage is reset by `por_n` alone, so
   a controller reset never cuts an update.
 - Training command port with up to four reads in flight, per-read arrival
   windows, and per-lane compare with the failing DQ bits.
@@ -100,7 +101,8 @@ The tools behind each target are listed in `tools/README.rst`.
 | figure | target | measured | target and test |
 | --- | --- | --- | --- |
 | calibration boot time | at most 2,300,000 tone cycles | 2,166,731 tone cycles (seed 1) | `make test`, `boot_cal_full` |
-| write leveling and both eyes | at most 300,000 cycles | 29,774 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
+| write leveling and both eyes | at most 300,000 cycles | 28,202 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
+| walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.70 ns; 53,368 cells, 10,122 flops, 1.035 mm² with the SRAM macro | `make synth` |
