@@ -295,9 +295,9 @@ c be the cycle in which the current step's code change shows.
      - condition
      - next change
    * - quiet
-     - after the strobe s, or in it
-     - no request in flight, no strobe pending, and SETTLE <= 3 in the
-       strobe cycle or at least SETTLE - 4 cycles after it
+     - s + SETTLE - 3 or later, after the strobe s; s itself when SETTLE
+       <= 3
+     - no request in flight, no strobe pending
      - s + SETTLE + 1 or later
    * - in sync
      - c - 1
@@ -338,7 +338,9 @@ seen, so its change is at s + SETTLE + 1 or later. The other two rules
 launch before the strobe of the current step. If that strobe comes on time
 (s = c + 1), the in-sync step changes the code at c + 3 = s + 2 and the
 at-landing step at c + 4 = s + 3, which meets SETTLE 1 and 2. If the window
-holds the strobe back (s >= c + 2), the early request is dropped.
+holds the strobe back (s >= c + 2), the early request is dropped. If the
+current step is itself dropped, the early one lands alone, later than the
+rule needs.
 
 * An in-sync request reaches the second flop in c + 2. The strobe is
   pending then if s > c + 2 and is high if s = c + 2.
@@ -346,8 +348,8 @@ holds the strobe back (s >= c + 2), the early request is dropped.
   pending then if s > c + 3, is high if s = c + 3, and went out held in the
   cycle before if s = c + 2.
 
-The stage's drops alone already keep the code from changing as a strobe
-falls, and keep two cycles after a held strobe, whatever the stepper sends.
+Whatever the stepper sends, the drops alone keep at least one cycle
+between a strobe and the next code change, and two after a held strobe.
 
 *Strobe only in a window.* The stage raises ``pi_update`` only if it saw
 the window open in the cycle before, as the interface note defines it.
@@ -378,12 +380,14 @@ leaves its code, pending flag, strobe and drop flags alone.
   launched there, which the stage uses two cycles later, after the flop
   has settled to either direction. Either is a one-bit change to a
   neighbouring code with its own strobe.
-* After ``rst_n`` the stepper counts three cycles before it raises
-  ``mv_ready`` and treats the stage's code as final. The controller reset
-  is released through ``pmr_reset_sync``, so these cycles start after every
-  cut request has landed. Until then the index follows the raw code, with
-  residue 0. The settle time restarts in the first cycle after that with no
-  strobe pending, and ``st_settled`` and the first launch wait for it.
+* After ``rst_n`` the stepper counts three cycles from its reset release
+  before it raises ``mv_ready`` and treats the stage's code as final. Its
+  reset comes through ``pmr_reset_sync``, which holds it for two edges
+  after ``rst_n`` is released, so the count ends at least two cycles after
+  the last cycle in which a cut request can land. Until then the index
+  follows the raw code, with residue 0. The settle time restarts in the
+  first cycle after that with no strobe pending, and ``st_settled`` and the
+  first launch wait for it.
 
 After any ``rst_n`` the code bus therefore holds a code the interpolator
 has taken, or a neighbouring code with its one strobe still to come, which
