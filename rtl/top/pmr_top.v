@@ -507,6 +507,15 @@ module pmr_top (
       .tp_proto    (tp_proto)
   );
 
+  // ENGINE RECOVERY INPUTS
+  // Boot values: all lanes, no widening, no slice and no abort. The abort
+  // pulses and the pause have no reader until the error supervisor is in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PI_NUM-1:0] wl_mv_abort;
+  wire [PI_NUM-1:0] eye_mv_abort;
+  wire eye_pause;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
       .rst_n          (rst_ctl_n),
@@ -514,7 +523,11 @@ module pmr_top (
       .cfg_confirm    (cfg_wl_confirm),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
+      .cfg_retry_votes(RETRY_WL_VOTES_RST),
       .wl_start       (wl_start),
+      .wl_lanes       ({LANE_NUM{1'b1}}),
+      .wl_wide        (1'b0),
+      .wl_abort       (1'b0),
       .wl_done        (wl_done),
       .wl_ok          (wl_ok),
       .wl_edge        (wl_edge),
@@ -522,6 +535,7 @@ module pmr_top (
       .wl_mv_valid    (wl_mv_valid),
       .wl_mv_kind     (wl_mv_kind),
       .wl_mv_target   (wl_mv_target),
+      .wl_mv_abort    (wl_mv_abort),
       .wl_mv_ready    (wl_mv_ready),
       .mv_done        (mv_done),
       .mv_err         (mv_err),
@@ -542,8 +556,15 @@ module pmr_top (
       .cfg_reads      (cfg_reads),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
+      .cfg_retry_reads(RETRY_READS_RST),
       .eye_start      (eye_start),
       .eye_mode_wr    (eye_mode_wr),
+      .eye_lanes      ({LANE_NUM{1'b1}}),
+      .eye_wide       (1'b0),
+      .eye_slice      (8'd0),
+      .eye_resume     (1'b0),
+      .eye_abort      (1'b0),
+      .eye_pause      (eye_pause),
       .eye_done       (eye_done),
       .rd_ok          (rd_ok),
       .rd_left        (rd_left),
@@ -557,6 +578,7 @@ module pmr_top (
       .eye_mv_valid   (eye_mv_valid),
       .eye_mv_kind    (eye_mv_kind),
       .eye_mv_target  (eye_mv_target),
+      .eye_mv_abort   (eye_mv_abort),
       .eye_mv_ready   (eye_mv_ready),
       .mv_done        (mv_done),
       .mv_err         (mv_err),

@@ -6,8 +6,15 @@ module pmr_eye_trainer (
     cfg_reads,
     cfg_sweep_first,
     cfg_sweep_count,
+    cfg_retry_reads,
     eye_start,
     eye_mode_wr,
+    eye_lanes,
+    eye_wide,
+    eye_slice,
+    eye_resume,
+    eye_abort,
+    eye_pause,
     eye_done,
     rd_ok,
     rd_left,
@@ -21,6 +28,7 @@ module pmr_eye_trainer (
     eye_mv_valid,
     eye_mv_kind,
     eye_mv_target,
+    eye_mv_abort,
     eye_mv_ready,
     mv_done,
     mv_err,
@@ -41,6 +49,7 @@ module pmr_eye_trainer (
 );
 
   `include "pmr_defs.vh"
+  `include "pmr_lanes.vh"
   `include "pmr_trn_defs.vh"
 
   input clk;
@@ -48,8 +57,15 @@ module pmr_eye_trainer (
   input [3:0] cfg_reads;
   input [CODE_W-1:0] cfg_sweep_first;
   input [7:0] cfg_sweep_count;
+  input [3:0] cfg_retry_reads;  // reads per point of a widened run
   input eye_start;  // pulse
   input eye_mode_wr;  // 0 read eye, 1 write eye
+  input [LANE_NUM-1:0] eye_lanes;  // lanes of the next run
+  input eye_wide;  // full circle with the retry reads
+  input [7:0] eye_slice;  // points per slice, 0 for no limit
+  input eye_resume;  // pulse
+  input eye_abort;  // pulse
+  output eye_pause;  // pulse
   output eye_done;  // pulse
   output [LANE_NUM-1:0] rd_ok;
   output [LANE_NUM*CODE_W-1:0] rd_left;
@@ -64,6 +80,7 @@ module pmr_eye_trainer (
   output [PI_NUM-1:0] eye_mv_valid;
   output [PI_NUM*MV_KIND_W-1:0] eye_mv_kind;
   output [PI_NUM*CODE_W-1:0] eye_mv_target;
+  output [PI_NUM-1:0] eye_mv_abort;  // pulse
   input [PI_NUM-1:0] eye_mv_ready;
   input [PI_NUM-1:0] mv_done;
   input [PI_NUM-1:0] mv_err;
@@ -93,38 +110,53 @@ module pmr_eye_trainer (
   localparam SUM_W = 20;  // signed, twice the center in phase units
   localparam EDGE_NUM = 2 * LANE_NUM;  // residues looked up
   localparam EDGE_W = 3;
-  localparam [PI_NUM-1:0] WDQ_MASK = 13'b0_0100_1001_0010;
-  localparam [PI_NUM-1:0] RDQS_MASK = 13'b0_1001_0010_0100;
+  localparam [PI_W-1:0] LANE_PI_STEP = PI_PER_LANE;
+  localparam [PI_W-1:0] OFS_WDQ = PI_OFS_WDQ;
+  localparam [PI_W-1:0] OFS_RDQS = PI_OFS_RDQS;
   localparam signed [SUM_W-1:0] HALF_STEP = 20'sd256;
 
   // SETTINGS, taken at start
-  // A point needs at least one read, so READS of 0 acts as 1.
+  // A point needs at least one read, so a read count of 0 acts as 1.
   reg mode_wr_q;
   reg [READS_W-1:0] reads_q;
+  reg [LANE_NUM-1:0] lanes_q;
+  wire [READS_W-1:0] reads_cfg;
   wire [ISSUE_W-1:0] issue_total;
   wire load;
 
+  assign reads_cfg   = eye_wide ? cfg_retry_reads : cfg_reads;
   assign issue_total = {1'b0, reads_q} + {{(ISSUE_W - 1) {1'b0}}, mode_wr_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_wr_q <= 1'b0;
       reads_q   <= {READS_W{1'b0}};
+      lanes_q   <= {LANE_NUM{1'b0}};
     end else if (load) begin
       mode_wr_q <= eye_mode_wr;
-      reads_q   <= (cfg_reads == {READS_W{1'b0}}) ? {{(READS_W - 1) {1'b0}}, 1'b1} : cfg_reads;
+      reads_q   <= (reads_cfg == {READS_W{1'b0}}) ? {{(READS_W - 1) {1'b0}}, 1'b1} : reads_cfg;
+      lanes_q   <= eye_lanes;
     end
   end
 
   // SWEEP
   // Only the read eye is bracketed, by MPR_ENTER and MPR_EXIT.
   wire idle;
+  wire collect;
+  wire paused;
+  wire abort_take;
+  wire abort_wait;
+  wire abort_done;
+  wire cmd_clear_mpr;
+  wire cmd_clear_wl;
   wire cmd_enter;
   wire cmd_exit;
+  wire cmd_point;
   wire cmd_first;
   wire [PAT_SEL_W-1:0] pat_sel;
   wire move_start;
   wire move_final;
+  wire move_park;
   wire [CODE_W-1:0] sweep_target;
   wire final_wait;
   wire search_done;
@@ -134,6 +166,7 @@ module pmr_eye_trainer (
   wire [LANE_NUM*CODE_W-1:0] lane_left;
   wire [LANE_NUM*CODE_W-1:0] lane_right;
   reg sum_en_q;
+  reg lk_req_q;
 
   pmr_sweep_seq #(
       .LEAD_ZERO  (0),
@@ -143,24 +176,39 @@ module pmr_eye_trainer (
       .rst_n          (rst_n),
       .start          (eye_start),
       .bracket        (!eye_mode_wr),
+      .wide           (eye_wide),
+      .slice          (eye_slice),
+      .resume         (eye_resume),
+      .abort          (eye_abort),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
       .cmd_total      (issue_total),
       .cmd_ready      (tp_cmd_ready),
       .tp_idle        (tp_idle),
       .moves_busy     (moves_busy),
+      .post_busy      (lk_req_q),
       .post_done      (sum_en_q),
       .rec_bits       (point_pass),
       .min_len        (RUN_ONE),
       .idle           (idle),
       .load           (load),
+      .collect        (collect),
+      .paused         (paused),
+      .pause          (eye_pause),
+      .abort_take     (abort_take),
+      .abort_wait     (abort_wait),
+      .abort_done     (abort_done),
       .cmd_valid      (tp_cmd_valid),
+      .cmd_clear_mpr  (cmd_clear_mpr),
+      .cmd_clear_wl   (cmd_clear_wl),
       .cmd_enter      (cmd_enter),
       .cmd_exit       (cmd_exit),
+      .cmd_point      (cmd_point),
       .cmd_first      (cmd_first),
       .pat_sel        (pat_sel),
       .move_start     (move_start),
       .move_final     (move_final),
+      .move_park      (move_park),
       .sweep_target   (sweep_target),
       .final_wait     (final_wait),
       .search_done    (search_done),
@@ -175,10 +223,12 @@ module pmr_eye_trainer (
   reg [TRN_OP_W-1:0] cmd_op;
 
   always @(*) begin
-    if (cmd_enter) begin
-      cmd_op = OP_MPR_ENTER;
-    end else if (cmd_exit) begin
+    if (cmd_clear_mpr || cmd_exit) begin
       cmd_op = OP_MPR_EXIT;
+    end else if (cmd_clear_wl) begin
+      cmd_op = OP_WL_EXIT;
+    end else if (cmd_enter) begin
+      cmd_op = OP_MPR_ENTER;
     end else if (!mode_wr_q) begin
       cmd_op = OP_MPR_READ;
     end else if (cmd_first) begin
@@ -189,9 +239,9 @@ module pmr_eye_trainer (
   end
 
   assign tp_cmd_op = cmd_op;
-  assign tp_cmd_pat = (tp_cmd_valid && !cmd_enter && !cmd_exit && mode_wr_q) ?
-      {{(TRN_PAT_W - PAT_SEL_W) {1'b0}}, pat_sel} : {TRN_PAT_W{1'b0}};
-  assign tp_abort = idle;
+  assign tp_cmd_pat = (cmd_point && mode_wr_q) ? {{(TRN_PAT_W - PAT_SEL_W) {1'b0}}, pat_sel} :
+      {TRN_PAT_W{1'b0}};
+  assign tp_abort = idle || abort_wait || paused;
 
   // POINT RESULTS
   reg [LANE_NUM*ISSUE_W-1:0] res_count_q;
@@ -211,7 +261,7 @@ module pmr_eye_trainer (
         end else if (move_start) begin
           res_count_q[lane*ISSUE_W+:ISSUE_W] <= {ISSUE_W{1'b0}};
           res_fail_q[lane] <= 1'b0;
-        end else if (tp_res_valid[lane] && !idle) begin
+        end else if (tp_res_valid[lane] && collect) begin
           res_count_q[lane*ISSUE_W+:ISSUE_W] <= res_count + 1'b1;
           if (!tp_res_pass[lane]) begin
             res_fail_q[lane] <= 1'b1;
@@ -224,8 +274,9 @@ module pmr_eye_trainer (
   endgenerate
 
   // RESIDUE LOOKUPS, left then right edge of lanes 0 to 3
+  // An abort lets the lookup in progress complete, because a request is
+  // held until its acknowledge.
   reg [EDGE_W-1:0] edge_sel_q;
-  reg lk_req_q;
   reg [EDGE_NUM*RES_W-1:0] residue_q;
   wire lookup_take;
   wire lookup_last;
@@ -246,7 +297,7 @@ module pmr_eye_trainer (
         lk_req_q   <= 1'b1;
       end else if (lookup_take) begin
         edge_sel_q <= edge_sel_q + 1'b1;
-        if (lookup_last) begin
+        if (lookup_last || abort_take || abort_wait) begin
           lk_req_q <= 1'b0;
         end
       end
@@ -255,9 +306,9 @@ module pmr_eye_trainer (
   end
 
   assign lk_lane = edge_sel_q[EDGE_W-1:1];
-  assign lk_pi_base = {lk_lane, 1'b0} + {2'b00, lk_lane};
+  assign lk_pi_base = {{(PI_W - LANE_W) {1'b0}}, lk_lane} * LANE_PI_STEP;
   assign lk_req = lk_req_q;
-  assign lk_pi = lk_pi_base + (mode_wr_q ? PI_OFS_WDQ : PI_OFS_RDQS);
+  assign lk_pi = lk_pi_base + (mode_wr_q ? OFS_WDQ : OFS_RDQS);
   assign lk_index = edge_sel_q[0] ? lane_right[lk_lane*CODE_W+:CODE_W] : lane_left[lk_lane*CODE_W+:CODE_W];
 
   always @(posedge clk) begin
@@ -322,6 +373,9 @@ module pmr_eye_trainer (
   endgenerate
 
   // MOVES
+  // Only the swept interpolator of each lane in the run moves, at the
+  // points, at a pause and at the end. The write eye leaves read DQS where
+  // it is.
   wire [PI_NUM-1:0] move_mask;
   wire [PI_NUM*CODE_W-1:0] final_target;
   wire [LANE_NUM-1:0] lane_ok;
@@ -330,8 +384,13 @@ module pmr_eye_trainer (
   wire [LANE_NUM-1:0] lane_err;
   /* verilator lint_on UNUSEDSIGNAL */
   wire final_end;
+  wire final_done;
 
-  assign move_mask = mode_wr_q ? WDQ_MASK : RDQS_MASK;
+  assign move_mask = mode_wr_q ? lane_pi_mask(
+      PI_OFS_WDQ, lanes_q
+  ) : lane_pi_mask(
+      PI_OFS_RDQS, lanes_q
+  );
 
   genvar pi;
   generate
@@ -346,29 +405,37 @@ module pmr_eye_trainer (
       .clk         (clk),
       .rst_n       (rst_n),
       .err_clear   (load),
+      .lanes       (lanes_q),
       .move_start  (move_start),
       .move_final  (move_final),
+      .move_park   (move_park),
       .move_mask   (move_mask),
       .sweep_target(sweep_target),
       .final_target(final_target),
       .lane_found  (lane_found),
       .final_wait  (final_wait),
       .final_end   (final_end),
-      .final_done  (eye_done),
+      .final_done  (final_done),
       .final_fail  (ev_eye_fail),
       .lane_err    (lane_err),
       .lane_ok     (lane_ok),
       .moves_busy  (moves_busy),
+      .abort_take  (abort_take),
+      .abort_wait  (abort_wait),
       .mv_valid    (eye_mv_valid),
       .mv_kind     (eye_mv_kind),
       .mv_target   (eye_mv_target),
+      .mv_abort    (eye_mv_abort),
       .mv_ready    (eye_mv_ready),
       .mv_done     (mv_done),
       .mv_err      (mv_err),
       .st_settled  (st_settled)
   );
 
+  assign eye_done = final_done || abort_done;
+
   // LANE OUTCOME
+  // Lanes outside the run keep their results.
   reg [LANE_NUM-1:0] rd_ok_q;
   reg [LANE_NUM*CODE_W-1:0] rd_left_q;
   reg [LANE_NUM*CODE_W-1:0] rd_right_q;
@@ -410,13 +477,13 @@ module pmr_eye_trainer (
             plan_right_q[lane*CODE_W+:CODE_W]  <= lane_right[lane*CODE_W+:CODE_W];
             plan_center_q[lane*CODE_W+:CODE_W] <= lane_center[lane*CODE_W+:CODE_W];
           end
-          if (final_end && !mode_wr_q) begin
+          if (final_end && lanes_q[lane] && !mode_wr_q) begin
             rd_ok_q[lane] <= lane_ok[lane];
             rd_left_q[lane*CODE_W+:CODE_W] <= left_out;
             rd_right_q[lane*CODE_W+:CODE_W] <= right_out;
             rd_center_q[lane*CODE_W+:CODE_W] <= center_out;
           end
-          if (final_end && mode_wr_q) begin
+          if (final_end && lanes_q[lane] && mode_wr_q) begin
             wr_ok_q[lane] <= lane_ok[lane];
             wr_left_q[lane*CODE_W+:CODE_W] <= left_out;
             wr_right_q[lane*CODE_W+:CODE_W] <= right_out;

@@ -4,8 +4,10 @@ module pmr_lane_moves (
     clk,
     rst_n,
     err_clear,
+    lanes,
     move_start,
     move_final,
+    move_park,
     move_mask,
     sweep_target,
     final_target,
@@ -17,9 +19,12 @@ module pmr_lane_moves (
     lane_err,
     lane_ok,
     moves_busy,
+    abort_take,
+    abort_wait,
     mv_valid,
     mv_kind,
     mv_target,
+    mv_abort,
     mv_ready,
     mv_done,
     mv_err,
@@ -31,8 +36,10 @@ module pmr_lane_moves (
   input clk;
   input rst_n;
   input err_clear;  // engine start
+  input [LANE_NUM-1:0] lanes;  // lane set of the run
   input move_start;
   input move_final;  // the moves to the trained codes
+  input move_park;  // to the last-good codes
   input [PI_NUM-1:0] move_mask;
   input [CODE_W-1:0] sweep_target;
   input [PI_NUM*CODE_W-1:0] final_target;
@@ -44,10 +51,13 @@ module pmr_lane_moves (
   output [LANE_NUM-1:0] lane_err;
   output [LANE_NUM-1:0] lane_ok;
   output moves_busy;
+  input abort_take;  // launch nothing more, abort the moves in progress
+  input abort_wait;  // steppers count as done once idle
   // STEPPER MOVE PORTS
   output [PI_NUM-1:0] mv_valid;
   output [PI_NUM*MV_KIND_W-1:0] mv_kind;
   output [PI_NUM*CODE_W-1:0] mv_target;
+  output [PI_NUM-1:0] mv_abort;  // pulse
   input [PI_NUM-1:0] mv_ready;
   input [PI_NUM-1:0] mv_done;
   input [PI_NUM-1:0] mv_err;
@@ -63,6 +73,19 @@ module pmr_lane_moves (
 
   assign plan_ok = lane_found & ~lane_err_q;
   assign moves_busy = |pi_busy;
+
+  // ABORT PULSE
+  // The pulse goes out one cycle after the abort, so that it also reaches a
+  // move taken in the abort cycle.
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort_take;
+    end
+  end
 
   // REQUEST AND TRACKING PER INTERPOLATOR
   // A lane that cannot be trained goes back to its last-good code.
@@ -80,7 +103,7 @@ module pmr_lane_moves (
       wire [CODE_W-1:0] target;
 
       assign take   = req_q && mv_ready[pi];
-      assign kind   = (move_final && !plan_ok[LANE_OF_PI]) ? MV_GOOD : MV_LIN;
+      assign kind   = (move_park || (move_final && !plan_ok[LANE_OF_PI])) ? MV_GOOD : MV_LIN;
       assign target = move_final ? final_target[pi*CODE_W+:CODE_W] : sweep_target;
 
       always @(posedge clk or negedge rst_n) begin
@@ -91,7 +114,9 @@ module pmr_lane_moves (
           kind_q <= MV_LIN;
           target_q <= {CODE_W{1'b0}};
         end else begin
-          if (move_start) begin
+          if (abort_take) begin
+            req_q <= 1'b0;
+          end else if (move_start) begin
             req_q <= move_mask[pi];
             moved_q <= move_mask[pi];
             kind_q <= kind;
@@ -99,15 +124,18 @@ module pmr_lane_moves (
           end else if (take) begin
             req_q <= 1'b0;
           end
-          pend_q <= (pend_q || take) && !(mv_done[pi] || mv_err[pi]);
+          pend_q <= (pend_q || take) && !(mv_done[pi] || mv_err[pi] || (abort_wait && mv_ready[pi]));
         end
       end
 
-      assign pi_busy[pi] = req_q || pend_q || (moved_q && !st_settled[pi]);
+      // An aborted stepper may go idle with a strobe still pending, so the
+      // abort waits for idle steppers and not for settled ones.
+      assign pi_busy[pi] = req_q || pend_q || (moved_q && !st_settled[pi] && !abort_wait);
       if (pi < LANE_PI_NUM) begin : g_err
         assign pi_err[pi] = (pend_q || take) && mv_err[pi];
       end
       assign mv_valid[pi] = req_q;
+      assign mv_abort[pi] = abort_q && pend_q;
       assign mv_kind[pi*MV_KIND_W+:MV_KIND_W] = kind_q;
       assign mv_target[pi*CODE_W+:CODE_W] = target_q;
     end
@@ -141,7 +169,7 @@ module pmr_lane_moves (
   reg done_q;
   reg fail_q;
 
-  assign final_end = final_wait && !moves_busy;
+  assign final_end = final_wait && !moves_busy && !abort_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +177,7 @@ module pmr_lane_moves (
       fail_q <= 1'b0;
     end else begin
       done_q <= final_end;
-      fail_q <= final_end && !(&lane_ok);
+      fail_q <= final_end && |(lanes & ~lane_ok);
     end
   end
 

@@ -5,24 +5,39 @@ module pmr_sweep_seq (
     rst_n,
     start,
     bracket,
+    wide,
+    slice,
+    resume,
+    abort,
     cfg_sweep_first,
     cfg_sweep_count,
     cmd_total,
     cmd_ready,
     tp_idle,
     moves_busy,
+    post_busy,
     post_done,
     rec_bits,
     min_len,
     idle,
     load,
+    collect,
+    paused,
+    pause,
+    abort_take,
+    abort_wait,
+    abort_done,
     cmd_valid,
+    cmd_clear_mpr,
+    cmd_clear_wl,
     cmd_enter,
     cmd_exit,
+    cmd_point,
     cmd_first,
     pat_sel,
     move_start,
     move_final,
+    move_park,
     sweep_target,
     final_wait,
     search_done,
@@ -39,31 +54,47 @@ module pmr_sweep_seq (
   localparam ISSUE_W = 5;  // commands of a point, 0 to 16
   localparam RUN_W = 8;
   localparam PAT_SEL_W = 2;
+  localparam SLICE_W = 8;
 
   input clk;
   input rst_n;
   input start;  // pulse, taken when idle
   input bracket;  // the sweep opens and closes with a command
+  input wide;  // full circle from index 0
+  input [SLICE_W-1:0] slice;  // points per slice, 0 for no limit
+  input resume;  // pulse, taken when paused
+  input abort;  // pulse
   input [CODE_W-1:0] cfg_sweep_first;
   input [7:0] cfg_sweep_count;
   input [ISSUE_W-1:0] cmd_total;
   input cmd_ready;
   input tp_idle;
   input moves_busy;
+  input post_busy;  // engine work after the search still in flight
   input post_done;
   input [LANE_NUM-1:0] rec_bits;  // results, valid as each point ends
   input [RUN_W-1:0] min_len;
   output idle;
   output load;
+  output collect;  // results belong to the current point
+  output paused;
+  output pause;  // pulse
+  output abort_take;
+  output abort_wait;
+  output abort_done;  // pulse
   // COMMANDS
   output cmd_valid;
+  output cmd_clear_mpr;
+  output cmd_clear_wl;
   output cmd_enter;
   output cmd_exit;
+  output cmd_point;
   output cmd_first;  // first command of a point
   output [PAT_SEL_W-1:0] pat_sel;  // sweep position mod 4
   // MOVES
   output move_start;
   output move_final;
+  output move_park;  // to the last-good codes
   output [CODE_W-1:0] sweep_target;
   output final_wait;
   // SEARCH RESULT, indices
@@ -73,19 +104,26 @@ module pmr_sweep_seq (
   output [LANE_NUM*CODE_W-1:0] run_right;
 
   // STATES
-  localparam STATE_W = 4;
-  localparam ST_IDLE = 4'd0;
-  localparam ST_ENTER = 4'd1;  // opening command
-  localparam ST_SYNC = 4'd2;  // wait for the port before the first move
-  localparam ST_MOVE = 4'd3;  // moves of the point, then settle
-  localparam ST_CMDS = 4'd4;  // commands of the point
-  localparam ST_DRAIN = 4'd5;  // wait until every read has retired
-  localparam ST_EXIT = 4'd6;  // closing command
-  localparam ST_EXIT_WAIT = 4'd7;  // also lets the last point result land
-  localparam ST_SEARCH = 4'd8;  // run search, one position per cycle
-  localparam ST_POST = 4'd9;  // engine work on the search result
-  localparam ST_PLAN = 4'd10;  // final moves issued
-  localparam ST_FINAL = 4'd11;  // wait for the final moves
+  localparam STATE_W = 5;
+  localparam ST_IDLE = 5'd0;
+  localparam ST_CLEAR_MPR = 5'd1;  // exit of a mode left entered
+  localparam ST_CLEAR_WL = 5'd2;
+  localparam ST_ENTER = 5'd3;  // opening command
+  localparam ST_SYNC = 5'd4;  // wait for the port before the first move
+  localparam ST_MOVE = 5'd5;  // moves of the point, then settle
+  localparam ST_CMDS = 5'd6;  // commands of the point
+  localparam ST_DRAIN = 5'd7;  // wait until every read has retired
+  localparam ST_EXIT = 5'd8;  // closing command
+  localparam ST_EXIT_WAIT = 5'd9;  // also lets the last point result land
+  localparam ST_SEARCH = 5'd10;  // run search, one position per cycle
+  localparam ST_POST = 5'd11;  // engine work on the search result
+  localparam ST_PLAN = 5'd12;  // final moves issued
+  localparam ST_FINAL = 5'd13;  // wait for the final moves
+  localparam ST_PAUSE_EXIT = 5'd14;  // closing command before a pause
+  localparam ST_PARK = 5'd15;  // park moves issued once the port is idle
+  localparam ST_PARK_WAIT = 5'd16;
+  localparam ST_PAUSED = 5'd17;
+  localparam ST_ABORT = 5'd18;  // wait for the port and the steppers
 
   localparam [7:0] COUNT_FULL = 8'd128;
 
@@ -97,10 +135,14 @@ module pmr_sweep_seq (
   reg [CODE_W-1:0] last_pos_q;
   reg full_q;
   wire [CODE_W-1:0] count_last;
+  wire [CODE_W-1:0] first_point;
+  wire [CODE_W-1:0] last_pos;
 
   // A count of 0 acts as 1 and a count above 128 as 128.
   assign count_last = (cfg_sweep_count == 8'd0) ? {CODE_W{1'b0}} :
       (cfg_sweep_count >= COUNT_FULL) ? CODE_MAX : cfg_sweep_count[CODE_W-1:0] - 1'b1;
+  assign first_point = wide ? {CODE_W{1'b0}} : cfg_sweep_first;
+  assign last_pos = wide ? CODE_MAX : count_last;
   assign load = (state_q == ST_IDLE) && start;
 
   always @(posedge clk or negedge rst_n) begin
@@ -111,9 +153,9 @@ module pmr_sweep_seq (
       full_q <= 1'b0;
     end else if (load) begin
       bracket_q <= bracket;
-      first_q <= cfg_sweep_first;
-      last_pos_q <= count_last;
-      full_q <= (count_last == CODE_MAX);
+      first_q <= first_point;
+      last_pos_q <= last_pos;
+      full_q <= (last_pos == CODE_MAX);
     end
   end
 
@@ -127,13 +169,46 @@ module pmr_sweep_seq (
   wire search_init;
   wire search_step;
   wire search_finish;
+  wire slice_end;
+  wire park_start;
+  wire park_end;
+  wire abort_end;
 
   assign pos_last = (pos_q == last_pos_q);
   assign cmd_fire = cmd_valid && cmd_ready;
   assign point_end = (state_q == ST_DRAIN) && tp_idle;
-  assign move_start = ((state_q == ST_SYNC) && tp_idle) || (point_end && !pos_last) || (state_q == ST_PLAN);
+  assign park_start = (state_q == ST_PARK) && tp_idle;
+  assign park_end = (state_q == ST_PARK_WAIT) && !moves_busy;
+  assign move_start = ((state_q == ST_SYNC) && tp_idle) || (point_end && !pos_last && !slice_end) ||
+      (state_q == ST_PLAN) || park_start;
   assign search_init = (state_q == ST_EXIT_WAIT) && tp_idle;
   assign search_step = (state_q == ST_SEARCH);
+
+  // ABORT
+  // An abort is taken in any state but IDLE and ABORT, ahead of the
+  // sequence below.
+  assign abort_take = abort && (state_q != ST_IDLE) && (state_q != ST_ABORT);
+  assign abort_end = (state_q == ST_ABORT) && tp_idle && !moves_busy && !post_busy;
+
+  // SLICE
+  // A pause follows the point that completes a slice, unless that point
+  // was the last of the sweep.
+  reg [SLICE_W-1:0] slice_q;
+  reg [SLICE_W-1:0] slice_done_q;  // points done in this slice
+
+  assign slice_end = (slice_q != {SLICE_W{1'b0}}) && (slice_done_q + 1'b1 == slice_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_q <= {SLICE_W{1'b0}};
+      slice_done_q <= {SLICE_W{1'b0}};
+    end else if (load || (paused && resume)) begin
+      slice_q <= slice;
+      slice_done_q <= {SLICE_W{1'b0}};
+    end else if (point_end) begin
+      slice_done_q <= slice_done_q + 1'b1;
+    end
+  end
 
   // SEQUENCE
   always @(posedge clk or negedge rst_n) begin
@@ -142,13 +217,25 @@ module pmr_sweep_seq (
       pos_q <= {CODE_W{1'b0}};
       point_q <= {CODE_W{1'b0}};
       issued_q <= {ISSUE_W{1'b0}};
+    end else if (abort_take) begin
+      state_q <= ST_ABORT;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (start) begin
             pos_q   <= {CODE_W{1'b0}};
-            point_q <= cfg_sweep_first;
-            state_q <= bracket ? ST_ENTER : ST_SYNC;
+            point_q <= first_point;
+            state_q <= ST_CLEAR_MPR;
+          end
+        end
+        ST_CLEAR_MPR: begin
+          if (cmd_fire) begin
+            state_q <= ST_CLEAR_WL;
+          end
+        end
+        ST_CLEAR_WL: begin
+          if (cmd_fire) begin
+            state_q <= bracket_q ? ST_ENTER : ST_SYNC;
           end
         end
         ST_ENTER: begin
@@ -180,7 +267,11 @@ module pmr_sweep_seq (
             if (!pos_last) begin
               pos_q   <= pos_q + 1'b1;
               point_q <= point_q + 1'b1;
-              state_q <= ST_MOVE;
+              if (!slice_end) begin
+                state_q <= ST_MOVE;
+              end else begin
+                state_q <= bracket_q ? ST_PAUSE_EXIT : ST_PARK;
+              end
             end else begin
               state_q <= bracket_q ? ST_EXIT : ST_EXIT_WAIT;
             end
@@ -214,6 +305,31 @@ module pmr_sweep_seq (
             state_q <= ST_IDLE;
           end
         end
+        ST_PAUSE_EXIT: begin
+          if (cmd_fire) begin
+            state_q <= ST_PARK;
+          end
+        end
+        ST_PARK: begin
+          if (tp_idle) begin
+            state_q <= ST_PARK_WAIT;
+          end
+        end
+        ST_PARK_WAIT: begin
+          if (!moves_busy) begin
+            state_q <= ST_PAUSED;
+          end
+        end
+        ST_PAUSED: begin
+          if (resume) begin
+            state_q <= bracket_q ? ST_ENTER : ST_SYNC;
+          end
+        end
+        ST_ABORT: begin
+          if (abort_end) begin
+            state_q <= ST_IDLE;
+          end
+        end
         default: begin
           state_q <= ST_IDLE;
         end
@@ -221,16 +337,40 @@ module pmr_sweep_seq (
     end
   end
 
+  // PULSES
+  reg pause_q;
+  reg abort_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_q <= 1'b0;
+      abort_done_q <= 1'b0;
+    end else begin
+      pause_q <= park_end && !abort_take;
+      abort_done_q <= abort_end;
+    end
+  end
+
+  // OUTPUTS
   assign idle = (state_q == ST_IDLE);
+  assign collect = (state_q == ST_CMDS) || (state_q == ST_DRAIN);
+  assign paused = (state_q == ST_PAUSED);
+  assign pause = pause_q;
+  assign abort_wait = (state_q == ST_ABORT);
+  assign abort_done = abort_done_q;
+  assign cmd_clear_mpr = (state_q == ST_CLEAR_MPR);
+  assign cmd_clear_wl = (state_q == ST_CLEAR_WL);
   assign cmd_enter = (state_q == ST_ENTER);
-  assign cmd_exit = (state_q == ST_EXIT);
-  assign cmd_valid = cmd_enter || (state_q == ST_CMDS) || cmd_exit;
+  assign cmd_exit = (state_q == ST_EXIT) || (state_q == ST_PAUSE_EXIT);
+  assign cmd_point = (state_q == ST_CMDS);
+  assign cmd_valid = cmd_clear_mpr || cmd_clear_wl || cmd_enter || cmd_point || cmd_exit;
   assign cmd_first = (issued_q == {ISSUE_W{1'b0}});
   assign pat_sel = pos_q[PAT_SEL_W-1:0];
   assign move_final = (state_q == ST_PLAN);
+  assign move_park = park_start;
   assign sweep_target = point_end ? point_q + 1'b1 : point_q;
   assign final_wait = (state_q == ST_FINAL);
-  assign search_done = search_finish;
+  assign search_done = search_finish && !abort_take;
 
   // SCAN POSITION
   // A full-circle sweep is scanned twice round at most, so that the run open
