@@ -10,6 +10,7 @@ module pmr_train_checker (
     input logic [3:0] tp_cmd_op,
     input logic [3:0] tp_cmd_pat,
     input logic tp_cmd_ready,
+    input logic tp_abort,
     input logic [3:0] tp_res_valid,
     input logic tp_idle
 );
@@ -68,13 +69,15 @@ module pmr_train_checker (
   ))
   else $error("trn_req or trn_cmd changed before the grant");
 
+  // An engine that aborts may withdraw a command the port has not taken,
+  // and raises tp_abort as it does.
   a_engine_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_cmd_valid && !tp_cmd_ready |=> tp_cmd_valid && $stable(
+      tp_cmd_valid && !tp_cmd_ready |=> tp_abort || (tp_cmd_valid && $stable(
       tp_cmd_op
   ) && $stable(
       tp_cmd_pat
-  ))
+  )))
   else $error("engine command changed before it was taken");
 
   a_idle_no_request :
@@ -93,6 +96,245 @@ bind pmr_train_port pmr_train_checker u_train_port_checker (
     .tp_cmd_op(tp_cmd_op),
     .tp_cmd_pat(tp_cmd_pat),
     .tp_cmd_ready(tp_cmd_ready),
+    .tp_abort(tp_abort),
     .tp_res_valid(tp_res_valid),
+    .tp_idle(tp_idle)
+);
+
+// Lane set, abort and pause rules of a training engine.
+
+module pmr_engine_checker #(
+    parameter int RESULT_W = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic idle,
+    input logic [3:0] lanes,
+    input logic abort,
+    input logic done,
+    input logic fail,
+    input logic pause,
+    input logic resume,
+    input logic [RESULT_W-1:0] results,
+    input logic [12:0] mv_valid,
+    input logic [25:0] mv_kind,
+    input logic [12:0] mv_ready,
+    input logic [12:0] mv_abort,
+    input logic [12:0] st_settled,
+    input logic tp_cmd_valid,
+    input logic [3:0] tp_cmd_op,
+    input logic tp_cmd_ready,
+    input logic tp_idle
+);
+
+  localparam int PIS = 13;
+  localparam int LANE_PIS = 12;
+  localparam logic [1:0] KIND_GOOD = 2'd3;
+  localparam logic [3:0] OP_WL_ENTER = 4'd1;
+  localparam logic [3:0] OP_WL_PULSE = 4'd2;
+  localparam logic [3:0] OP_WL_EXIT = 4'd3;
+  localparam logic [3:0] OP_MPR_ENTER = 4'd4;
+  localparam logic [3:0] OP_MPR_READ = 4'd5;
+  localparam logic [3:0] OP_MPR_EXIT = 4'd6;
+
+  // RUN STATE
+  logic [1:0] lead_count;  // commands taken since the start, up to 2
+  logic aborted;
+  logic paused;
+  logic mpr_mode;
+  logic wl_mode;
+  logic [PIS-1:0] moved;
+  logic [PIS*2-1:0] last_kind;
+  logic cmd_take;
+
+  assign cmd_take = tp_cmd_valid && tp_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_count <= '0;
+      aborted <= 1'b0;
+      paused <= 1'b0;
+      mpr_mode <= 1'b0;
+      wl_mode <= 1'b0;
+    end else begin
+      if (load) begin
+        lead_count <= '0;
+      end else if (cmd_take && lead_count != 2'd2) begin
+        lead_count <= lead_count + 1'b1;
+      end
+      if (abort) begin
+        aborted <= 1'b1;
+      end else if (done) begin
+        aborted <= 1'b0;
+      end
+      if (resume || abort) begin
+        paused <= 1'b0;
+      end else if (pause) begin
+        paused <= 1'b1;
+      end
+      if (cmd_take && tp_cmd_op == OP_MPR_ENTER) begin
+        mpr_mode <= 1'b1;
+      end else if (cmd_take && tp_cmd_op == OP_MPR_EXIT) begin
+        mpr_mode <= 1'b0;
+      end
+      if (cmd_take && tp_cmd_op == OP_WL_ENTER) begin
+        wl_mode <= 1'b1;
+      end else if (cmd_take && tp_cmd_op == OP_WL_EXIT) begin
+        wl_mode <= 1'b0;
+      end
+    end
+  end
+
+  // LEADING EXITS
+  a_lead_mpr_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && lead_count == 2'd0 |-> tp_cmd_op == OP_MPR_EXIT)
+  else $error("first command of a run is %0d, not MPR_EXIT", tp_cmd_op);
+
+  a_lead_wl_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && lead_count == 2'd1 |-> tp_cmd_op == OP_WL_EXIT)
+  else $error("second command of a run is %0d, not WL_EXIT", tp_cmd_op);
+
+  a_no_move_before_exits :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_valid != '0 |-> lead_count == 2'd2)
+  else $error("move requested before the exit commands were taken");
+
+  // MODES
+  a_pulse_in_leveling :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && tp_cmd_op == OP_WL_PULSE |-> wl_mode)
+  else $error("WL_PULSE outside leveling mode");
+
+  a_read_in_mpr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && tp_cmd_op == OP_MPR_READ |-> mpr_mode)
+  else $error("MPR_READ outside MPR mode");
+
+  // MOVES WITHIN THE LANE SET
+  for (genvar pi = 0; pi < PIS; pi++) begin : g_pi
+    logic in_run;
+    logic take;
+
+    if (pi < LANE_PIS) begin : g_lane
+      assign in_run = lanes[pi/3];
+    end else begin : g_ckca
+      assign in_run = 1'b0;
+    end
+    assign take = mv_valid[pi] && mv_ready[pi];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        moved[pi] <= 1'b0;
+        last_kind[pi*2+:2] <= '0;
+      end else if (load) begin
+        moved[pi] <= 1'b0;
+      end else if (take) begin
+        moved[pi] <= 1'b1;
+        last_kind[pi*2+:2] <= mv_kind[pi*2+:2];
+      end
+    end
+
+    a_move_in_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) mv_valid[pi] |-> in_run && !idle)
+    else $error("move of interpolator %0d outside the lanes of the run", pi);
+
+    a_abort_in_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) mv_abort[pi] |-> in_run)
+    else $error("move abort of interpolator %0d outside the lanes of the run", pi);
+
+    a_move_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mv_valid[pi] && !mv_ready[pi] |=> aborted || (mv_valid[pi] && $stable(
+        mv_kind[pi*2+:2]
+    )))
+    else $error("move request of interpolator %0d withdrawn", pi);
+
+    a_pause_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pause && moved[pi] |-> last_kind[pi*2+:2] == KIND_GOOD && st_settled[pi])
+    else $error("pause with interpolator %0d not parked on its last-good code", pi);
+
+    a_abort_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) done && aborted && moved[pi] |-> mv_ready[pi])
+    else $error("abort ended with interpolator %0d still moving", pi);
+  end
+
+  // ABORT
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) aborted |-> !tp_cmd_valid && mv_valid == '0)
+  else $error("command or move requested after an abort");
+
+  a_abort_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) done && aborted |-> tp_idle && !fail)
+  else $error("abort ended with the port busy or with a failure");
+
+  a_abort_keeps_results :
+  assert property (@(posedge clk) disable iff (!rst_n) abort || aborted |=> $stable(results))
+  else $error("results changed after an abort");
+
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_abort != '0 |-> $past(abort))
+  else $error("move abort without an engine abort");
+
+  // PAUSE
+  a_pause_idle_port :
+  assert property (@(posedge clk) disable iff (!rst_n) pause |-> tp_idle && !mpr_mode)
+  else $error("pause with the port busy or in MPR mode");
+
+  a_paused_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) paused |-> !tp_cmd_valid && mv_valid == '0)
+  else $error("command or move requested while paused");
+
+endmodule
+
+bind pmr_wl_engine pmr_engine_checker #(
+    .RESULT_W(4 + 4 * 7)
+) u_wl_engine_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(load),
+    .idle(idle),
+    .lanes(lanes_q),
+    .abort(abort_take),
+    .done(wl_done),
+    .fail(ev_wl_fail),
+    .pause(1'b0),
+    .resume(1'b0),
+    .results({wl_ok, wl_edge}),
+    .mv_valid(wl_mv_valid),
+    .mv_kind(wl_mv_kind),
+    .mv_ready(wl_mv_ready),
+    .mv_abort(wl_mv_abort),
+    .st_settled(st_settled),
+    .tp_cmd_valid(tp_cmd_valid),
+    .tp_cmd_op(tp_cmd_op),
+    .tp_cmd_ready(tp_cmd_ready),
+    .tp_idle(tp_idle)
+);
+
+bind pmr_eye_trainer pmr_engine_checker #(
+    .RESULT_W(8 + 24 * 7)
+) u_eye_trainer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load(load),
+    .idle(idle),
+    .lanes(lanes_q),
+    .abort(abort_take),
+    .done(eye_done),
+    .fail(ev_eye_fail),
+    .pause(eye_pause),
+    .resume(eye_resume),
+    .results({rd_ok, rd_left, rd_right, rd_center, wr_ok, wr_left, wr_right, wr_center}),
+    .mv_valid(eye_mv_valid),
+    .mv_kind(eye_mv_kind),
+    .mv_ready(eye_mv_ready),
+    .mv_abort(eye_mv_abort),
+    .st_settled(st_settled),
+    .tp_cmd_valid(tp_cmd_valid),
+    .tp_cmd_op(tp_cmd_op),
+    .tp_cmd_ready(tp_cmd_ready),
     .tp_idle(tp_idle)
 );
