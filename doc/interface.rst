@@ -308,6 +308,9 @@ shown in ``STATUS.STATE``.
    * - DONE
      - 9
      - ``init_done`` high
+   * - RECHECK
+     - 10
+     - tone check of a recalibration, with ``init_done`` still high
 
 At boot start every table is marked invalid. A tone that fails the short
 check skips CAL and FINE; a tone lost during TONE, CAL or FINE ends
@@ -327,8 +330,8 @@ calibration, as used for fast tests, needs a lower ``QMAX`` to give valid
 tables.
 
 A write of ``CTRL.BOOT`` while a boot is running (``STATUS.BUSY``) is
-ignored. A write in DONE drops ``init_done`` in the next cycle and starts a
-new boot.
+ignored. A write in DONE is a recalibration, which passes through RECHECK
+first (section Errors and recovery).
 
 The calibration boot time, from the ``CTRL.BOOT`` write to the end of FINE,
 must not exceed 2,300,000 tone cycles at a sample count of 16,384. The time
@@ -339,7 +342,8 @@ Training commands
 
 The block is the only issuer of training commands. ``trn_req`` and
 ``trn_cmd`` stay unchanged from the cycle ``trn_req`` rises until the command
-is taken in a cycle with ``trn_gnt`` high.
+is taken in a cycle with ``trn_gnt`` high. The one exception is a command
+withdrawn when a maintenance window closes early (section Mission).
 
 .. list-table::
    :header-rows: 1
@@ -467,34 +471,631 @@ when ``TRK_CFG.TRACK_EN`` is set. The controller keeps application traffic
 away from the DRAM until ``init_done`` is high, and while a window is open
 or requested (``maint_req`` or ``maint_ack`` high).
 
+Tracking is enabled in a cycle when ``init_done`` and ``TRACK_EN`` are
+both high. The interpolators of mission are the read DQS and the write DQ of
+each lane. The read DQS of lane L is tracked when L is set in
+``LANE_STATE.TRACKED`` and ``RD_OK`` of the lane is set, and its write DQ
+when L is tracked and ``WR_OK`` is set. Without a retrain in progress every
+lane is tracked.
+
 Window protocol
 ~~~~~~~~~~~~~~~
 
-* The block raises ``maint_req`` every ``WINDOW_INTERVAL`` cycles, counted
-  from one rise of ``maint_req`` to the next, however long the controller
-  takes to grant. A window that is still open when the next one is due
-  delays the next rise until it has ended.
+* The first rise of ``maint_req`` comes ``WINDOW_INTERVAL`` cycles after the
+  first cycle in which tracking is enabled. Each later rise comes
+  ``WINDOW_INTERVAL`` cycles after the previous one (a rise at edge t is
+  followed by a rise at edge t + ``WINDOW_INTERVAL``), however long the
+  controller takes to grant. A rise that falls due while a window is still
+  requested or open, or before ``maint_ack`` has been seen low after the
+  last window, is delayed until the first edge at which both hold again. A
+  ``WINDOW_INTERVAL`` of 0 acts as 1.
 * The controller raises ``maint_ack`` to open the window and must hold it
   until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
   not raise ``maint_req`` again before it has seen ``maint_ack`` low.
 * The block drops ``maint_req`` only when every stepper is settled, no
   strobe is pending, the command port is idle and no read is in flight.
+  The two exceptions are an early drop of ``maint_ack`` and the fall of
+  ``init_done``, below.
 * Mission probes and pattern writes use the reserved DRAM location of the
   PAT_WRITE and PAT_READ commands.
-* If ``maint_ack`` falls while ``maint_req`` is high, the block issues no
-  further update or command, raises the sticky bit ``WIN_DROP``, drops
-  ``maint_req`` and raises it again at once for a restore window. The
-  restore window sends the exit commands of any mode that may have been
-  left entered (MPR_EXIT, WL_EXIT), then returns every interpolator to its
-  working code and does nothing else. Tracking resumes in the window after
-  that.
+* The controller must not grant a command (``trn_gnt``) in a cycle in which
+  ``maint_ack`` is low while ``init_done`` is high.
+* A window requested or granted runs to its end when ``TRACK_EN`` is
+  cleared. No new window is requested while tracking is disabled.
+* When ``init_done`` falls (a new boot), ``maint_req`` falls at the next
+  edge, a waiting command is withdrawn as below, and the window ends with
+  no further command, move or register update from the tracker.
 
-Tracking
+Early drop and restore window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An early drop is an edge at which ``maint_ack`` is low while ``maint_req``
+is high and ``maint_ack`` was high at the edge before. From that edge the
+block sends no further command and starts no move of its own until the
+restore window is granted, and no strobe can rise because the window is
+closed. ``WIN_DROP`` is raised, ``maint_req`` is low for exactly one cycle
+and then rises again for the restore window. This rise counts as a rise for
+the interval.
+
+A command that is waiting for its grant when ``maint_ack`` falls is
+withdrawn. This is the one exception to the rule that ``trn_req`` is held
+until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
+low, and the command is never sent. Reads already taken retire by the
+arrival-window rules, and their results are discarded.
+
+The restore window first waits until no read is in flight. It then sends
+MPR_EXIT when an MPR_ENTER has been taken with no MPR_EXIT taken after it,
+and WL_EXIT likewise for WL_ENTER. It moves every interpolator that the
+tracker owns back to its working code (``MV_WORK``), which is a raw move
+with no table lookup, and ends. It sends no other command and updates no
+working code or estimate. A step that was launched but not strobed when the
+window closed is strobed first, as soon as the restore window opens. An
+early drop of the restore window leads to another restore window.
+
+Window content
+~~~~~~~~~~~~~~
+
+A tracking window has a number n, the count of tracking windows that
+ended without an early drop since tracking was last enabled (the first
+window has n = 0). A dropped or restore window leaves n unchanged, so the
+next tracking window repeats its number. A window cut short by the window
+watchdog (``WDOG4``) counts as dropped for n and for the estimates. It
+needs no restore window, because the block returns its interpolators to
+their working codes before it ends that window. Every command below
+carries 0 in ``trn_cmd[7:4]`` except pattern writes and reads, whose
+pattern select is given. A step ends only when every move of it has ended, every stepper is
+settled and the command port is idle. A tracking window runs these steps in
+order.
+
+#. Moves. Every tracked interpolator whose decision (below) is a move gets
+   a linear move to its new index (``MV_LIN``), all at once.
+#. Center check. One PAT_WRITE of pattern ``c = n mod 4`` and one PAT_READ
+   of pattern c. A lane passes its center check when that read passes (the
+   64 DQ bits and the DQS pattern match). Every lane is checked.
+#. Saves. In every lane that passed, each interpolator that completed its
+   move in step 1 has its working and last-good codes set to the new code.
+   A lane that failed keeps its working codes, and its interpolators return
+   to them in steps 6 and 8.
+#. Out. Every read DQS that probes a read edge in this window moves to its
+   first read probe point and every write DQ that probes a write edge to its
+   first write probe point, all at once, by raw moves (``MV_RAW``) to the
+   raw codes of the table entries.
+#. Read probes. For k = 0, 1, ... up to the largest point count of the read
+   edges probed: read DQS interpolators with a point k move to it (raw move),
+   then ``TRK_READS`` PAT_READs of pattern c are sent.
+#. Read return. Every tracked read DQS moves to its working code
+   (``MV_WORK``). One that is already there ends its move at once.
+#. Write probes. For k = 0, 1, ... up to the largest point count of the write
+   edges probed: write DQ interpolators with a point k move to it, then one
+   PAT_WRITE of pattern ``(c + 1 + k) mod 4`` and ``TRK_READS`` PAT_READs of
+   that pattern are sent.
+#. Write return. Every tracked write DQ moves to its working code.
+
+Step 5 is skipped when no read edge is probed, and step 7 when no write
+edge is probed. The window then ends. When a lane has fewer points than
+another, its interpolator stays on its last point until its return. While an interpolator is on a probe point, its ``CODE`` register
+shows the probe's raw code as the index, with residue 0, because a raw move
+carries no index.
+
+Settings
 ~~~~~~~~
 
-Every window runs the center check of every lane: reads at the working
-read DQS and write DQ codes. The lanes that are tracked also have their
-eye edges probed and their working codes moved, by the rules below.
+The fields of ``TRK_CFG`` act with these limits. S is the span of a lane:
+``RETRY_CFG.SPAN`` for a lane that the error supervisor has widened, and
+``TRK_CFG.SPAN`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - acts as
+   * - ``SPAN``, ``RETRY_CFG.SPAN``
+     - 0 acts as 1, values above 4 as 4
+   * - ``TRK_READS`` (R)
+     - 0 acts as 1, values above 2 as 2
+   * - ``ACC``
+     - 0 acts as 1, values above 8 as 8
+   * - ``EDGE_SET``
+     - an edge whose bit is clear is never probed and its estimate is kept
+   * - ``HYST``
+     - as written, in phase units
+
+Phase arithmetic
+~~~~~~~~~~~~~~~~
+
+Every phase is a 16-bit value modulo 2^16 (65,536 units a period). The
+phase of index k of an interpolator is ``ph(k) = (512*k + 16*res_k) mod
+2^16``, with ``res_k`` the signed residue of its table entry (0 for an
+invalid table). ``sd(a)`` is a 16-bit value taken as signed (-32,768 to
+32,767). Index arithmetic is modulo 128. ``x >>> s`` is an arithmetic shift
+of a signed integer, so it rounds toward minus infinity.
+
+Edge estimates
+~~~~~~~~~~~~~~
+
+Each tracked interpolator has two edge estimates, left (toward lower
+phase) and right, each a phase E. A lane is armed when a tracking window is
+prepared with the lane tracked and not yet armed. Arming sets, for the read DQS, ``E_left = (512*RD_LEFT - 256) mod
+2^16`` and ``E_right = (512*RD_RIGHT + 256) mod 2^16``, and the same for
+the write DQ from ``WR_LEFT`` and ``WR_RIGHT``, and clears the history of
+all four edges. A lane is disarmed whenever tracking is disabled or the
+lane is not tracked when a tracking window is prepared.
+
+Windows probe the edges in a fixed rotation by n mod 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n mod 4
+     - edges probed
+   * - 0
+     - read left, write left
+   * - 1
+     - read right
+   * - 2
+     - read left, write right
+   * - 3
+     - read right
+
+An edge is probed in a window when the rotation names it, its bit is set in
+``EDGE_SET``, its interpolator is tracked and the table lookups of its
+points had no parity error.
+
+Probe points
+~~~~~~~~~~~~
+
+With b = ``E >> 9`` (the index at or below the estimate), an edge has
+m = 2S probe points. In order from outside the eye to inside they are the
+indices
+
+* left edge: b - S + 1, b - S + 2, ..., b + S;
+* right edge: b + S, b + S - 1, ..., b - S + 1.
+
+The estimate in use is the one at the start of the window. Points are
+visited from inside to outside, so step k of the probes visits point
+m - 1 - k of this list, and every probe point is taken on the way out.
+
+Window estimate
+~~~~~~~~~~~~~~~
+
+For the point i in the order above (x_i its phase ``ph``), M_i is the sum
+over its R reads of the number of DQ bits of the lane's burst that equal
+the expected pattern. An expired read counts 0. Far outside the eye a bit
+matches by chance half the time, so the count is corrected for chance:
+``G_i = max(0, 2*M_i - 64*R)``, which runs from 0 to 64R. With d = +1 for a
+left edge and -1 for a right edge,
+
+* ``du_i = d * sd(x_{i+1} - x_i)`` for i = 0 to m - 2,
+* ``A = sum over i = 0 to m-2 of (G_i + G_{i+1}) * du_i``,
+* ``s = 6 + R`` (7 for one read, 8 for two),
+* ``W_e = (x_{m-1} - d * ((A + 2^(s-1)) >>> s)) mod 2^16``.
+
+This is the innermost point less the trapezoidal integral of the pass
+fraction ``G/(64R)`` along the probe, the mean position of the fail-to-pass
+transition.
+
+Accumulation
+~~~~~~~~~~~~
+
+Each edge keeps a history of eight slots. When tracking window n ends
+without an early drop, slot ``n mod 8`` of every edge of every tracked
+interpolator takes ``W_e`` and is marked valid if the edge was probed, and
+is marked invalid otherwise. Then, for each such edge, with A' = ``ACC``
+after its limits, the valid slots among ``(n - j) mod 8`` for j = 0 to
+A' - 1 are counted (cnt). When cnt is above 0,
+
+* ``S = sum over those valid slots of sd(slot - E)``,
+* ``E = (E + ((S * Q(cnt) + 2^15) >>> 16)) mod 2^16``,
+
+with Q(1..8) = 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192
+(2^16/cnt rounded to nearest). With cnt = 0 the estimate is kept.
+
+Decision
+~~~~~~~~
+
+A tracking window is prepared after the previous window has ended, or
+after tracking has been enabled for the first window. Preparation arms and
+disarms lanes, makes the decisions from the estimates and the working index
+W of each tracked interpolator as they stand then, and looks up the probe
+points. The commands of a window that is granted before its preparation has
+finished wait for it.
+
+* ``P = ph(W)``.
+* ``C_abs = (E_left + ((E_right - E_left) mod 2^16 >> 1)) mod 2^16``, the
+  center, and ``C = sd(C_abs - P)``.
+* The direction s is +1 when C >= 0 and -1 otherwise.
+* The neighbour V is the first of ``W + s``, ``W + 2s``, ``W + 3s``,
+  ``W + 4s`` whose raw code differs from the raw code of W, or ``W + 4s``
+  when none does. ``D = sd(ph(V) - P)``.
+* The interpolator moves to index ``W + s`` (one index, even when V lies
+  further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
+  integers. Otherwise it stays.
+
+A parity error on a table lookup of the decision (W or one of the four
+neighbours) leaves the interpolator where it is for that window. A parity
+error on the lookup of the linear move itself fails that move, as for any
+move. A parity error on the lookup of a probe point leaves the edge
+unprobed in that window. Each of these raises ``PARITY`` and sets the
+interpolator's bit in ``PARITY_PI``.
+
+Edge register
+~~~~~~~~~~~~~
+
+After the accumulation of each tracking window, each field of
+``TRK_EDGE`` of an armed lane takes
+``clamp((sd(E - 512*W) + 64) >>> 7, -128, 127)``, the estimate in 1/4 step
+relative to the working index W of its interpolator at that time, as a
+signed 8-bit value. Fields of a lane that is not armed keep their value.
+
+Window status
+~~~~~~~~~~~~~
+
+``TRK_STATUS.WINDOWS`` counts the falls of ``maint_req`` after a grant,
+including dropped and restore windows, and is held at 0 while ``init_done``
+is low. ``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
+``maint_req`` and ``maint_ack`` were both high within one window since
+``init_done`` rose, saturating at 255, and is held at 0 while ``init_done``
+is low. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
+last tracking window that reached step 3.
+
+Errors and recovery
+-------------------
+
+Every step of a boot and of a mission runs under a watchdog. A step that
+fails is run again with wider settings, on what failed and nothing else.
+When the retries are used up, the interpolators of the step walk back to
+their last-good codes and are marked as fallen back. In mission, a lane
+whose center check fails is taken out of tracking and retrained one window
+at a time, while the other lanes go on tracking.
+
+Working and last-good codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the end of START the working and last-good codes of every interpolator
+become its start code (``WORK`` registers). At the end of every step that
+passes on a lane, the interpolators that the step trains take their new
+codes as working and last-good codes:
+
+* write leveling: write DQS and write DQ;
+* read eye: read DQS;
+* write eye: write DQ;
+* tracking: every move of a working code by the tracker, on the
+  interpolator moved.
+
+A fallback walks an interpolator to its last-good code as a raw code, with
+no table lookup, so a parity error cannot stop it.
+
+Watchdogs
+~~~~~~~~~
+
+Watchdog n counts the cycles of the step it guards and expires when the
+step has lasted ``WDOGn`` cycles without ending (a budget of 0 acts as 1).
+An expiry raises ``WDOG`` and bit n of ``WDOG_STATUS``. The engine of the
+step is aborted, which ends its run with no result field changed and no
+``WL_FAIL`` or ``EYE_FAIL``, once its reads have drained. The step then
+counts as failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - n
+     - counts
+     - on expiry
+   * - 0
+     - in CAL, from the start of the sweep until both the sweep and the
+       table build have ended
+     - the sweep stops; the attempt fails for every interpolator being
+       calibrated
+   * - 1
+     - in TONE and RECHECK, from the short window request to its verdict;
+       in FINE, until the long verdict
+     - TONE, RECHECK: the short window is dropped and the tone check
+       fails. FINE: the attempt fails for every interpolator being
+       calibrated
+   * - 2
+     - from the start of a leveling run to its end
+     - the run stops; the attempt fails on every lane of the run
+   * - 3
+     - from the start or resume of an eye run to its end or pause
+     - the run stops; the attempt fails on every lane of the run
+   * - 4
+     - in mission, from the rise of ``maint_ack`` until the slot starts or
+       the window ends
+     - the tracker ends the window by the abort rule below; the tracking
+       step fails on every tracked lane
+   * - 5
+     - while a command waits for its grant or a read is unretired; it
+       restarts at every grant and every retired read
+     - the owner of the command port is aborted as on its own watchdog
+   * - 6
+     - per interpolator, while a move is in progress (``CODE.BUSY``); it
+       restarts at every new move
+     - the move ends once its launched step has landed; the owner of the
+       interpolator is aborted as on its own watchdog. A move of the boot
+       sequencer or of a fallback ends there and the interpolator stays
+       where it stopped
+
+On a tracker abort the tracker issues no further probe, lets its reads
+drain, returns its lanes to their working codes and ends the window with
+no slot. A command that waits for its grant is never withdrawn, because
+``trn_req`` must stay up until it is taken. After an expiry on a missing
+grant the retry therefore starts once the grant has come and the reads have
+drained. The budget of watchdog 6 must cover the longest walk, 64 steps of
+``SETTLE + 6`` cycles.
+
+Retries
+~~~~~~~
+
+A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
+run and each later attempt is a retry, which raises ``RETRY`` at its start.
+``RECOV_STATUS.ATTEMPT`` shows the attempt of the step in progress, and
+after it ends that of the last step. A retry runs only on what failed, and
+every retry is widened as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 22 30
+
+   * - step
+     - fails on
+     - retry runs on
+     - widened to
+   * - calibration (CAL and FINE)
+     - an interpolator whose table fails a check; every interpolator being
+       calibrated on an expiry of watchdog 0 or 1
+     - the failed interpolators
+     - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
+   * - tone check (TONE, RECHECK)
+     - an expiry of watchdog 1
+     - the short window
+     - not widened
+   * - write leveling
+     - a lane with no edge or a parity error; every lane of the run on an
+       expiry
+     - the failed lanes
+     - 128 points from ``SWEEP_FIRST``, ``RETRY_CFG.WL_VOTES`` votes
+   * - read eye, write eye
+     - a lane with no passing point or a parity error; every lane of the
+       run on an expiry or a dropped window
+     - the failed lanes
+     - 128 points from ``SWEEP_FIRST``, ``RETRY_CFG.READS`` reads per point
+   * - tracking
+     - a lane named by a failed tracking step (a parity error on a
+       lookup); every tracked lane on a tracker abort
+     - the same lane in the next window
+     - probe span ``RETRY_CFG.SPAN``
+
+A calibration retry sweeps all 13 interpolators, because they are measured
+together, but writes only the tables of the failed ones. The tables, valid
+flags and ``FAIL_MONO``, ``FAIL_GAP`` and ``FAIL_SPAN`` bits of the others
+are kept. Each attempt ends in FINE with its own long window check, and a
+table passes only when its checks and that long check pass. ``TABLE_FAIL``
+is raised by every attempt in which a table fails. Band and ratio verdicts
+and a lost tone are verdicts on the tone, not failures of a step. They are
+not retried and end calibration as in the Boot section.
+
+A lane's tracking attempt count returns to 0, and its probe span to
+``SPAN``, after a window in which the lane was tracked and its step did not
+fail.
+
+A retry runs within its boot state, and lanes outside it keep the results
+and codes of their last attempt. The boot time limits of the Boot section
+apply to a boot without retries. START is not retried. A parity error on a start-code move leaves the code
+where it is, as in the Boot section.
+
+Fallback
+~~~~~~~~
+
+After a failure in the last attempt, the interpolators of the failed step
+walk to their last-good codes and are marked in ``PI_FALLBACK``, and
+``FALLBACK`` is raised. A lane whose training or tracking falls back is
+also marked in ``LANE_FALLBACK``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - step
+     - interpolators
+     - what follows
+   * - calibration, tone check in TONE
+     - every interpolator that failed (all 13 after the tone check)
+     - the tables stay invalid, so START walks them to their start codes as
+       raw codes; no lane is marked
+   * - tone check in RECHECK
+     - none
+     - the recalibration is refused (below)
+   * - write leveling
+     - write DQS and write DQ of the lane
+     - the boot goes on; the later training states still train the lane
+   * - read eye, write eye
+     - read DQS, or write DQ, of the lane
+     - as for leveling
+   * - tracking
+     - read DQS and write DQ of the lane
+     - the walk runs in the next slot
+
+The walk takes place in the boot state or slot where the last attempt
+ended. A lane that has fallen back is not tracked from then on, and stays
+on its last-good codes, until a retrain of it passes or a new boot starts.
+``irq`` follows through ``IRQ_EN``.
+
+Fault detection
+~~~~~~~~~~~~~~~
+
+The tracker reports the center check of every lane once per window, in
+every window but a restore window, whether or not the lane is tracked,
+being retrained or fallen back. ``LANE_STATE.CENTER_FAIL`` shows the last
+report. A lane whose center check fails in two reports in a row becomes
+faulty: ``LANE_STATE.FAULTY`` is set and ``LANE_FAULT`` is raised. A
+restore window does not break a row. The rule applies to every lane that is
+neither faulty nor queued for a retrain nor being retrained. A lane stays
+faulty until a retrain of it passes or a new boot starts.
+
+A fault that fails the center check is therefore flagged in the second
+window with a center check after the fault appears, which covers a stuck
+sampler bit and a vanished eye. ``RECOV_STATUS.DETECT`` counts the windows
+opened after the window of the first failed check, up to and including the
+window of ``LANE_FAULT``. It is 1 when no restore window comes between, and
+saturates at 255.
+
+Retrain in mission
+~~~~~~~~~~~~~~~~~~
+
+A lane is queued for a retrain when it is faulty, ``TRK_CFG.RECOVER_EN`` is
+set and its ``LANE_FALLBACK`` bit is clear. This is checked all the time,
+so clearing the ``LANE_FALLBACK`` bit of a faulty lane queues it. A lane is
+also queued by ``CTRL.RETRAIN``. Queued lanes are not tracked. The lowest
+queued lane is retrained first, one lane at a time, so a lane found faulty
+during another lane's retrain waits for it. A faulty lane that is not
+queued (``RECOVER_EN`` clear, or fallen back) is not tracked and does not
+move.
+
+A retrain is a read eye and then a write eye of the lane, each a step with
+the retries above. It needs windows, which the tracker opens only when
+``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
+Within a window the tracker first does its own work on the tracked lanes,
+then gives the rest of the window to the retrain as a slot, and closes the
+window once the slot has ended. During a slot the lane's three
+interpolators and the command port belong to the eye trainer. Outside
+slots the lane is parked on its last-good codes. The interpolators of the
+tracked lanes stay with the tracker throughout.
+
+Each slot runs one slice of at most eight sweep points. A slice begins
+with the exit commands of any mode that may have been left entered
+(MPR_EXIT, WL_EXIT), walks to its first point and measures its points.
+Unless the run has ended, it then sends MPR_EXIT (read eye only), walks the
+lane back to its last-good codes and ends the slot. The next slice goes on
+from the next point. The slice in which a run ends also makes its final
+move, or the return of a failed lane to its last-good code, and the next
+step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
+during a slot stops the slice. The attempt fails, the lane is walked to its
+last-good codes as soon as a window opens, and the retry starts in the next
+slot.
+
+The outcome of a retrain is one of these.
+
+* Both eyes pass: ``RETRAIN_OK`` is raised, the lane is no longer faulty
+  and is tracked again from the next window, and its tracking attempt count
+  is 0.
+* A step fails in its last attempt: that step falls back and the retrain
+  ends. A write eye is not run after a failed read eye. The lane stays
+  faulty if it was, and is not tracked.
+
+Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
+0 acting as 1 and values above 128 as 128) and R be ``RETRY_MAX``. An eye
+attempt takes ``ceil(N/8)`` slices at attempt 0 and 16 slices on a retry.
+One retrain therefore ends within ``2*(ceil(N/8) + 16*R)`` slots, 128 at
+reset settings, and a tracking fallback within one slot. Counted in
+windows, a recovery ends at most that many windows after the window of its
+``LANE_FAULT`` (the first slice may run in that window or the next), plus
+one window for every window without a slot (a restore window or a window
+ended by a tracker abort), plus the recoveries of the lanes queued ahead of
+it.
+
+Recovery status
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RECOV_STATE``
+     - value
+     - meaning
+   * - IDLE
+     - 0
+     - no retry in a boot and no retrain queued or running
+   * - WAIT
+     - 1
+     - lanes queued, waiting for a slot
+   * - RDEYE
+     - 2
+     - read eye of the lane in ``RECOV_LANE``
+   * - WREYE
+     - 3
+     - write eye of the lane in ``RECOV_LANE``
+   * - FALLBACK
+     - 4
+     - walk of a fallback, in a boot or in a slot
+   * - RETRY
+     - 5
+     - a boot step in a retry
+
+``RECOV_LANE`` is the lane of the retrain or tracking fallback in progress,
+or of the last one. In ``LANE_STATE``, ``TRACKED`` shows the lanes the
+tracker may track (all lanes that have not fallen back, are not faulty and
+are not queued or being retrained, and none while ``init_done`` is low)
+and ``RETRAINING`` the lane of the retrain in progress. A new boot clears
+the faulty, queued, fallen-back and center-check state of every lane and
+the tracking attempt counts. It does not clear ``LANE_FALLBACK`` or
+``PI_FALLBACK``.
+
+Requests during a boot, a retrain or a window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A boot in DONE is a recalibration, and runs a tone check before it gives up
+the current tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - write
+     - when
+     - outcome
+   * - ``CTRL.BOOT``
+     - IDLE
+     - a boot starts (Boot section)
+   * - ``CTRL.BOOT``
+     - ``STATUS.BUSY``
+     - ignored
+   * - ``CTRL.BOOT``
+     - DONE, ``STATUS.TONE_LOST`` set
+     - refused: ``RECAL_REFUSED`` is raised and nothing else changes
+   * - ``CTRL.BOOT``
+     - DONE, tone present
+     - RECHECK (below)
+   * - ``CTRL.RETRAIN``
+     - DONE
+     - the lanes in ``RETRAIN_LANES`` that are not already queued or being
+       retrained are queued, whatever their ``LANE_FALLBACK`` bit and
+       ``RECOVER_EN``
+   * - ``CTRL.RETRAIN``
+     - any other state
+     - ignored
+   * - both
+     - any
+     - ``CTRL.BOOT`` is acted on and ``CTRL.RETRAIN`` ignored
+
+In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
+short tone check with watchdog 1 and its retries while the mission goes on,
+with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
+
+* The check passes: ``TONE_OK`` is set, every table is marked invalid and
+  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
+  progress is stopped as on an expiry. The tracker ends a window in progress
+  by the abort rule. Once the window has ended and every interpolator is
+  settled, the boot goes on at CAL.
+* The band or ratio check fails, the tone is lost, or watchdog 1 expires in
+  the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
+  cause, and the block returns to DONE with its tables, codes, tracking and
+  recovery as they were.
+
+Lost tone and parity in mission
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lost tone raises ``TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles of the
+last tone edge, and ``irq`` when enabled. In mission nothing else
+follows: no code moves, and tracking and retrains go on. A recalibration
+is refused while the tone is lost and accepted once the tone has returned
+and passed the check of RECHECK.
+
+A parity error on a lookup in mission fails its move, which leaves the code
+where it is, and raises ``PARITY`` and the interpolator's ``PARITY_PI``
+bit. In tracking, the tracking step of that lane fails and is retried in
+the next window. In a retrain, the eye run fails on the lane and the
+attempt is retried.
 
 Resets
 ------
@@ -519,8 +1120,9 @@ Resets
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or
        FINE it ends calibration with ``TONE_LOST`` and goes on to START with
-       invalid tables. At any other time it only shows in
-       ``STATUS.TONE_LOST`` and the sticky bit.
+       invalid tables. In RECHECK it refuses the recalibration. At any
+       other time it only shows in ``STATUS.TONE_LOST`` and the sticky
+       bit.
 
 The tone is lost while its activity toggle (one edge every 8 tone cycles)
 has not changed for more than ``LOST_LIMIT`` cycles, or while the tone
@@ -536,7 +1138,8 @@ Shared resources
      - requests that can meet
      - outcome
    * - table port
-     - builder write, APB debug read, 13 stepper lookups, engine lookup
+     - builder write, APB debug read, 13 stepper lookups, engine lookup,
+       tracker lookup
      - one access per cycle, in this priority: builder write, debug read,
        lookups in round robin among the requesters; a lookup of an invalid
        table never reaches the SRAM and is answered in the same pipeline
@@ -545,12 +1148,25 @@ Shared resources
      - ``mv_ready`` is low until the stepper is idle; the move is taken
        then, and its first update waits for the settle time of the last
    * - command port
-     - engines
-     - one engine owns it at a time (write leveling, then eye training), in
-       boot order
-   * - ``CTRL.BOOT``
-     - a boot write during a boot
-     - ignored
+     - write leveling, eye trainer, tracker
+     - one owner at a time: the engine of the boot state in a boot; in
+       mission the tracker, and the eye trainer during a retrain slot
+   * - interpolators
+     - boot engines, tracker, retrain
+     - each interpolator has one owner at a time; in mission the lanes in
+       retrain belong to the retrain and the tracked lanes to the tracker
+   * - ``CTRL``
+     - a write of ``BOOT`` or ``RETRAIN`` while a boot, a retrain or a
+       window is running
+     - the register file passes every such write on as a request in the
+       next cycle, whatever is running; the outcome is given in the section
+       Errors and recovery
+   * - a W1C bit
+     - a clearing write and the event that sets the bit, in one cycle
+     - the bit stays set
+   * - a configuration field
+     - a write while an engine uses the field
+     - the write takes effect as given in the section Configuration changes
    * - APB access during reset
      - any
      - held with ``pready`` low until the reset has been released
@@ -564,6 +1180,11 @@ changes nothing. Every access completes with ``pready`` high in its first
 access cycle, except reads of ``TBL_ENTRY``, which insert wait states until
 the SRAM read returns. Writes to read-only registers are ignored without
 error.
+
+A W1C register clears the bits written as 1 at the end of the access cycle
+in which ``pready`` is high, and ignores bits written as 0. An event that
+sets a bit in that same cycle wins, so the bit stays set. Only events set
+these bits and only writes and resets clear them, so a boot clears none.
 
 .. list-table::
    :header-rows: 1
@@ -596,7 +1217,9 @@ error.
      - [0] BOOT_DONE; [1] TONE_BAND; [2] TONE_RATIO; [3] TONE_LOST;
        [4] TABLE_FAIL; [5] PARITY; [6] PROTO; [7] WL_FAIL; [8] EYE_FAIL;
        [9] WDOG; [10] RETRY; [11] FALLBACK; [12] LANE_FAULT; [13]
-       WIN_DROP; [14] RETRAIN_OK; [15] RECAL_REFUSED (all 0). An event in the cycle of a clearing write keeps its bit set.
+       WIN_DROP; [14] RETRAIN_OK; [15] RECAL_REFUSED (all 0). WDOG is
+       also set with every bit of WDOG_STATUS, and FALLBACK with every bit
+       of LANE_FALLBACK and PI_FALLBACK
    * - 0x010
      - IRQ_EN
      - RW
@@ -701,12 +1324,13 @@ error.
      - [15:0] WINDOWS, windows ended since ``init_done`` rose, wrapping;
        [23:16] WIN_LEN_MAX, longest window in cycles from the rise of
        ``maint_ack`` to the fall of ``maint_req``, saturating at 255
+       (all 0)
    * - 0x098
      - RETRY_CFG
      - RW
-     - [1:0] RETRY_MAX (3); [11:8] WL_VOTES of a widened leveling (9);
-       [15:12] READS of a widened eye (8); [19:16] SPAN of a widened
-       tracking probe (4)
+     - [1:0] RETRY_MAX (3); [11:8] WL_VOTES of a widened leveling (9),
+       0 sends no pulse as in TRN_CFG; [15:12] READS of a widened eye (8),
+       0 acts as 1; [19:16] SPAN of a widened tracking probe (4)
    * - 0x0A0 to 0x0B8
      - WDOG0 to 6
      - RW
@@ -717,7 +1341,7 @@ error.
    * - 0x0BC
      - WDOG_STATUS
      - W1C
-     - [6:0] watchdog n has expired (0)
+     - [6:0] watchdog n has expired, set with ``STICKY.WDOG`` (0)
    * - 0x0C0 to 0x0CC
      - LANE_RD0 to 3
      - RO
@@ -740,22 +1364,24 @@ error.
      - RO
      - [3:0] TRACKED; [7:4] FAULTY, center check failed in two windows in
        a row and not yet recovered; [11:8] RETRAINING; [15:12]
-       CENTER_FAIL, center check failed in the last window
+       CENTER_FAIL, center check failed in the last window (all 0)
    * - 0x0E8
      - LANE_FALLBACK
      - W1C
      - [3:0] lane has fallen back to its last-good codes and is left out
-       of automatic retrains until its bit is cleared (0)
+       of automatic retrains until its bit is cleared, set with
+       ``STICKY.FALLBACK`` (0)
    * - 0x0EC
      - PI_FALLBACK
      - W1C
-     - [12:0] interpolator has fallen back to its last-good code (0)
+     - [12:0] interpolator has fallen back to its last-good code, set
+       with ``STICKY.FALLBACK`` (0)
    * - 0x0F0
      - RECOV_STATUS
      - RO
      - [2:0] RECOV_STATE; [5:4] RECOV_LANE; [9:8] ATTEMPT; [23:16]
        DETECT, windows from the first failed center check of the last
-       fault to its ``LANE_FAULT``
+       fault to its ``LANE_FAULT`` (all 0)
    * - 0x100 to 0x130
      - CODE0 to 12
      - RO
@@ -769,8 +1395,9 @@ error.
      - TRK_EDGE0 to 3
      - RO
      - tracked edge estimates of lane L in 1/4 step relative to the
-       working index of their interpolator, signed: [7:0] read left;
-       [15:8] read right; [23:16] write left; [31:24] write right
+       working index of their interpolator, signed, as in section Mission:
+       [7:0] read left; [15:8] read right; [23:16] write left; [31:24]
+       write right (0)
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO
@@ -783,4 +1410,51 @@ that finds a parity error leaves the code where it is, fails the move of the
 engine that asked for it, raises ``PARITY`` and sets the interpolator's bit
 in ``PARITY_PI``.
 
-``irq`` is high while any bit of ``STICKY & IRQ_EN`` is set.
+``irq`` is high in exactly the cycles in which a bit of
+``STICKY & IRQ_EN`` reads as set. WDOG_STATUS, LANE_FALLBACK and
+PI_FALLBACK have no enables of their own and reach ``irq`` through
+``STICKY.WDOG`` and ``STICKY.FALLBACK``, which every one of their events
+also sets, as PARITY_PI does through ``STICKY.PARITY``. LANE_FAIL does
+not reach ``irq``. Clearing a detail bit leaves the sticky bit set, and
+clearing the sticky bit leaves the detail bits set.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A read-write field reads back the value last written from the cycle after
+the write. When the engines see it depends on the field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - fields
+     - a write takes effect
+   * - ``CTRL.WL_EN``, ``RDEYE_EN``, ``WREYE_EN``, CAL_CFG, BAND_MIN,
+       BAND_MAX, RATIO_QMAX, RATIO_LIMIT, START_CODE0 to 3, TRN_CFG,
+       TRN_LAT, SWEEP
+     - in the next cycle while ``STATUS.BUSY`` is low. A boot uses the
+       values that these fields held when it started, and a write during a
+       boot takes effect when ``STATUS.BUSY`` falls.
+   * - TRN_CFG, SWEEP in mission
+     - at the start of the next leveling or eye run, which samples them
+   * - TRN_LAT in mission
+     - in the next cycle, also for reads in flight, so it is written only
+       while ``TRACK_EN`` is clear and no retrain runs
+   * - SETTLE
+     - at the next update of each interpolator, which loads it
+   * - LOST_LIMIT, IRQ_EN
+     - in the next cycle
+   * - TBL_SEL
+     - at the next ``TBL_ENTRY`` read
+   * - ``TRK_CFG.TRACK_EN``
+     - checked before each window request. Clearing it raises no further
+       request, and a window already requested or open runs to its end.
+   * - ``TRK_CFG.RECOVER_EN``
+     - checked when a lane becomes faulty
+   * - TRK_CFG (other fields), TRK_INTERVAL, ``RETRY_CFG.SPAN``
+     - at the next rise of ``maint_req``, at which the tracker samples them
+   * - RETRY_CFG (other fields)
+     - at the start of the next retry
+   * - WDOG0 to 6
+     - at the next start of the watchdog, which loads its budget
