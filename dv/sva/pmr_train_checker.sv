@@ -139,7 +139,7 @@ module pmr_engine_checker #(
   localparam logic [3:0] OP_MPR_EXIT = 4'd6;
 
   // RUN STATE
-  logic [1:0] lead_count;  // commands taken since the start, up to 2
+  logic [1:0] lead_count;  // commands taken since the start or resume, up to 2
   logic aborted;
   logic paused;
   logic mpr_mode;
@@ -158,7 +158,7 @@ module pmr_engine_checker #(
       mpr_mode <= 1'b0;
       wl_mode <= 1'b0;
     end else begin
-      if (load) begin
+      if (load || (resume && paused)) begin
         lead_count <= '0;
       end else if (cmd_take && lead_count != 2'd2) begin
         lead_count <= lead_count + 1'b1;
@@ -190,12 +190,12 @@ module pmr_engine_checker #(
   a_lead_mpr_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_take && lead_count == 2'd0 |-> tp_cmd_op == OP_MPR_EXIT)
-  else $error("first command of a run is %0d, not MPR_EXIT", tp_cmd_op);
+  else $error("first command of a run or slice is %0d, not MPR_EXIT", tp_cmd_op);
 
   a_lead_wl_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_take && lead_count == 2'd1 |-> tp_cmd_op == OP_WL_EXIT)
-  else $error("second command of a run is %0d, not WL_EXIT", tp_cmd_op);
+  else $error("second command of a run or slice is %0d, not WL_EXIT", tp_cmd_op);
 
   a_no_move_before_exits :
   assert property (@(posedge clk) disable iff (!rst_n) mv_valid != '0 |-> lead_count == 2'd2)

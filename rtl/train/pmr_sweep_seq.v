@@ -60,7 +60,7 @@ module pmr_sweep_seq (
   input rst_n;
   input start;  // pulse, taken when idle
   input bracket;  // the sweep opens and closes with a command
-  input wide;  // full circle from index 0
+  input wide;  // full circle
   input [SLICE_W-1:0] slice;  // points per slice, 0 for no limit
   input resume;  // pulse, taken when paused
   input abort;  // pulse
@@ -135,13 +135,11 @@ module pmr_sweep_seq (
   reg [CODE_W-1:0] last_pos_q;
   reg full_q;
   wire [CODE_W-1:0] count_last;
-  wire [CODE_W-1:0] first_point;
   wire [CODE_W-1:0] last_pos;
 
   // A count of 0 acts as 1 and a count above 128 as 128.
   assign count_last = (cfg_sweep_count == 8'd0) ? {CODE_W{1'b0}} :
       (cfg_sweep_count >= COUNT_FULL) ? CODE_MAX : cfg_sweep_count[CODE_W-1:0] - 1'b1;
-  assign first_point = wide ? {CODE_W{1'b0}} : cfg_sweep_first;
   assign last_pos = wide ? CODE_MAX : count_last;
   assign load = (state_q == ST_IDLE) && start;
 
@@ -153,7 +151,7 @@ module pmr_sweep_seq (
       full_q <= 1'b0;
     end else if (load) begin
       bracket_q <= bracket;
-      first_q <= first_point;
+      first_q <= cfg_sweep_first;
       last_pos_q <= last_pos;
       full_q <= (last_pos == CODE_MAX);
     end
@@ -224,7 +222,7 @@ module pmr_sweep_seq (
         ST_IDLE: begin
           if (start) begin
             pos_q   <= {CODE_W{1'b0}};
-            point_q <= first_point;
+            point_q <= cfg_sweep_first;
             state_q <= ST_CLEAR_MPR;
           end
         end
@@ -322,7 +320,7 @@ module pmr_sweep_seq (
         end
         ST_PAUSED: begin
           if (resume) begin
-            state_q <= bracket_q ? ST_ENTER : ST_SYNC;
+            state_q <= ST_CLEAR_MPR;
           end
         end
         ST_ABORT: begin

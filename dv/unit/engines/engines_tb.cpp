@@ -168,7 +168,7 @@ int points_of(const RunSpec &spec) {
   return std::min(spec.count, kCodeNum);
 }
 
-int first_of(const RunSpec &spec) { return spec.wide ? 0 : spec.first; }
+int first_of(const RunSpec &spec) { return spec.first; }
 
 int per_point(const RunSpec &spec) {
   if (spec.kind == RUN_WL) return spec.wide ? spec.retry_votes : spec.votes;
@@ -213,10 +213,10 @@ std::vector<ExpectedCmd> expected_stream(const RunSpec &spec) {
     in_slice++;
     int slice = slice_at(spec, slice_index);
     if (slice != 0 && in_slice == slice && i < n - 1) {
-      if (spec.kind == RUN_READ) {
-        out.push_back({kOpMprExit, 0, -1});
-        out.push_back({kOpMprEnter, 0, -1});
-      }
+      if (spec.kind == RUN_READ) out.push_back({kOpMprExit, 0, -1});
+      out.push_back({kOpMprExit, 0, -1});
+      out.push_back({kOpWlExit, 0, -1});
+      if (spec.kind == RUN_READ) out.push_back({kOpMprEnter, 0, -1});
       slice_index++;
       in_slice = 0;
     }
