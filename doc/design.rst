@@ -274,11 +274,93 @@ pattern write counts as in flight for ``WR_LAT`` cycles after it is taken.
 write burst is still to leave. ``tp_abort`` stops the port from taking new
 commands while reads drain.
 
-The engines run the four lanes in parallel. At a point they move the
+The engines run the lanes of a run in parallel. At a point they move the
 interpolators of every lane in training, wait until all of them are
 settled, send the point's commands, and end the point only when
 ``tp_idle`` is high. The supervisor gives every stepper to one owner at a
 time and the command port to one engine at a time, in boot order.
+
+Run sequence
+~~~~~~~~~~~~
+
+Both engines are built on ``pmr_sweep_seq``, which holds the point
+sequence, and ``pmr_lane_moves``, which issues and tracks the moves. A run
+goes through these steps:
+
+#. MPR_EXIT and WL_EXIT, then the opening command when the sweep is
+   bracketed (WL_ENTER, or MPR_ENTER for the read eye).
+#. A wait for ``tp_idle``, so that no strobe meets the opening command.
+#. Per point: the moves, the settle wait, the commands and the drain. Only
+   results that arrive while the commands of a point are out or draining are
+   counted, because the port's result pulses reach every engine.
+#. The closing command, the run search over the recorded points and, in
+   the eye trainer, the eight residue lookups and the center sum.
+#. The final moves, then the results of the lanes in the run and the done
+   pulse.
+
+The lane set, the widening and the slice length are taken at
+``wl_start`` or ``eye_start``. A widened run takes 128 points from
+``SWEEP_FIRST`` and the retry vote or read count (``cfg_retry_votes``,
+``cfg_retry_reads``). The interpolator masks of a lane set come from the
+lane-major numbering by the constant function ``lane_pi_mask``.
+
+Abort
+~~~~~
+
+``wl_abort`` and ``eye_abort`` are taken in every state but idle. In the
+abort cycle the engine clears its move requests, and a command it offers is
+withdrawn in the next cycle with ``tp_abort`` high. A move that a stepper
+takes in the abort cycle is still counted, so the move abort pulse
+(``wl_mv_abort``, ``eye_mv_abort``) goes out one cycle later, to every
+interpolator whose move has been taken and has not ended. From then on a
+move counts as ended at ``mv_done``, ``mv_err`` or ``mv_ready``, because an
+aborted stepper returns to idle without either pulse and may still have a
+strobe pending. A residue lookup already requested is held until its
+acknowledge. The run ends with the done pulse once ``tp_idle`` is high and
+no move is pending. An abort in the cycle that the final moves end takes
+precedence, so the run still ends without results.
+
+Pause and resume
+~~~~~~~~~~~~~~~~
+
+``eye_slice`` counts the points of a slice. When the drain of the last
+point of a slice ends and points remain, the sweep position advances as
+usual, the read eye sends MPR_EXIT, and once the port is idle the swept
+interpolators of the run get raw moves to their last-good codes (``MV_GOOD``).
+``eye_pause`` is pulsed when they have settled. ``eye_resume`` reloads the
+slice length and goes back to the two exit commands, so that every slice
+opens as a run does, and from there to the moves of the next point. The
+per-lane point records of ``pmr_run_search`` are written once per sweep
+position and kept across a pause, so the search at the end sees the whole
+sweep.
+
+The write eye moves write DQ only, at the points, at a pause and at the
+end. Read DQS therefore stays on its last-good code, which the supervisor
+sets to the new read center when the read eye of the retrain passes, and
+nothing is moved back with ``MV_WORK`` at a pause.
+
+Checks
+~~~~~~
+
+The bound engine checker watches both engines:
+
+* the first two commands of a run and of every slice are MPR_EXIT and
+  WL_EXIT, and no move is requested before both are taken;
+* WL_PULSE is sent only in leveling mode and MPR_READ only in MPR mode;
+* no move request or move abort reaches an interpolator outside the lanes
+  of the run;
+* after an abort no command or move is requested, and the done pulse comes
+  with the port idle, every moved stepper idle, no failure pulse and the
+  results unchanged;
+* at a pause the port is idle, MPR mode has been left, and every
+  interpolator moved in the run took a last-good move last and is settled,
+  and nothing is requested until the resume.
+
+The top-level tests reach only boot runs. The engine unit testbench
+(``dv/unit/engines``) runs both engines on the real command port with
+models of the steppers, the table port and the DRAM, and checks lane sets,
+widened runs, slices and an abort at every cycle offset of a short run
+against its own model of the command streams and decision rules.
 
 Supervisor
 ----------

@@ -421,9 +421,14 @@ in flight.
 Write leveling
 --------------
 
+Every run of either training engine starts with MPR_EXIT and then WL_EXIT,
+before any other command and before any interpolator moves. An earlier run
+can have been aborted, or cut by ``rst_n``, with the DRAM still in MPR or
+leveling mode, and both exits are harmless when it is not.
+
 For each point P of the sweep (``SWEEP_FIRST`` plus 0 to
-``SWEEP_COUNT - 1``, modulo 128), the write DQS interpolators of all four
-lanes move to index P. Once they are settled the block sends ``WL_VOTES``
+``SWEEP_COUNT - 1``, modulo 128), the write DQS interpolators of the lanes in
+the run move to index P. Once they are settled the block sends ``WL_VOTES``
 pulses (odd, reset value 5). The vote of a lane at P is 1 when more than half
 of its feedback bits were 1; a pulse that expired counts as 0. The edge is a
 point E whose vote is 1, whose predecessor in the sweep has vote 0 (for a
@@ -436,24 +441,71 @@ the earliest in sweep order. Write DQS then moves to E and write DQ to
 codes. In a sweep of fewer than 128 points the first point has no
 predecessor, so it can never be the edge.
 
+A leveling run of n points with v votes per point sends exactly this
+command stream:
+
+.. code-block:: text
+
+   MPR_EXIT, WL_EXIT, WL_ENTER, n*v WL_PULSE, WL_EXIT
+
+A boot levels all four lanes with the settings above. A retry (section
+Errors and recovery) runs on a set of lanes and is widened:
+
+* Only the interpolators of the lanes in the set move. The other lanes keep
+  their codes, their edge and their ``WL_OK`` bit, and ``WL_FAIL`` is raised
+  only for a lane in the set. The command stream is the same, because the
+  DRAM commands address every lane.
+* A widened run changes only the number of points and of pulses per point,
+  so its stream follows from the one above. ``WL_CONFIRM`` applies
+  unchanged.
+
+Aborted runs
+~~~~~~~~~~~~
+
+The error supervisor aborts a run of either engine when its watchdog
+expires. From the cycle after the abort the engine offers no command and
+requests no move. A command already handed to the port stays on ``trn_req``
+until ``trn_gnt`` takes it. Each interpolator with a move in progress gets a
+move abort, and its walk ends once the steps it has launched have landed.
+The run ends when every read in flight has retired, no write burst is left
+to send and the steppers of its lanes are idle. An aborted run sends no
+closing exit, so the DRAM can stay in leveling or MPR mode until the next
+run clears it. It changes no result field, raises neither ``WL_FAIL`` nor
+``EYE_FAIL``, and leaves each interpolator at the code its walk reached.
+
 Eye training
 ------------
 
-The read eye sweeps the read DQS of all four lanes over the sweep points
-inside MPR_ENTER and MPR_EXIT, with ``READS`` MPR reads per point. The
-write eye sweeps write DQ with read DQS at its trained code. At sweep
-position i (0 first) it sends one PAT_WRITE of pattern ``i mod 4`` and then
-``READS`` PAT_READs of it, so data left by the previous point cannot pass.
-A point passes when all its reads pass. The eye is the longest run of
-passing points in sweep order, taken circularly when the sweep covers all
-128 points, with the earliest start winning a tie. When every point passes,
-L is the first point of the sweep and R the last. Its left edge L and right
-edge R are its first and last points. With the residues of L and R taken
-from the table, ``c = (512*L + 16*res_L + 512*L' + 16*res_R) >>> 1``,
-where L' is R unwrapped past L (R, or R + 128 when the eye straddles the
-wrap), and the center index is ``((c + 256) >> 9) mod 128``. The
-interpolator moves to the center. A lane with no passing point raises
-``EYE_FAIL`` and returns to its last-good code.
+The read eye sweeps the read DQS of the lanes in the run over the sweep
+points inside MPR_ENTER and MPR_EXIT, with ``READS`` MPR reads per point.
+The write eye sweeps write DQ and never moves read DQS, which stays at the
+code the read eye left. At sweep position i (0 first) it sends one
+PAT_WRITE of pattern ``i mod 4`` and then ``READS`` PAT_READs of it, so data
+left by the previous point cannot pass. A point passes when all its reads
+pass. The eye is the longest run of passing points in sweep order, taken
+circularly when the sweep covers all 128 points, with the earliest start
+winning a tie. When every point passes, L is the first point of the sweep
+and R the last. Its left edge L and right edge R are its first and last
+points. With the residues of L and R taken from the table,
+``c = (512*L + 16*res_L + 512*L' + 16*res_R) >>> 1``, where L' is R
+unwrapped past L (R, or R + 128 when the eye straddles the wrap), and the
+center index is ``((c + 256) >> 9) mod 128``. The interpolator moves to the
+center. A lane with no passing point raises ``EYE_FAIL`` and returns to its
+last-good code.
+
+With n points and r reads per point, an eye run sends exactly these
+command streams:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - command stream
+   * - read eye
+     - MPR_EXIT, WL_EXIT, MPR_ENTER, n*r MPR_READ, MPR_EXIT
+   * - write eye
+     - MPR_EXIT, WL_EXIT, then for i = 0 to n-1: PAT_WRITE of pattern
+       ``i mod 4`` and r PAT_READ
 
 The edge, left, right and center fields of a lane that fails read 0, and
 its OK bit reads 0.
@@ -462,6 +514,44 @@ A parity error on any move of a sweep fails that lane for the engine, and
 the lane returns to its last-good codes. A parity error on the final move
 leaves the lane failed with its code where it is. An expired read reports
 all eight DQ bits of the lane as failing.
+
+Lane sets, widened runs and aborts work as for leveling. A
+``RETRY_CFG.READS`` of 0 acts as 1, as ``READS`` does.
+
+Slices
+~~~~~~
+
+In mission a retrain runs one slice of an eye run per slot (section Errors
+and recovery), and a boot never slices. With s points per slice, a slice
+sends MPR_EXIT and WL_EXIT, then MPR_ENTER for the read eye, and measures up
+to s points. When points of the sweep remain after the s-th, the engine
+pauses:
+
+#. The read eye sends MPR_EXIT. The write eye sends nothing.
+#. Once the port is idle, the swept interpolator of each lane in the run
+   (read DQS for the read eye, write DQ for the write eye) walks to its
+   last-good code by a raw move, without a table lookup.
+#. Once those interpolators have settled, the slice ends, and the run sends
+   nothing until the next slice starts.
+
+The next slice starts with the same commands as the first. Once the port is
+idle it moves the swept interpolators to the next point of the sweep
+through the table and goes on from there. The write eye keeps the pattern
+of the sweep position (``i mod 4``). The points recorded in earlier slices
+are kept, and the eye is searched over the whole sweep as at boot. The
+slice that measures the last point of the sweep ends the run, with its
+final moves, instead of pausing.
+
+A read eye of n points in k = ceil(n/s) slices therefore sends k groups of
+MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice and MPR_EXIT. A
+write eye sends k groups of MPR_EXIT, WL_EXIT and the PAT_WRITEs and
+PAT_READs of the slice.
+
+The write eye of a retrain needs read DQS at the new read center. The write
+eye never moves read DQS, not even at a pause. Read DQS therefore stays on
+its last-good code, which is the new read center once the read eye of the
+retrain has passed, because a passing step makes its codes the working and
+last-good codes.
 
 Mission
 -------
