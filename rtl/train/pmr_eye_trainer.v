@@ -376,6 +376,8 @@ module pmr_eye_trainer (
   // Only the swept interpolator of each lane in the run moves, at the
   // points, at a pause and at the end. The write eye leaves read DQS where
   // it is.
+  wire [PI_NUM-1:0] wdq_run;
+  wire [PI_NUM-1:0] rdqs_run;
   wire [PI_NUM-1:0] move_mask;
   wire [PI_NUM*CODE_W-1:0] final_target;
   wire [LANE_NUM-1:0] lane_ok;
@@ -386,18 +388,18 @@ module pmr_eye_trainer (
   wire final_end;
   wire final_done;
 
-  assign move_mask = mode_wr_q ? lane_pi_mask(
-      PI_OFS_WDQ, lanes_q
-  ) : lane_pi_mask(
-      PI_OFS_RDQS, lanes_q
-  );
+  assign wdq_run   = lane_pi_mask(PI_OFS_WDQ, lanes_q);
+  assign rdqs_run  = lane_pi_mask(PI_OFS_RDQS, lanes_q);
+  assign move_mask = mode_wr_q ? wdq_run : rdqs_run;
 
   genvar pi;
   generate
     for (pi = 0; pi < PI_NUM; pi = pi + 1) begin : g_target
-      localparam LANE_OF_PI = (pi / PI_PER_LANE) % LANE_NUM;
-
-      assign final_target[pi*CODE_W+:CODE_W] = lane_center[LANE_OF_PI*CODE_W+:CODE_W];
+      if (pi < LANE_NUM * PI_PER_LANE) begin : g_lane
+        assign final_target[pi*CODE_W+:CODE_W] = lane_center[(pi/PI_PER_LANE)*CODE_W+:CODE_W];
+      end else begin : g_ckca
+        assign final_target[pi*CODE_W+:CODE_W] = {CODE_W{1'b0}};
+      end
     end
   endgenerate
 

@@ -92,7 +92,6 @@ module pmr_lane_moves (
   genvar pi;
   generate
     for (pi = 0; pi < PI_NUM; pi = pi + 1) begin : g_move
-      localparam LANE_OF_PI = (pi / PI_PER_LANE) % LANE_NUM;
       reg req_q;
       reg pend_q;
       reg moved_q;
@@ -101,9 +100,17 @@ module pmr_lane_moves (
       wire take;
       wire [MV_KIND_W-1:0] kind;
       wire [CODE_W-1:0] target;
+      wire lane_plan_ok;
+
+      // CK/CA belongs to no lane and no engine moves it.
+      if (pi < LANE_PI_NUM) begin : g_lane_pi
+        assign lane_plan_ok = plan_ok[pi/PI_PER_LANE];
+      end else begin : g_ckca_pi
+        assign lane_plan_ok = 1'b1;
+      end
 
       assign take   = req_q && mv_ready[pi];
-      assign kind   = (move_park || (move_final && !plan_ok[LANE_OF_PI])) ? MV_GOOD : MV_LIN;
+      assign kind   = (move_park || (move_final && !lane_plan_ok)) ? MV_GOOD : MV_LIN;
       assign target = move_final ? final_target[pi*CODE_W+:CODE_W] : sweep_target;
 
       always @(posedge clk or negedge rst_n) begin

@@ -243,11 +243,14 @@ module pmr_wl_engine (
   genvar pi;
   generate
     for (pi = 0; pi < PI_NUM; pi = pi + 1) begin : g_target
-      localparam LANE_OF_PI = (pi / PI_PER_LANE) % LANE_NUM;
-      wire [CODE_W-1:0] edge_index;
+      if (pi < LANE_NUM * PI_PER_LANE) begin : g_lane
+        wire [CODE_W-1:0] edge_index;
 
-      assign edge_index = lane_edge[LANE_OF_PI*CODE_W+:CODE_W];
-      assign final_target[pi*CODE_W+:CODE_W] = WDQ_MASK[pi] ? edge_index + QUARTER : edge_index;
+        assign edge_index = lane_edge[(pi/PI_PER_LANE)*CODE_W+:CODE_W];
+        assign final_target[pi*CODE_W+:CODE_W] = WDQ_MASK[pi] ? edge_index + QUARTER : edge_index;
+      end else begin : g_ckca
+        assign final_target[pi*CODE_W+:CODE_W] = {CODE_W{1'b0}};
+      end
     end
   endgenerate
 
