@@ -471,7 +471,9 @@ The run ends when every read in flight has retired, no write burst is left
 to send and the steppers of its lanes are idle. An aborted run sends no
 closing exit, so the DRAM can stay in leveling or MPR mode until the next
 run clears it. It changes no result field, raises neither ``WL_FAIL`` nor
-``EYE_FAIL``, and leaves each interpolator at the code its walk reached.
+``EYE_FAIL``, and leaves each interpolator at the code its walk reached. An
+abort that comes once the final moves of a run have ended has no effect,
+and the run ends normally.
 
 Eye training
 ------------
@@ -547,9 +549,9 @@ MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice and MPR_EXIT. A
 write eye sends k groups of MPR_EXIT, WL_EXIT and the PAT_WRITEs and
 PAT_READs of the slice.
 
-The write eye of a retrain needs read DQS at the new read center. The write
-eye never moves read DQS, not even at a pause. Read DQS therefore stays on
-its last-good code, which is the new read center once the read eye of the
+The write eye of a retrain needs read DQS at the new read center. As the
+write eye never moves read DQS, not even at a pause, read DQS stays on its
+last-good code, which is the new read center once the read eye of the
 retrain has passed, because a passing step makes its codes the working and
 last-good codes.
 
