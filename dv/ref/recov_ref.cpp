@@ -51,88 +51,113 @@ void Supervisor::note(const char *fmt, ...) {
   log.push_back(text);
 }
 
-// A lane that is faulty, in retrain or fallen back is not marked again, and
-// its run of failed checks starts afresh once it is tracked again.
+// Reports form a row whatever the lane was doing, but only a lane that is
+// neither faulty, queued nor in retrain is marked.
 void Supervisor::window(unsigned center_fail) {
   window_count++;
   for (int l = 0; l < kLanes; l++) {
     LaneView &v = lanes[l];
     bool fail = center_fail >> l & 1u;
+    bool eligible = !v.faulty && !(queue >> l & 1u) && current != l;
     v.center_fail = fail;
-    if (v.faulty || v.retraining || v.fallback) {
-      failed_before[l] = false;
-      continue;
-    }
-    if (fail && failed_before[l]) {
+    if (fail && !failed_before[l]) first_fail[l] = int(window_count);
+    if (eligible && fail && failed_before[l]) {
       v.faulty = true;
-      v.tracked = false;
-      marked[l] = static_cast<int>(window_count);
-      last_detect = window_count - static_cast<unsigned>(first_fail[l]);
+      marked[l] = int(window_count);
+      last_detect = window_count - unsigned(first_fail[l]);
       seen.lane_fault = true;
       note("window %u: lane %d faulty", window_count, l);
-      if (recover_en) queue.push_back(l);
-    } else if (fail) {
-      first_fail[l] = static_cast<int>(window_count);
     }
     failed_before[l] = fail;
   }
+  update_queue();
   start_next();
+}
+
+void Supervisor::update_queue() {
+  for (int l = 0; l < kLanes; l++) {
+    const LaneView &v = lanes[l];
+    if (v.faulty && recover_en && !v.fallback && current != l)
+      queue |= 1u << l;
+  }
+  for (int l = 0; l < kLanes; l++) {
+    LaneView &v = lanes[l];
+    v.retraining = current == l;
+    v.tracked = !v.fallback && !v.faulty && !(queue >> l & 1u) &&
+                !v.retraining;
+  }
 }
 
 void Supervisor::start_next() {
-  if (current >= 0 || queue.empty()) return;
-  current = queue.front();
-  queue.pop_front();
-  attempt_number = 0;
-  lanes[current].retraining = true;
-  note("window %u: lane %d retrain starts", window_count, current);
+  if (current < 0 && queue) {
+    current = __builtin_ctz(queue);
+    queue &= ~(1u << current);
+    in_write = false;
+    attempt_number = 0;
+    note("window %u: lane %d retrain starts", window_count, current);
+  }
+  update_queue();
 }
 
-void Supervisor::retrain_result(bool passed) {
-  if (current < 0) {
-    note("window %u: retrain result without a lane in retrain", window_count);
-    return;
-  }
+void Supervisor::finish(bool passed) {
   LaneView &v = lanes[current];
   if (passed) {
-    v.retraining = false;
     v.faulty = false;
-    v.tracked = true;
     seen.retrain_ok = true;
-    note("window %u: lane %d retrained at attempt %u", window_count, current,
-         attempt_number);
-    current = -1;
-    start_next();
+    note("window %u: lane %d retrained", window_count, current);
+  } else {
+    v.fallback = true;
+    seen.fallback = true;
+    pi_fallen |= 1u << (3 * current + (in_write ? 1 : 2));
+    note("window %u: lane %d falls back in its %s eye", window_count,
+         current, in_write ? "write" : "read");
+  }
+  current = -1;
+  update_queue();
+  start_next();
+}
+
+void Supervisor::step_result(bool passed) {
+  if (current < 0) {
+    note("window %u: step result without a retrain", window_count);
+    return;
+  }
+  if (passed && !in_write) {
+    in_write = true;
+    attempt_number = 0;
+    return;
+  }
+  if (passed) {
+    finish(true);
     return;
   }
   attempt_number++;
-  if (attempt_number < attempts_allowed(cfg)) {
+  if (attempt_number <= cfg.retry_max) {
     seen.retry = true;
-    note("window %u: lane %d retry %u", window_count, current, attempt_number);
     return;
   }
-  v.retraining = false;
-  v.fallback = true;
-  v.tracked = false;
-  seen.fallback = true;
-  note("window %u: lane %d falls back", window_count, current);
-  current = -1;
-  start_next();
+  finish(false);
+}
+
+void Supervisor::retrain_end(bool passed, bool write_step) {
+  if (current < 0) {
+    note("window %u: retrain end without a retrain", window_count);
+    return;
+  }
+  in_write = write_step;
+  finish(passed);
 }
 
 void Supervisor::clear_fallback(unsigned lane_mask) {
   for (int l = 0; l < kLanes; l++)
     if (lane_mask >> l & 1u) lanes[l].fallback = false;
+  update_queue();
+  start_next();
 }
 
 void Supervisor::request_retrain(unsigned lane_mask) {
-  for (int l = 0; l < kLanes; l++) {
-    if (!(lane_mask >> l & 1u) || l == current) continue;
-    if (std::find(queue.begin(), queue.end(), l) != queue.end()) continue;
-    lanes[l].faulty = false;
-    lanes[l].tracked = false;
-    queue.push_back(l);
-  }
+  for (int l = 0; l < kLanes; l++)
+    if ((lane_mask >> l & 1u) && current != l) queue |= 1u << l;
   start_next();
 }
 
@@ -140,10 +165,10 @@ uint32_t Supervisor::lane_state() const {
   uint32_t value = 0;
   for (int l = 0; l < kLanes; l++) {
     const LaneView &v = lanes[l];
-    value |= static_cast<uint32_t>(v.tracked) << l;
-    value |= static_cast<uint32_t>(v.faulty) << (4 + l);
-    value |= static_cast<uint32_t>(v.retraining) << (8 + l);
-    value |= static_cast<uint32_t>(v.center_fail) << (12 + l);
+    value |= uint32_t(v.tracked) << l;
+    value |= uint32_t(v.faulty) << (4 + l);
+    value |= uint32_t(v.retraining) << (8 + l);
+    value |= uint32_t(v.center_fail) << (12 + l);
   }
   return value;
 }
@@ -151,13 +176,6 @@ uint32_t Supervisor::lane_state() const {
 unsigned Supervisor::fallback_mask() const {
   unsigned mask = 0;
   for (int l = 0; l < kLanes; l++) mask |= unsigned(lanes[l].fallback) << l;
-  return mask;
-}
-
-uint32_t Supervisor::pi_fallback() const {
-  uint32_t mask = 0;
-  for (int l = 0; l < kLanes; l++)
-    if (lanes[l].fallback) mask |= 7u << (3 * l);
   return mask;
 }
 

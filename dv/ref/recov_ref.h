@@ -1,7 +1,6 @@
 #pragma once
 
 #include <cstdint>
-#include <deque>
 #include <string>
 #include <vector>
 
@@ -11,7 +10,7 @@ namespace recov_ref {
 
 const int kLanes = 4;
 const int kPiNum = 13;
-const int kMaxSampleLog2 = 14;
+const int kMaxSampleLog2 = 15;
 
 // RETRY_CFG
 struct RetryConfig {
@@ -72,16 +71,18 @@ struct Events {
 };
 
 // Recovery decisions of the mission supervisor, fed with what each window
-// showed. It keeps the queue of faulty lanes and the attempts of the lane
-// in retrain.
+// showed. A retrain is a read eye step and then a write eye step, each
+// with its attempts.
 class Supervisor {
  public:
   explicit Supervisor(const RetryConfig &cfg, bool recover_en = true);
 
   // center check verdicts of one window, bit L set for a failing lane
   void window(unsigned center_fail);
-  // the retrain attempt of the lane in retrain has ended
-  void retrain_result(bool passed);
+  // the attempt of the retrain step in progress has ended
+  void step_result(bool passed);
+  // a whole retrain has ended, passed or fallen back in one of its steps
+  void retrain_end(bool passed, bool write_step = false);
   // software clears LANE_FALLBACK bits or asks for a retrain
   void clear_fallback(unsigned lanes);
   void request_retrain(unsigned lanes);
@@ -89,11 +90,11 @@ class Supervisor {
   LaneView lane(int l) const { return lanes[l]; }
   uint32_t lane_state() const;  // LANE_STATE
   unsigned fallback_mask() const;
-  // interpolators of fallen-back lanes, as PI_FALLBACK
-  uint32_t pi_fallback() const;
+  uint32_t pi_fallback() const { return pi_fallen; }
   int retraining() const { return current; }
+  bool write_step() const { return in_write; }
   unsigned attempt() const { return attempt_number; }
-  const std::deque<int> &waiting() const { return queue; }
+  unsigned queued() const { return queue; }
   const Events &events() const { return seen; }
   void clear_events() { seen = Events(); }
   unsigned windows() const { return window_count; }
@@ -112,14 +113,18 @@ class Supervisor {
   bool failed_before[kLanes] = {};
   int first_fail[kLanes];
   int marked[kLanes];
-  std::deque<int> queue;
+  unsigned queue = 0;  // lanes waiting for a retrain, as a mask
   int current = -1;
+  bool in_write = false;
   unsigned attempt_number = 0;
   unsigned window_count = 0;
   unsigned last_detect = 0;
+  uint32_t pi_fallen = 0;
   Events seen;
 
+  void update_queue();
   void start_next();
+  void finish(bool passed);
   void note(const char *fmt, ...);
 };
 

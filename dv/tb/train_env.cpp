@@ -90,6 +90,7 @@ BootFigures TrainEnv::wait_done() {
     }
     if (running && state == PMR_BOOT_DONE) {
       figures.done = true;
+      figures.done_cycle = bench.clk_cycles;
       break;
     }
   }
@@ -219,9 +220,23 @@ void TrainEnv::check(const BootFigures &figures) {
          cfg.start[dram::kPiCkca]);
 
   // exact reference from the bursts, noise-free reference from the DRAM
+  // commands of maintenance windows after the boot are left out
+  CtrlModel boot_log = ctrl;
+  auto late_cmd = [&](const CmdRecord &c) {
+    return c.cycle > figures.done_cycle;
+  };
+  auto late_read = [&](const ReadRecord &r) {
+    return r.taken > figures.done_cycle;
+  };
+  boot_log.cmds.erase(
+      std::remove_if(boot_log.cmds.begin(), boot_log.cmds.end(), late_cmd),
+      boot_log.cmds.end());
+  boot_log.reads.erase(
+      std::remove_if(boot_log.reads.begin(), boot_log.reads.end(), late_read),
+      boot_log.reads.end());
   std::vector<std::string> problems;
   train_ref::Prediction exact =
-      train_ref::predict_from_log(cfg, tables, ctrl, problems);
+      train_ref::predict_from_log(cfg, tables, boot_log, problems);
   for (auto &text : problems) fail("command log: %s", text.c_str());
   train_ref::Prediction ideal =
       train_ref::predict_ideal(cfg, tables, bank, dram);
@@ -248,7 +263,7 @@ void TrainEnv::check(const BootFigures &figures) {
 
   if (!dram.app_intact()) fail("application data region changed");
   uint64_t marks[4] = {};
-  for (auto &c : ctrl.cmds) {
+  for (auto &c : boot_log.cmds) {
     int op = c.cmd & 0xF;
     if (op == ctrl::kWlEnter) marks[0] = c.cycle;
     if (op == ctrl::kMprEnter) marks[1] = c.cycle;

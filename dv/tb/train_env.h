@@ -27,6 +27,7 @@ struct BootFigures {
   bool done = false;
   uint64_t train_cycles = 0;
   uint64_t cal_tone_cycles = 0;
+  uint64_t done_cycle = 0;  // STATUS first read DONE
 };
 
 // BENCH WITH THE TRAINING MODELS

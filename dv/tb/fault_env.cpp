@@ -1,0 +1,359 @@
+#include "fault_env.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+
+#include "Vpmr_top.h"
+#include "pmr_fields.h"
+
+namespace {
+
+const double kCenterSteps = 1.5;  // trained center from the true center
+const double kIsolationSteps = 1.0;
+const unsigned kDriftPeriod = 64;
+
+double phase_of_index(const TrainEnv &t, int pi, int index) {
+  return t.bank.code_phase(pi, t.tables[pi].code[index]) + t.bank.offset(pi);
+}
+
+}  // namespace
+
+// WINDOW AGENT
+bool WindowAgent::idle(const Bench &b) const {
+  return !b.top->maint_req && !ack;
+}
+
+void WindowAgent::clk_before_edge(Bench &b) {
+  if (!b.top->rst_n || !b.top->por_n) {
+    ack = false;
+    wait_low = false;
+    delay_set = false;
+    b.top->maint_ack = 0;
+    return;
+  }
+  bool req = b.top->maint_req;
+  if (wait_low) {
+    if (!req) wait_low = false;
+  } else if (ack) {
+    if (!req) {
+      ack = false;
+    } else if (drop_at && b.clk_cycles + 1 >= drop_at) {
+      ack = false;
+      wait_low = true;
+      drop_at = 0;
+    }
+  } else if (req && grant) {
+    if (!delay_set) {
+      delay = delay_max ? unsigned(rng() % (delay_max + 1)) : 0;
+      delay_set = true;
+    }
+    if (delay == 0) {
+      ack = true;
+      delay_set = false;
+    } else {
+      delay--;
+    }
+  }
+  b.top->maint_ack = ack;
+}
+
+void WindowAgent::clk_after_edge(Bench &b) {
+  bool req = b.top->maint_req;
+  if (ack && !last_ack) starts.push_back(b.clk_cycles);
+  if (last_req && !req && last_ack) ends.push_back(b.clk_cycles);
+  // the block may not ask again before it has seen maint_ack low
+  if (req && !last_req && last_ack && protocol_errors++ < 4)
+    b.error("maint_req rose with maint_ack still high");
+  last_req = req;
+  last_ack = ack;
+}
+
+// CODE WATCH
+void CodeWatch::clk_after_edge(Bench &b) {
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    int code = gray_to_binary(pi_code_field(b.top->pi_code, pi));
+    if (known && code != last[pi]) changes.push_back({b.clk_cycles, pi, code});
+    last[pi] = code;
+  }
+  known = true;
+}
+
+unsigned CodeWatch::moves(int pi, uint64_t from, uint64_t to) const {
+  unsigned count = 0;
+  for (const Change &c : changes)
+    count += c.pi == pi && c.cycle > from && c.cycle <= to;
+  return count;
+}
+
+// IRQ WATCH
+void IrqWatch::clk_after_edge(Bench &b) {
+  bool now = b.top->irq;
+  if (now && !last) {
+    rises.push_back(b.clk_cycles);
+    if (on_rise) on_rise();
+  }
+  last = now;
+}
+
+uint64_t IrqWatch::first_after(uint64_t cycle) const {
+  for (uint64_t rise : rises)
+    if (rise > cycle) return rise;
+  return 0;
+}
+
+// DRIFT
+void DriftAgent::clk_after_edge(Bench &) {
+  if (++cycle % kDriftPeriod) return;
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (rate[l] == 0.0) continue;
+    double step = rate[l] * kDriftPeriod;
+    DramLane &d = dram.lane[l];
+    d.rd_center = dram::wrap(d.rd_center + step);
+    // the write eye sits a quarter period after the ideal write DQS
+    d.skew = dram::wrap(d.skew - step);
+    moved[l] += step;
+  }
+}
+
+// ENVIRONMENT
+FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
+    : train(seed, ctrl_config),
+      bench(train.bench),
+      sram(train.bench),
+      windows(seed * 11 + 5),
+      drift(train.dram) {
+  bench.add_agent(&sram);
+  bench.add_agent(&windows);
+  bench.add_agent(&codes);
+  bench.add_agent(&irq);
+  bench.add_agent(&drift);
+  for (unsigned n = 0; n < recov_ref::kWatchdogs; n++)
+    wdog[n] = PMR_WDOG_RESET(n);
+  if (!sram.found()) fail("table SRAM model memory not found");
+}
+
+void FaultEnv::fail(const char *fmt, ...) {
+  char text[400];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(text, sizeof text, fmt, args);
+  va_end(args);
+  train.fail("%s", text);
+}
+
+int FaultEnv::finish() {
+  for (auto &item : worst_latency)
+    bench.info("worst detection latency %s: %u windows (limit %u)",
+               item.first.c_str(), item.second, kDetectLimit);
+  if (isolated_lanes)
+    bench.info("worst move of an isolated interpolator beyond its drift: "
+               "%.2f steps",
+               worst_isolation);
+  return train.finish();
+}
+
+void FaultEnv::configure() {
+  train.configure();
+  bench.apb_write(PMR_IRQ_EN, irq_en);
+  bench.apb_write(PMR_LOST_LIMIT, lost_limit);
+  bench.apb_write(PMR_TRK_CFG, trk_cfg & ~PMR_TRK_TRACK_EN);
+  bench.apb_write(PMR_TRK_INTERVAL, interval);
+  bench.apb_write(PMR_RETRY_CFG, PMR_RETRY_MAX(retry.retry_max) |
+                                     PMR_RETRY_WL_VOTES(retry.wl_votes_wide) |
+                                     PMR_RETRY_READS(retry.reads_wide) |
+                                     PMR_RETRY_SPAN(retry.span_wide));
+  for (unsigned n = 0; n < recov_ref::kWatchdogs; n++)
+    bench.apb_write(PMR_WDOG(n), wdog[n]);
+}
+
+// The training checks read the controller log of the boot alone, so
+// tracking starts only after them.
+void FaultEnv::boot_to_mission() {
+  bench.power_on();
+  configure();
+  train.start_boot();
+  train.check(train.wait_done());
+  start_mission();
+}
+
+void FaultEnv::start_mission() {
+  clear_sticky(PMR_STK_ALL);
+  train.ctrl.clear_log();
+  bench.apb_write(PMR_TRK_CFG, trk_cfg);
+}
+
+// POLLING
+Poll FaultEnv::poll() {
+  Poll p;
+  p.sticky = bench.apb_read(PMR_STICKY);
+  p.lane_state = bench.apb_read(PMR_LANE_STATE);
+  p.lane_fallback = bench.apb_read(PMR_LANE_FALLBACK);
+  p.recov = bench.apb_read(PMR_RECOV_STATUS);
+  p.cycle = bench.clk_cycles;
+  for (int bit = 0; bit < 16; bit++)
+    if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
+  last = p;
+  if (on_poll) on_poll(p);
+  while (windows_seen < windows.ends.size()) {
+    windows_seen++;
+    if (on_window_end) on_window_end(windows_seen);
+  }
+  return p;
+}
+
+void FaultEnv::run(uint64_t cycles) {
+  uint64_t target = bench.clk_cycles + cycles;
+  while (bench.clk_cycles < target) {
+    poll();
+    bench.run_clk(kPollCycles);
+  }
+}
+
+bool FaultEnv::run_until(const std::function<bool(const Poll &)> &done,
+                         uint64_t max_cycles) {
+  uint64_t limit = bench.clk_cycles + max_cycles;
+  while (bench.clk_cycles < limit) {
+    if (done(poll())) return true;
+    bench.run_clk(kPollCycles);
+  }
+  return false;
+}
+
+bool FaultEnv::wait_sticky(uint32_t bit, uint64_t max_cycles) {
+  return run_until([&](const Poll &p) { return (p.sticky & bit) != 0; },
+                   max_cycles);
+}
+
+void FaultEnv::clear_sticky(uint32_t bits) {
+  bench.apb_write(PMR_STICKY, bits);
+  for (int bit = 0; bit < 16; bit++)
+    if (bits >> bit & 1u) first_seen[bit] = 0;
+}
+
+bool FaultEnv::wait_between_windows(uint64_t max_cycles) {
+  return bench.run_until([&] { return windows.idle(bench); }, max_cycles);
+}
+
+bool FaultEnv::wait_windows(unsigned count) {
+  size_t target = windows.ends.size() + count;
+  return run_until([&](const Poll &) { return windows.ends.size() >= target; },
+                   uint64_t(count + 2) * 4 * interval);
+}
+
+// LATENCY
+unsigned FaultEnv::latency(uint64_t injected, uint64_t detected) const {
+  return recov_ref::detection_windows(windows.starts, injected, detected);
+}
+
+void FaultEnv::report_latency(const std::string &kind, unsigned count) {
+  bench.info("detection latency %s: %u windows", kind.c_str(), count);
+  unsigned &worst = worst_latency[kind];
+  worst = std::max(worst, count);
+  if (count > kDetectLimit)
+    fail("%s detected after %u windows, limit %u", kind.c_str(), count,
+         kDetectLimit);
+}
+
+// LANE CHECKS
+bool FaultEnv::center_ok(int l) const {
+  const PiBank &bank = train.bank;
+  double ck = bank.phase_steps(dram::kPiCkca);
+  return train.dram.rd_inside(l, bank.phase_steps(dram::pi_rdqs(l))) &&
+         train.dram.wr_inside(l, bank.phase_steps(dram::pi_wdq(l)), ck);
+}
+
+unsigned FaultEnv::center_fail_mask() const {
+  unsigned mask = 0;
+  for (int l = 0; l < dram::kLanes; l++) mask |= unsigned(!center_ok(l)) << l;
+  return mask;
+}
+
+int FaultEnv::working(int pi) {
+  return int(PMR_WORK_INDEX(bench.apb_read(PMR_WORK(pi))));
+}
+
+int FaultEnv::last_good(int pi) {
+  return int(PMR_GOOD_INDEX(bench.apb_read(PMR_WORK(pi))));
+}
+
+void FaultEnv::check_parked(int l, const char *when) {
+  for (int k = 0; k < 3; k++) {
+    int pi = lane_pi(l, k);
+    uint32_t code = bench.apb_read(PMR_CODE(pi));
+    int good = last_good(pi);
+    int raw = train.tables[pi].code[good];
+    if (int(PMR_CODE_INDEX(code)) != good || int(PMR_CODE_RAW(code)) != raw ||
+        train.bank.taken_code(pi) != raw)
+      fail("%s: pi %d CODE 0x%08x, interpolator on %d, last-good index %d "
+           "is raw code %d",
+           when, pi, code, train.bank.taken_code(pi), good, raw);
+  }
+}
+
+void FaultEnv::check_centered(int l, const char *when) {
+  const DramModel &dram = train.dram;
+  double ck = train.bank.phase_steps(dram::kPiCkca);
+  struct Item {
+    int pi;
+    double center;
+    double half;
+  } items[2] = {
+      {dram::pi_rdqs(l), dram.lane[l].rd_center, dram.lane[l].rd_width / 2},
+      {dram::pi_wdq(l), dram.wr_center(l, ck), dram.lane[l].wr_width / 2}};
+  for (const Item &item : items) {
+    int index = working(item.pi);
+    uint32_t code = bench.apb_read(PMR_CODE(item.pi));
+    double phase = phase_of_index(train, item.pi, index);
+    double off = std::fabs(dram::diff(phase, item.center));
+    if (int(PMR_CODE_INDEX(code)) != index ||
+        train.bank.taken_code(item.pi) != train.tables[item.pi].code[index])
+      fail("%s: pi %d CODE 0x%08x, interpolator on %d, working index %d", when,
+           item.pi, code, train.bank.taken_code(item.pi), index);
+    if (off > kCenterSteps || off > item.half)
+      fail("%s: pi %d working index %d lies %.2f steps from the eye center "
+           "(half width %.2f)",
+           when, item.pi, index, off, item.half);
+  }
+}
+
+// ISOLATION
+void FaultEnv::mark_isolation(unsigned fault_lanes) {
+  isolated_lanes = ~fault_lanes & 0xFu;
+  isolation_cycle = bench.clk_cycles;
+  for (int l = 0; l < dram::kLanes; l++) {
+    isolation_drift[l] = drift.moved[l];
+    for (int k = 1; k < 3; k++) {
+      int pi = lane_pi(l, k);
+      isolation_phase[pi] = phase_of_index(train, pi, working(pi));
+    }
+  }
+}
+
+// Write DQS and CK/CA are never moved in mission. Read DQS and write DQ
+// follow their eyes by tracking alone.
+void FaultEnv::check_isolation(const char *when) {
+  uint64_t now = bench.clk_cycles;
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (!(isolated_lanes >> l & 1u)) continue;
+    int wdqs = lane_pi(l, 0);
+    if (unsigned n = codes.moves(wdqs, isolation_cycle, now))
+      fail("%s: write DQS pi %d of lane %d moved %u times", when, wdqs, l, n);
+    double drifted = drift.moved[l] - isolation_drift[l];
+    for (int k = 1; k < 3; k++) {
+      int pi = lane_pi(l, k);
+      double moved = dram::diff(phase_of_index(train, pi, working(pi)),
+                                isolation_phase[pi]);
+      double beyond = std::fabs(moved - drifted);
+      worst_isolation = std::max(worst_isolation, beyond);
+      bool still = drift.rate[l] == 0.0;
+      if ((still && moved != 0.0) || beyond > kIsolationSteps)
+        fail("%s: pi %d of lane %d moved %.2f steps while its eye drifted "
+             "%.2f",
+             when, pi, l, moved, drifted);
+    }
+  }
+  if (unsigned n = codes.moves(dram::kPiCkca, isolation_cycle, now))
+    fail("%s: CK/CA moved %u times", when, n);
+}

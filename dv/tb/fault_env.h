@@ -1,0 +1,191 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "../ref/recov_ref.h"
+#include "bench.h"
+#include "recov_regs.h"
+#include "sram_inject.h"
+#include "train_env.h"
+
+// SETTINGS
+const unsigned kWindowInterval = 1000;  // cycles between window requests
+const unsigned kPollCycles = 40;
+const unsigned kDetectLimit = 2;        // windows from a fault to its flag
+const double kDriftStepsPerCycle = 1.0 / 20000.0;
+const int kSliceMax = 8;                // sweep points per retrain slice
+
+// MAINTENANCE WINDOWS
+// Grants every window request after a random delay and keeps the cycle of
+// every grant and every end.
+class WindowAgent : public Agent {
+ public:
+  explicit WindowAgent(uint64_t seed) : rng(seed) {}
+
+  bool grant = true;         // false withholds maint_ack
+  unsigned delay_max = 16;   // cycles from maint_req to maint_ack
+  uint64_t drop_at = 0;      // cycle at which maint_ack falls early, 0 none
+  std::vector<uint64_t> starts;
+  std::vector<uint64_t> ends;
+  unsigned protocol_errors = 0;
+
+  bool open() const { return ack; }
+  bool idle(const Bench &b) const;
+
+  void clk_before_edge(Bench &b) override;
+  void clk_after_edge(Bench &b) override;
+
+ private:
+  std::mt19937_64 rng;
+  bool ack = false;
+  bool wait_low = false;  // after an early drop, until maint_req falls
+  unsigned delay = 0;
+  bool delay_set = false;
+  bool last_req = false;
+  bool last_ack = false;
+  uint64_t cycle = 0;
+};
+
+// Every code change of every interpolator, with its cycle
+class CodeWatch : public Agent {
+ public:
+  struct Change {
+    uint64_t cycle;
+    int pi;
+    int code;
+  };
+  std::vector<Change> changes;
+
+  unsigned moves(int pi, uint64_t from, uint64_t to) const;
+  void clk_after_edge(Bench &b) override;
+
+ private:
+  int last[PiBank::kPiNum] = {};
+  bool known = false;
+  uint64_t cycle = 0;
+};
+
+// Rises of irq, with an optional action at each
+class IrqWatch : public Agent {
+ public:
+  std::vector<uint64_t> rises;
+  std::function<void()> on_rise;
+  uint64_t first_after(uint64_t cycle) const;
+  void clk_after_edge(Bench &b) override;
+
+ private:
+  bool last = false;
+};
+
+// Moves the read and write eyes of chosen lanes at a steady rate
+class DriftAgent : public Agent {
+ public:
+  explicit DriftAgent(DramModel &dram) : dram(dram) {}
+
+  double rate[dram::kLanes] = {};  // steps per cycle, either sign
+  double moved[dram::kLanes] = {};
+
+  void clk_after_edge(Bench &b) override;
+
+ private:
+  DramModel &dram;
+  uint64_t cycle = 0;
+};
+
+// Register picture of one poll
+struct Poll {
+  uint64_t cycle = 0;
+  uint32_t sticky = 0;
+  uint32_t lane_state = 0;
+  uint32_t lane_fallback = 0;
+  uint32_t recov = 0;
+};
+
+class FaultEnv {
+ public:
+  FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config = CtrlConfig());
+
+  TrainEnv train;
+  Bench &bench;
+  SramInjector sram;
+  WindowAgent windows;
+  CodeWatch codes;
+  IrqWatch irq;
+  DriftAgent drift;
+
+  // MISSION REGISTERS
+  uint32_t trk_cfg = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
+  uint32_t interval = kWindowInterval;
+  recov_ref::RetryConfig retry;
+  uint32_t wdog[recov_ref::kWatchdogs];
+  uint32_t irq_en = 0;
+  uint32_t lost_limit = PMR_LOST_LIMIT_RESET;
+
+  void fail(const char *fmt, ...);
+  int finish();
+
+  void configure();
+  // power-on, a checked boot with tracking off, then tracking on
+  void boot_to_mission();
+  void start_mission();
+
+  // MISSION RUN
+  // Polls the status registers every kPollCycles cycles and keeps the cycle
+  // at which each sticky bit was first seen since the last clear.
+  Poll poll();
+  Poll last;
+  uint64_t first_seen[16] = {};
+  std::function<void(const Poll &)> on_poll;
+  std::function<void(unsigned)> on_window_end;  // with the window number
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool(const Poll &)> &done,
+                 uint64_t max_cycles);
+  bool wait_sticky(uint32_t bit, uint64_t max_cycles);
+  void clear_sticky(uint32_t bits);
+  // waits until no window is requested or open
+  bool wait_between_windows(uint64_t max_cycles = 4 * kWindowInterval);
+  bool wait_windows(unsigned count);
+
+  // DETECTION LATENCY
+  unsigned latency(uint64_t injected, uint64_t detected) const;
+  // prints and records the latency of one fault, failing above the limit
+  void report_latency(const std::string &kind, unsigned windows);
+
+  // LANE CHECKS
+  // noise-free center check of a lane at the codes its interpolators hold
+  bool center_ok(int l) const;
+  unsigned center_fail_mask() const;
+  int working(int pi);
+  int last_good(int pi);
+  // the lane's three interpolators sit on their last-good codes
+  void check_parked(int l, const char *when);
+  // read DQS and write DQ of a lane sit inside the noise-free eyes, on
+  // their working codes
+  void check_centered(int l, const char *when);
+
+  // ISOLATION
+  // Snapshot of the interpolators outside the lanes of a fault, so that
+  // check_isolation can tell whether they moved. With still eyes nothing
+  // may move; with drift each may move by no more than one step beyond
+  // its eye's drift.
+  void mark_isolation(unsigned fault_lanes);
+  void check_isolation(const char *when);
+
+  std::map<std::string, unsigned> worst_latency;
+
+ private:
+  std::vector<std::string> messages;
+  unsigned isolated_lanes = 0;
+  uint64_t isolation_cycle = 0;
+  double isolation_phase[PiBank::kPiNum] = {};
+  double isolation_drift[dram::kLanes] = {};
+  double worst_isolation = 0.0;
+  unsigned windows_seen = 0;
+};
+
+// interpolator k (0 write DQS, 1 write DQ, 2 read DQS) of lane l
+inline int lane_pi(int l, int k) { return 3 * l + k; }
