@@ -53,6 +53,19 @@ Models
      - votes, leveling edge, eyes, centers and write DQ from the
        controller's log of commands and bursts (exact) and from the
        noise-free DRAM rule (within the noise band)
+   * - table SRAM
+     - the macro's behaviour, plus read and write counts per word, so that a
+       test can flip a stored bit for a given number of reads, until it
+       undoes it, or until the word is written again; entries are found
+       through debug reads of ``TBL_ENTRY`` and their parity flag
+   * - recovery reference
+     - center check rows and the faulty lane rule, the retrain queue
+       (lowest lane first), read eye and write eye steps with their
+       attempts, fallbacks and the lanes left out of tracking, widened
+       settings of each retry, and the detection latency in windows
+   * - maintenance windows
+     - grants ``maint_req`` after a random delay, can withhold the grant or
+       drop it early, and keeps the start of every window
 
 Checks on every test
 --------------------
@@ -130,6 +143,75 @@ Top-level tests
        that bit
    * - ``train_rules``
      - the training reference against cases worked by hand
+   * - ``sram_inject``
+     - the injection path: every entry found holds 16 bits, a flip for one
+       read shows in exactly one debug read, a kept flip until undone
+   * - ``recov_rules``
+     - the recovery reference against cases worked by hand
+   * - ``fault_stuck_bit``
+     - stuck sampler bits at 0 and 1 on random lanes and bits under drift,
+       two that clear once flagged (retrain) and two that stay (fallback,
+       then a retrain by software)
+   * - ``fault_eye_vanish``
+     - an eye that closes and returns (retrain passes) and one that closes
+       for good (the lane falls back in that eye)
+   * - ``fault_tone_lost``
+     - tone stopped under drift: ``TONE_LOST`` and ``irq`` within
+       ``LOST_LIMIT`` + 24 cycles, tracking goes on, a recalibration is
+       refused while lost and passes through RECHECK once the tone is back
+   * - ``fault_second_lane``
+     - a second lane faults during the first lane's retrain: flagged within
+       two windows, retrained after the first, never two lanes in retrain
+   * - ``fault_isolation``
+     - a fault on one lane with the other eyes still (no working code of
+       another lane moves) and with them drifting (each within one step of
+       its drift)
+   * - ``fault_permanent``
+     - a fault that never clears: one fallback, no retrain for 30 windows
+       or after the fault is gone, until ``LANE_FALLBACK`` is cleared
+   * - ``fault_parity``
+     - parity errors on a tracking lookup, on a retrain lookup and over
+       the entries of a fallback walk
+   * - ``wdog_gnt``
+     - grants withheld for three port budgets in leveling, in the read eye
+       and in a window: ``WDOG`` bit 5, a retry that passes
+   * - ``wdog_bursts``
+     - no bursts from one lane: reads expire, no watchdog, the lane falls
+       back in leveling (boot) and in its retrain (mission)
+   * - ``wdog_tone``
+     - a tone stopped in the short window and in the sweep past their
+       budgets (retry passes), and a lost tone (no retry)
+   * - ``wdog_maint_ack``
+     - ``maint_ack`` withheld for five intervals (nothing moves, no
+       watchdog), then a tracker budget of 16 cycles for one window
+   * - ``wdog_step``
+     - the START walk of CK/CA cut by the stepper budget; it stays where it
+       stopped and training follows it
+   * - ``retry_widened``
+     - a leveling edge and a read eye outside a partial sweep, found by the
+       full-circle retry; tables that fail their gap check at 32 samples
+       and pass at 64
+   * - ``fallback``
+     - a stuck sampler bit that fails both eyes of a lane in every attempt
+       and a table that fails its span check at every sample count: last-good
+       codes, ``FALLBACK``, ``irq``, the other lanes track on
+   * - ``fault_resets``
+     - ``rst_n`` alone in a retrain slice, inside its MPR part and in a
+       fallback walk, an APB access in the first cycle after it, and a boot
+       that must pass
+
+Fault tests
+-----------
+
+Faults are injected through the models between two windows, never through
+a switch in the design. Each fault test prints the detection latency of
+every fault, counted in windows that began after the injection up to the
+window in which the sticky bit was set, and the worst latency of each fault
+kind. A latency above two windows fails the test. The recovery reference
+runs alongside every mission test. It takes the noise-free center check of
+every lane at the end of each window and checks ``CENTER_FAIL`` and the
+window in which a lane becomes faulty. Recoveries must end within the bound
+that the interface note gives.
 
 Unit testbenches
 ----------------

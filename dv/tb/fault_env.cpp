@@ -124,6 +124,8 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
       sram(train.bench),
       windows(seed * 11 + 5),
       drift(train.dram) {
+  // 128 samples, so that a table rarely needs a retry
+  train.sample_log2 = 7;
   bench.add_agent(&sram);
   bench.add_agent(&windows);
   bench.add_agent(&codes);

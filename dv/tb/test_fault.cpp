@@ -665,12 +665,16 @@ PMR_TEST(sram_inject) {
   }
   std::vector<int> words;
   for (int n = 0; n < 6; n++) {
-    int pi = int(b.rng() % PiBank::kPiNum);
-    int index = int(b.rng() % 128);
-    if (!env.tables[pi].valid) {
-      env.fail("pi %d table invalid, so its entries never reach the SRAM", pi);
-      continue;
+    // a lookup of an invalid table never reaches the SRAM
+    std::vector<int> valid;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++)
+      if (env.tables[pi].valid) valid.push_back(pi);
+    if (valid.empty()) {
+      env.fail("no valid table to inject into");
+      break;
     }
+    int pi = valid[b.rng() % valid.size()];
+    int index = int(b.rng() % 128);
     EntrySpot spot = locate_entry(b, sram, pi, index);
     if (!spot.ok()) continue;
     words.push_back(spot.word);
@@ -782,4 +786,548 @@ PMR_TEST(recov_rules) {
   expect("window starting at the injection does not count",
          recov_ref::detection_windows(starts, 2000, 3000), 1);
   return bench.errors();
+}
+
+
+// BOOT STEPS UNDER WATCHDOGS AND RETRIES
+namespace {
+
+size_t count_reads(const CtrlModel &ctrl, int opcode) {
+  size_t n = 0;
+  for (const ReadRecord &r : ctrl.reads) n += r.opcode == opcode;
+  return n;
+}
+
+// runs until the controller has taken `after` reads of an opcode
+bool run_to_reads(FaultEnv &env, int opcode, size_t after) {
+  Bench &b = env.bench;
+  uint64_t limit = b.clk_cycles + kBootTimeout;
+  while (b.clk_cycles < limit) {
+    if (count_reads(env.train.ctrl, opcode) >= after) return true;
+    b.run_clk(16);
+  }
+  env.fail("never reached %zu reads of opcode %d", after, opcode);
+  return false;
+}
+
+void stall_grants(FaultEnv &env, uint64_t cycles) {
+  CtrlModel &ctrl = env.train.ctrl;
+  double saved = ctrl.cfg.gnt_prob;
+  ctrl.cfg.gnt_prob = 0.0;
+  env.bench.run_clk(cycles);
+  ctrl.cfg.gnt_prob = saved;
+}
+
+void expect_watchdogs(FaultEnv &env, uint32_t want, const char *when) {
+  uint32_t status = env.bench.apb_read(PMR_WDOG_STATUS);
+  uint32_t sticky = env.bench.apb_read(PMR_STICKY);
+  if (status != want)
+    env.fail("%s: WDOG_STATUS 0x%02x, expected 0x%02x", when, status, want);
+  if (bool(sticky & PMR_STK_WDOG) != (want != 0))
+    env.fail("%s: STICKY 0x%04x, WDOG expected %d", when, sticky, want != 0);
+}
+
+void expect_sticky_bits(FaultEnv &env, uint32_t set, uint32_t clear,
+                        const char *when) {
+  uint32_t sticky = env.bench.apb_read(PMR_STICKY);
+  if ((sticky & set) != set || (sticky & clear))
+    env.fail("%s: STICKY 0x%04x, expected 0x%04x set and 0x%04x clear", when,
+             sticky, set, clear);
+}
+
+void clear_status(FaultEnv &env) {
+  Bench &b = env.bench;
+  env.clear_sticky(PMR_STK_ALL);
+  b.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
+  b.apb_write(PMR_LANE_FALLBACK, PMR_LANE_FALLBACK_MASK);
+  b.apb_write(PMR_PI_FALLBACK, PMR_PI_FALLBACK_MASK);
+  b.apb_write(PMR_PARITY_PI, PMR_PI_MASK);
+}
+
+// every lane passes every training stage of the last boot
+void expect_trained(FaultEnv &env, unsigned lanes, const char *when) {
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (!(lanes >> l & 1u)) continue;
+    const train_ref::LaneResult &r = env.train.seen[l];
+    if (!r.wl_ok || !r.rd_ok || !r.wr_ok)
+      env.fail("%s: lane %d OK bits %d%d%d", when, l, r.wl_ok, r.rd_ok,
+               r.wr_ok);
+  }
+}
+
+}  // namespace
+
+// A controller that stops granting for three port budgets, in leveling, in
+// the read eye and in a maintenance window
+PMR_TEST(wdog_gnt) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  env.train.dram.randomize(20, 36, 20, 36);
+  uint64_t stall = 3ull * env.wdog[PMR_WDOG_PORT];
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  if (run_to_reads(env, ctrl::kWlPulse, 100)) stall_grants(env, stall);
+  if (run_to_reads(env, ctrl::kMprRead, 100)) stall_grants(env, stall);
+  env.train.check(env.train.wait_done());
+  expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_PORT), "boot");
+  expect_sticky_bits(env, PMR_STK_RETRY, PMR_STK_FALLBACK, "boot");
+  expect_trained(env, 0xF, "boot");
+  if (b.apb_read(PMR_PI_FALLBACK) != 0) env.fail("PI_FALLBACK set after boot");
+
+  env.start_mission();
+  clear_status(env);
+  env.wait_windows(kSettleWindows);
+  env.mark_isolation(0);
+  b.run_until([&] { return env.windows.open(); }, 4 * env.interval);
+  stall_grants(env, stall);
+  env.wait_windows(3);
+  expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_PORT), "mission");
+  expect_sticky_bits(env, PMR_STK_RETRY,
+                     PMR_STK_FALLBACK | PMR_STK_LANE_FAULT, "mission");
+  for (int l = 0; l < dram::kLanes; l++)
+    if (!PMR_LANE_TRACKED(env.last.lane_state, l))
+      env.fail("lane %d not tracked after the stall", l);
+  env.check_isolation("after the stall");
+  return env.finish();
+}
+
+// A DRAM that never returns the bursts of one lane: its leveling pulses in
+// the boot, then every read of another lane in mission. Expired reads
+// retire as fails, so no watchdog expires and the lanes fall back.
+PMR_TEST(wdog_bursts) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  CtrlModel &ctrl = env.train.ctrl;
+  env.irq_en = PMR_STK_FALLBACK;
+  env.train.dram.randomize(20, 36, 20, 36);
+  int lane = int(b.rng() % dram::kLanes);
+  unsigned pulses = 128 * (env.train.cfg.wl_votes +
+                           env.retry.retry_max * env.retry.wl_votes_wide);
+  for (unsigned n = 0; n < pulses; n++)
+    ctrl.faults.push_back({FAULT_DROP, ctrl::kWlPulse, n, lane, 0});
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  env.train.check(env.train.wait_done());
+  expect_watchdogs(env, 0, "boot");
+  expect_sticky_bits(env,
+                     PMR_STK_WL_FAIL | PMR_STK_PROTO | PMR_STK_RETRY |
+                         PMR_STK_FALLBACK,
+                     0, "boot");
+  uint32_t pi_fallback = b.apb_read(PMR_PI_FALLBACK);
+  uint32_t want = (1u << dram::pi_wdqs(lane)) | (1u << dram::pi_wdq(lane));
+  if (pi_fallback != want)
+    env.fail("PI_FALLBACK 0x%04x, expected 0x%04x", pi_fallback, want);
+  if (b.apb_read(PMR_LANE_FALLBACK) != 1u << lane)
+    env.fail("LANE_FALLBACK 0x%x, expected lane %d", b.apb_read(PMR_LANE_FALLBACK),
+             lane);
+  if (!b.top->irq) env.fail("irq low with FALLBACK enabled");
+  int wdqs = dram::pi_wdqs(lane);
+  if (env.working(wdqs) != env.train.cfg.start[wdqs])
+    env.fail("write DQS of lane %d on index %d, last-good %d", lane,
+             env.working(wdqs), env.train.cfg.start[wdqs]);
+  expect_trained(env, 0xFu & ~(1u << lane), "boot");
+
+  // every read of another lane lost from now on
+  Mission m(env);
+  env.on_window_end = nullptr;
+  env.start_mission();
+  clear_status(env);
+  env.wait_windows(kSettleWindows);
+  int target = other_lane(b, lane);
+  unsigned base_pat = unsigned(count_reads(ctrl, ctrl::kPatRead));
+  unsigned base_mpr = unsigned(count_reads(ctrl, ctrl::kMprRead));
+  env.wait_between_windows();
+  env.poll();
+  uint64_t injected = b.clk_cycles;
+  for (unsigned n = 0; n < 4000; n++) {
+    ctrl.faults.push_back({FAULT_DROP, ctrl::kPatRead, base_pat + n, target, 0});
+    ctrl.faults.push_back({FAULT_DROP, ctrl::kMprRead, base_mpr + n, target, 0});
+  }
+  env.mark_isolation((1u << lane) | (1u << target));
+  if (!env.run_until(
+          [&](const Poll &p) { return PMR_LANE_FAULTY(p.lane_state, target); },
+          8 * env.interval))
+    env.fail("lane %d with no bursts never marked faulty", target);
+  env.report_latency("missing bursts",
+                     env.latency(injected, env.first_seen[kStickyLaneFault]));
+  expect_fallback(env, m, target, false);
+  expect_watchdogs(env, 0, "mission");
+  return env.finish();
+}
+
+// A tone that stops in the short window past the tone budget, one that
+// stops in the sweep past the calibration budget, and one that stops for
+// good, which is a lost tone and not retried.
+PMR_TEST(wdog_tone) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  PiBank &bank = env.train.bank;
+  env.train.dram.randomize(20, 36, 20, 36);
+  // a short window takes about 68,000 cycles of clk at this tone
+  env.lost_limit = 0xFFFF;
+  env.wdog[PMR_WDOG_TONE] = 72000;
+  env.wdog[PMR_WDOG_CAL] = 45000;
+
+  for (int run = 0; run < 3; run++) {
+    const char *names[3] = {"short window", "sweep", "lost tone"};
+    if (run == 2) env.lost_limit = PMR_LOST_LIMIT_RESET;
+    b.info("run %d: tone stops in the %s", run, names[run]);
+    b.power_on();
+    env.configure();
+    env.train.start_boot();
+    clear_status(env);
+    uint32_t stop_state = run == 0 ? PMR_BOOT_TONE : PMR_BOOT_CAL;
+    if (!b.run_until([&] { return PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) ==
+                                  stop_state; },
+                     200000))
+      env.fail("run %d: boot never reached state %u", run, stop_state);
+    b.run_clk(run == 0 ? 2000 : 3000);
+    bank.set_tone_running(false);
+    b.run_clk(run == 0 ? 20000 : run == 1 ? 45000 : 2000);
+    bank.set_tone_running(true);
+    env.train.check(env.train.wait_done());
+
+    uint32_t valid = b.apb_read(PMR_TABLE_VALID);
+    if (run < 2) {
+      expect_watchdogs(env, PMR_WDOG_BIT(run == 0 ? PMR_WDOG_TONE
+                                                  : PMR_WDOG_CAL),
+                       names[run]);
+      expect_sticky_bits(env, PMR_STK_RETRY,
+                         PMR_STK_TONE_LOST | PMR_STK_FALLBACK, names[run]);
+      if (valid != PMR_PI_MASK)
+        env.fail("%s: TABLE_VALID 0x%04x after the retry", names[run], valid);
+      if (!(b.apb_read(PMR_STATUS) & PMR_STATUS_TONE_OK))
+        env.fail("%s: STATUS.TONE_OK clear", names[run]);
+    } else {
+      expect_watchdogs(env, 0, names[run]);
+      expect_sticky_bits(env, PMR_STK_TONE_LOST,
+                         PMR_STK_RETRY | PMR_STK_FALLBACK, names[run]);
+      if (valid != 0)
+        env.fail("lost tone: TABLE_VALID 0x%04x", valid);
+    }
+    expect_trained(env, 0xF, names[run]);
+  }
+  return env.finish();
+}
+
+// maint_ack withheld for five intervals, then a tracker budget too short
+// for one window
+PMR_TEST(wdog_maint_ack) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  Mission m(env);
+  m.start(0xF);
+  clear_status(env);
+  env.mark_isolation(0);
+
+  env.wait_between_windows();
+  env.poll();
+  uint32_t before = PMR_TRK_WINDOWS(b.apb_read(PMR_TRK_STATUS));
+  env.windows.grant = false;
+  uint64_t held = b.clk_cycles;
+  bool asked = false;
+  unsigned drops = 0;
+  for (uint64_t n = 0; n < 5ull * env.interval; n++) {
+    b.run_clk(1);
+    if (b.top->maint_req) asked = true;
+    if (asked && !b.top->maint_req) drops++;
+  }
+  if (!asked) env.fail("no window requested in five intervals");
+  if (drops) env.fail("maint_req fell %u times without maint_ack", drops);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    if (unsigned n = env.codes.moves(pi, held, b.clk_cycles))
+      env.fail("pi %d moved %u times with no window open", pi, n);
+  uint32_t during = PMR_TRK_WINDOWS(b.apb_read(PMR_TRK_STATUS));
+  if (during != before)
+    env.fail("TRK_STATUS.WINDOWS went from %u to %u with no window", before,
+             during);
+  env.windows.grant = true;
+  env.wait_windows(kCenterWindows);
+  expect_watchdogs(env, 0, "withheld maint_ack");
+  env.check_isolation("after the withheld windows");
+
+  // one window under a budget it cannot meet
+  env.wait_between_windows();
+  env.poll();
+  clear_status(env);
+  b.apb_write(PMR_WDOG(PMR_WDOG_WIN), 16);
+  if (!b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) != 0; },
+                   4 * env.interval))
+    env.fail("tracker watchdog did not expire on a budget of 16 cycles");
+  b.apb_write(PMR_WDOG(PMR_WDOG_WIN), env.wdog[PMR_WDOG_WIN]);
+  env.wait_between_windows();
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int k = 1; k < 3; k++) {
+      int pi = lane_pi(l, k);
+      uint32_t code = b.apb_read(PMR_CODE(pi));
+      if (int(PMR_CODE_INDEX(code)) != env.working(pi))
+        env.fail("pi %d not back on its working code after the abort", pi);
+    }
+  env.wait_windows(3);
+  expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_WIN), "tracker budget");
+  expect_sticky_bits(env, PMR_STK_RETRY,
+                     PMR_STK_FALLBACK | PMR_STK_LANE_FAULT, "tracker budget");
+  env.check_isolation("after the tracker abort");
+  return env.finish();
+}
+
+// The START walk of CK/CA runs past the stepper budget and stops where it
+// is. Training then runs against CK/CA where it stopped.
+PMR_TEST(wdog_step) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  env.train.dram.randomize(20, 36, 20, 36);
+  const int target = 60;
+  env.train.cfg.start[dram::kPiCkca] = target;
+  env.wdog[PMR_WDOG_STEP] = 200;
+  b.power_on();
+  env.configure();
+  b.apb_write(PMR_SETTLE, 8);
+  env.train.start_boot();
+  clear_status(env);
+  if (!b.run_until([&] { return PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) ==
+                                PMR_BOOT_WL; },
+                   kBootTimeout))
+    env.fail("boot never reached WL");
+  b.apb_write(PMR_WDOG(PMR_WDOG_STEP), PMR_WDOG_RESET(PMR_WDOG_STEP));
+  if (!b.run_until([&] { return PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) ==
+                                PMR_BOOT_DONE; },
+                   kBootTimeout))
+    env.fail("boot never reached DONE");
+
+  expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_STEP), "START walk");
+  uint32_t code = b.apb_read(PMR_CODE(dram::kPiCkca));
+  int raw = int(PMR_CODE_RAW(code));
+  b.info("CK/CA stopped on raw code %d (CODE 0x%08x WORK 0x%08x)", raw, code,
+         b.apb_read(PMR_WORK(dram::kPiCkca)));
+  if (raw <= 0 || raw >= target)
+    env.fail("CK/CA on raw code %d, expected a code on the walk to %d", raw,
+             target);
+  if (env.train.bank.taken_code(dram::kPiCkca) != raw)
+    env.fail("CK/CA interpolator on %d, CODE shows %d",
+             env.train.bank.taken_code(dram::kPiCkca), raw);
+  if (code & PMR_CODE_BUSY) env.fail("CK/CA still busy in DONE");
+  for (int l = 0; l < dram::kLanes; l++) {
+    uint32_t wr = b.apb_read(PMR_LANE_WR(l));
+    if ((wr & (PMR_LANE_WL_OK | PMR_LANE_RD_OK | PMR_LANE_WR_OK)) !=
+        (PMR_LANE_WL_OK | PMR_LANE_RD_OK | PMR_LANE_WR_OK))
+      env.fail("lane %d LANE_WR 0x%08x after the cut walk", l, wr);
+  }
+  return env.finish();
+}
+
+// The first attempt fails and the widened one passes: a leveling edge and a
+// read eye outside a partial sweep, then tables that fail their gap check
+// at 32 samples and pass at 64.
+PMR_TEST(retry_widened) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  DramModel &dram = env.train.dram;
+  train_ref::TrainConfig &cfg = env.train.cfg;
+  dram.randomize(20, 24, 20, 24);
+  int first = int(b.rng() % 128);
+  cfg.sweep.first = first;
+  cfg.sweep.count = 48;
+  int edge_lane = int(b.rng() % dram::kLanes);
+  int eye_lane = other_lane(b, edge_lane);
+  for (int l = 0; l < dram::kLanes; l++) {
+    // write eye centers inside the sweep, CK/CA on index 0 at phase 0
+    double center = first + (l == edge_lane ? 16.5 : 36.5);
+    dram.lane[l].skew = dram::wrap(32.0 - center);
+    dram.lane[l].rd_center =
+        dram::wrap(first + (l == eye_lane ? 88.5 : 24.5));
+  }
+  b.info("sweep %d+48: lane %d edge at %d, lane %d read eye at %d", first,
+         edge_lane, (first + 113) % 128, eye_lane, (first + 88) % 128);
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  env.train.check(env.train.wait_done());
+  expect_sticky_bits(env, PMR_STK_RETRY, PMR_STK_FALLBACK, "partial sweep");
+  expect_watchdogs(env, 0, "partial sweep");
+  expect_trained(env, 0xF, "partial sweep");
+
+  // tables at 32 samples
+  env.train.sample_log2 = 5;
+  cfg.sweep.first = 0;
+  cfg.sweep.count = 128;
+  dram.randomize(20, 36, 20, 36);
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  env.train.check(env.train.wait_done());
+  uint32_t valid = b.apb_read(PMR_TABLE_VALID);
+  uint32_t gap = b.apb_read(PMR_FAIL_GAP);
+  if (valid != PMR_PI_MASK || gap != 0)
+    env.fail("tables at twice the samples: TABLE_VALID 0x%04x FAIL_GAP "
+             "0x%04x",
+             valid, gap);
+  expect_sticky_bits(env, PMR_STK_RETRY | PMR_STK_TABLE_FAIL,
+                     PMR_STK_FALLBACK, "tables");
+  if (b.apb_read(PMR_PI_FALLBACK) != 0) env.fail("PI_FALLBACK set");
+  return env.finish();
+}
+
+// Every attempt fails: a stuck sampler bit fails both eyes of one lane in
+// the boot, and an interpolator whose curve spans 125 steps fails its table
+// at every sample count. The other lanes then track on.
+PMR_TEST(fallback) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  env.irq_en = PMR_STK_FALLBACK;
+  env.train.dram.randomize(20, 36, 20, 36);
+  int lane = int(b.rng() % dram::kLanes);
+  LaneFault f = random_stuck(b, lane, int(b.rng() & 1));
+  apply(env, f);
+  int short_pi = int(b.rng() % PiBank::kPiNum);
+  std::vector<double> curve(128);
+  for (int c = 0; c < 128; c++) curve[c] = c * 125.0 / 128.0;
+  env.train.bank.set_phase_table(short_pi, curve);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    env.train.cfg.start[pi] = int(b.rng() % 128);
+  b.info("pi %d spans 125 steps", short_pi);
+
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  env.train.check(env.train.wait_done());
+  expect_sticky_bits(env,
+                     PMR_STK_RETRY | PMR_STK_FALLBACK | PMR_STK_EYE_FAIL |
+                         PMR_STK_TABLE_FAIL,
+                     0, "boot");
+  if (!b.top->irq) env.fail("irq low with FALLBACK enabled");
+  uint32_t want_pi = (1u << dram::pi_rdqs(lane)) | (1u << dram::pi_wdq(lane)) |
+                     (1u << short_pi);
+  uint32_t pi_fallback = b.apb_read(PMR_PI_FALLBACK);
+  if (pi_fallback != want_pi)
+    env.fail("PI_FALLBACK 0x%04x, expected 0x%04x", pi_fallback, want_pi);
+  if (b.apb_read(PMR_LANE_FALLBACK) != 1u << lane)
+    env.fail("LANE_FALLBACK 0x%x, expected lane %d",
+             b.apb_read(PMR_LANE_FALLBACK), lane);
+  uint32_t valid = b.apb_read(PMR_TABLE_VALID);
+  if (valid != (PMR_PI_MASK & ~(1u << short_pi)))
+    env.fail("TABLE_VALID 0x%04x, pi %d alone should fail", valid, short_pi);
+  if (!(b.apb_read(PMR_FAIL_SPAN) >> short_pi & 1u))
+    env.fail("FAIL_SPAN of pi %d clear", short_pi);
+  // CK/CA is moved by START alone
+  uint32_t ck = b.apb_read(PMR_CODE(dram::kPiCkca));
+  int ck_start = env.train.cfg.start[dram::kPiCkca];
+  if (short_pi == dram::kPiCkca && int(PMR_CODE_RAW(ck)) != ck_start)
+    env.fail("CK/CA on raw code %d, start code %d as a raw code",
+             PMR_CODE_RAW(ck), ck_start);
+
+  // read DQS falls back to its start code, write DQ to its leveled code
+  int rdqs = dram::pi_rdqs(lane);
+  int wdq = dram::pi_wdq(lane);
+  int leveled = (env.train.seen[lane].edge + 32) % 128;
+  if (!env.train.seen[lane].wl_ok) env.fail("lane %d failed leveling", lane);
+  if (env.working(rdqs) != env.train.cfg.start[rdqs])
+    env.fail("pi %d on index %d, last-good %d", rdqs, env.working(rdqs),
+             env.train.cfg.start[rdqs]);
+  if (env.working(wdq) != leveled)
+    env.fail("pi %d on index %d, last-good %d", wdq, env.working(wdq),
+             leveled);
+  env.check_parked(lane, "boot");
+  unsigned others = 0xFu & ~(1u << lane);
+  expect_trained(env, others, "boot");
+
+  // the other lanes track on, the fallen-back lane stays where it is
+  env.start_mission();
+  for (int l = 0; l < dram::kLanes; l++)
+    if (others >> l & 1u) env.drift.rate[l] = kDriftStepsPerCycle;
+  env.mark_isolation(~others & 0xFu);
+  uint64_t parked = b.clk_cycles;
+  env.wait_windows(kLatchWindows);
+  for (int k = 0; k < 3; k++)
+    if (unsigned n = env.codes.moves(lane_pi(lane, k), parked, b.clk_cycles))
+      env.fail("pi %d of the fallen-back lane moved %u times",
+               lane_pi(lane, k), n);
+  Poll p = env.poll();
+  if (PMR_LANE_TRACKED(p.lane_state, lane) ||
+      PMR_LANE_RETRAINING(p.lane_state, lane))
+    env.fail("fallen-back lane %d: LANE_STATE 0x%04x", lane, p.lane_state);
+  env.check_isolation("with one lane fallen back");
+  return env.finish();
+}
+
+// rst_n alone in a retrain slice outside its MPR part, inside it, and in a
+// fallback walk of the boot, each followed by an APB access in the first
+// cycle after the reset and a boot that must pass
+PMR_TEST(fault_resets) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  CtrlModel &ctrl = env.train.ctrl;
+  Mission m(env);
+  m.start(0);
+  for (int run = 0; run < 3; run++) {
+    const char *names[3] = {"retrain", "MPR part of a retrain",
+                            "fallback walk"};
+    int lane = int(b.rng() % dram::kLanes);
+    LaneFault f = random_stuck(b, lane, int(b.rng() & 1));
+    b.info("run %d: rst_n in a %s", run, names[run]);
+    if (run < 2) {
+      if (!m.detect(f, "stuck bit")) break;
+      remove(env, f);
+      // a window with a slice, then the cut
+      bool cut = b.run_until(
+          [&] {
+            if (!env.windows.open() || ctrl.cmds.empty()) return false;
+            int op = ctrl.cmds.back().cmd & 0xF;
+            bool mpr = op == ctrl::kMprEnter || op == ctrl::kMprRead;
+            bool write_part = op == ctrl::kPatWrite;
+            return run == 1 ? mpr : write_part;
+          },
+          uint64_t(m.recovery_windows()) * 3 * env.interval);
+      if (!cut) env.fail("run %d: no %s seen", run, names[run]);
+    } else {
+      // leveling fails on the lane, so its write interpolators walk back
+      env.train.dram.lane[lane].feedback_stuck = 0;
+      for (int pi = 0; pi < PiBank::kPiNum; pi++)
+        env.train.cfg.start[pi] = int(b.rng() % 128);
+      env.trk_cfg &= ~PMR_TRK_TRACK_EN;
+      env.configure();
+      env.train.start_boot();
+      bool walking = b.run_until(
+          [&] {
+            return PMR_RECOV_STATE(b.apb_read(PMR_RECOV_STATUS)) ==
+                   PMR_RECOV_FALLBACK;
+          },
+          kBootTimeout);
+      if (!walking) env.fail("run %d: no fallback walk seen", run);
+      b.run_clk(b.rng() % 8);
+      env.train.dram.lane[lane].feedback_stuck = -1;
+    }
+
+    b.set_rst_n(false);
+    b.run_clk(3);
+    b.set_rst_n(true);
+    bool slverr = false;
+    uint32_t id = b.apb_read(PMR_ID, &slverr);
+    if (id != PMR_ID_VALUE || slverr)
+      env.fail("run %d: ID read 0x%08x (slverr %d) after rst_n", run, id,
+               slverr);
+    uint32_t status = b.apb_read(PMR_STATUS);
+    if (PMR_STATUS_STATE(status) != PMR_BOOT_IDLE || b.top->init_done)
+      env.fail("run %d: STATUS 0x%08x after rst_n", run, status);
+
+    // a clean boot from where the interpolators were left
+    env.windows.grant = true;
+    env.trk_cfg |= PMR_TRK_TRACK_EN;
+    env.configure();
+    env.train.start_boot();
+    env.train.check(env.train.wait_done());
+    expect_trained(env, 0xF, names[run]);
+    expect_sticky_bits(env, 0, PMR_STK_FALLBACK, names[run]);
+    m.ref = recov_ref::Supervisor(env.retry);
+    env.start_mission();
+    env.wait_windows(kSettleWindows);
+  }
+  return env.finish();
 }

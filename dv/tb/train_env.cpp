@@ -36,7 +36,7 @@ int TrainEnv::finish() {
 void TrainEnv::configure() {
   Bench &b = bench;
   b.apb_write(PMR_CAL_CFG,
-              PMR_CAL_SAMPLE_LOG2(kSampleLog2) | PMR_CAL_MONO_TOL(64));
+              PMR_CAL_SAMPLE_LOG2(sample_log2) | PMR_CAL_MONO_TOL(64));
   b.apb_write(PMR_RATIO_QMAX,
               PMR_RATIO_QMAX_F(qmax_long) | PMR_RATIO_QMAX_SHORT_F(8));
   b.apb_write(PMR_TRN_CFG, PMR_TRN_WL_VOTES(cfg.wl_votes) |
@@ -279,7 +279,7 @@ void TrainEnv::check(const BootFigures &figures) {
       "training %llu cycles (limit %llu), calibration %llu tone cycles "
       "at %u samples",
       (unsigned long long)figures.train_cycles, (unsigned long long)kTrainLimit,
-      (unsigned long long)figures.cal_tone_cycles, 1u << kSampleLog2);
+      (unsigned long long)figures.cal_tone_cycles, 1u << sample_log2);
   if (enforce_time && figures.train_cycles > kTrainLimit)
     fail("training took %llu cycles", (unsigned long long)figures.train_cycles);
 }

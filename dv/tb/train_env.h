@@ -56,6 +56,7 @@ class TrainEnv {
   std::vector<train_ref::Table> tables;
   bool enforce_time = true;
   unsigned qmax_long = kQmaxLong;
+  unsigned sample_log2 = kSampleLog2;
   train_ref::LaneResult seen[dram::kLanes];  // results of the last boot
   std::vector<std::string> messages;
   std::function<void(uint32_t)> on_state;  // called with every STATUS.STATE
