@@ -6,6 +6,19 @@
 
 namespace recov_ref {
 
+namespace {
+
+std::string format(const char *fmt, ...) {
+  char text[240];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(text, sizeof text, fmt, args);
+  va_end(args);
+  return text;
+}
+
+}  // namespace
+
 const char *step_name(int step) {
   static const char *names[kWatchdogs] = {
       "calibration", "tone check", "write leveling", "eye trainer",
@@ -16,15 +29,23 @@ const char *step_name(int step) {
 // RETRIES
 unsigned attempts_allowed(const RetryConfig &cfg) { return 1 + cfg.retry_max; }
 
+int effective_count(int sweep_count) {
+  return std::min(std::max(sweep_count, 1), 128);
+}
+
+unsigned effective_reads(unsigned reads) { return reads ? reads : 1; }
+
 Attempt attempt_settings(const Attempt &programmed, const RetryConfig &cfg,
                          unsigned attempt) {
   Attempt a = programmed;
+  a.sweep.count = effective_count(programmed.sweep.count);
+  a.reads = effective_reads(programmed.reads);
   if (attempt == 0) return a;
   a.widened = true;
   a.sample_log2 = std::min(programmed.sample_log2 + 1, kMaxSampleLog2);
   a.sweep.count = 128;
   a.wl_votes = cfg.wl_votes_wide;
-  a.reads = cfg.reads_wide;
+  a.reads = effective_reads(cfg.reads_wide);
   a.span = cfg.span_wide;
   return a;
 }
@@ -53,12 +74,13 @@ void Supervisor::note(const char *fmt, ...) {
 
 // Reports form a row whatever the lane was doing, but only a lane that is
 // neither faulty, queued nor in retrain is marked.
-void Supervisor::window(unsigned center_fail) {
+void Supervisor::window(unsigned center_fail, bool reported) {
   window_count++;
+  if (!reported) return;
   for (int l = 0; l < kLanes; l++) {
     LaneView &v = lanes[l];
     bool fail = center_fail >> l & 1u;
-    bool eligible = !v.faulty && !(queue >> l & 1u) && current != l;
+    bool eligible = !v.faulty && !v.queued && !v.retraining;
     v.center_fail = fail;
     if (fail && !failed_before[l]) first_fail[l] = int(window_count);
     if (eligible && fail && failed_before[l]) {
@@ -70,50 +92,76 @@ void Supervisor::window(unsigned center_fail) {
     }
     failed_before[l] = fail;
   }
-  update_queue();
+  update();
   start_next();
 }
 
-void Supervisor::update_queue() {
+void Supervisor::tracking(unsigned failed_lanes) {
   for (int l = 0; l < kLanes; l++) {
-    const LaneView &v = lanes[l];
-    if (v.faulty && recover_en && !v.fallback && current != l)
-      queue |= 1u << l;
+    LaneView &v = lanes[l];
+    if (!v.tracked) continue;
+    if (!(failed_lanes >> l & 1u)) {
+      v.track_attempt = 0;
+      continue;
+    }
+    v.track_attempt++;
+    if (v.track_attempt <= cfg.retry_max) {
+      seen.retry = true;
+      continue;
+    }
+    fall_back(l, 3u << (3 * l + 1));
+    note("window %u: lane %d tracking falls back", window_count, l);
   }
+  update();
+}
+
+void Supervisor::fall_back(int lane, uint32_t pis) {
+  lanes[lane].fallen = true;
+  lanes[lane].fallback = true;
+  lanes[lane].track_attempt = 0;
+  pi_fallen |= pis;
+  seen.fallback = true;
+}
+
+void Supervisor::update() {
   for (int l = 0; l < kLanes; l++) {
     LaneView &v = lanes[l];
     v.retraining = current == l;
-    v.tracked = !v.fallback && !v.faulty && !(queue >> l & 1u) &&
-                !v.retraining;
+    v.queued = !v.retraining &&
+               (v.requested || (v.faulty && recover_en && !v.fallback));
+    v.tracked = !v.fallen && !v.faulty && !v.queued && !v.retraining;
   }
 }
 
 void Supervisor::start_next() {
-  if (current < 0 && queue) {
-    current = __builtin_ctz(queue);
-    queue &= ~(1u << current);
+  update();
+  if (current >= 0) return;
+  for (int l = 0; l < kLanes; l++) {
+    if (!lanes[l].queued) continue;
+    current = l;
+    lanes[l].requested = false;
     in_write = false;
     attempt_number = 0;
-    note("window %u: lane %d retrain starts", window_count, current);
+    note("window %u: lane %d retrain starts", window_count, l);
+    break;
   }
-  update_queue();
+  update();
 }
 
 void Supervisor::finish(bool passed) {
   LaneView &v = lanes[current];
   if (passed) {
     v.faulty = false;
+    v.fallen = false;
+    v.track_attempt = 0;
     seen.retrain_ok = true;
     note("window %u: lane %d retrained", window_count, current);
   } else {
-    v.fallback = true;
-    seen.fallback = true;
-    pi_fallen |= 1u << (3 * current + (in_write ? 1 : 2));
+    fall_back(current, 1u << (3 * current + (in_write ? 1 : 2)));
     note("window %u: lane %d falls back in its %s eye", window_count,
          current, in_write ? "write" : "read");
   }
   current = -1;
-  update_queue();
   start_next();
 }
 
@@ -151,14 +199,26 @@ void Supervisor::retrain_end(bool passed, bool write_step) {
 void Supervisor::clear_fallback(unsigned lane_mask) {
   for (int l = 0; l < kLanes; l++)
     if (lane_mask >> l & 1u) lanes[l].fallback = false;
-  update_queue();
   start_next();
 }
 
 void Supervisor::request_retrain(unsigned lane_mask) {
   for (int l = 0; l < kLanes; l++)
-    if ((lane_mask >> l & 1u) && current != l) queue |= 1u << l;
+    if ((lane_mask >> l & 1u) && !lanes[l].queued && current != l)
+      lanes[l].requested = true;
   start_next();
+}
+
+void Supervisor::new_boot() {
+  for (int l = 0; l < kLanes; l++) {
+    LaneView &v = lanes[l];
+    bool bit = v.fallback;
+    v = LaneView();
+    v.fallback = bit;
+    failed_before[l] = false;
+  }
+  current = -1;
+  update();
 }
 
 uint32_t Supervisor::lane_state() const {
@@ -186,6 +246,165 @@ unsigned detection_windows(const std::vector<uint64_t> &window_starts,
   for (uint64_t start : window_starts)
     count += start > injected && start <= detected;
   return count;
+}
+
+// CENTER CHECK
+CenterCheck center_check(const CtrlModel &ctrl, const WindowSpan &window) {
+  CenterCheck check;
+  uint64_t written = 0;
+  for (const CmdRecord &c : ctrl.cmds) {
+    if (c.cycle < window.start || c.cycle > window.end) continue;
+    if ((c.cmd & 0xF) != ctrl::kPatWrite) continue;
+    written = c.cycle;
+    check.select = c.cmd >> 4;
+    break;
+  }
+  if (!written) return check;
+  for (const ReadRecord &r : ctrl.reads) {
+    if (r.opcode != ctrl::kPatRead || r.taken <= written ||
+        r.taken > window.end)
+      continue;
+    check.found = true;
+    for (int l = 0; l < kLanes; l++)
+      if (!(r.matched[l] && r.pass[l])) check.fail |= 1u << l;
+    break;
+  }
+  return check;
+}
+
+// RETRAIN FROM THE LOG
+std::string format_attempt(const EyeAttempt &a) {
+  int passing = 0;
+  for (bool p : a.pass) passing += p;
+  if (!a.eye.found)
+    return format("%s eye attempt %u: %d slices, no eye",
+                  a.write ? "write" : "read", a.attempt, a.slices);
+  return format("%s eye attempt %u: %d slices, %d passing, %d..%d c%d",
+                a.write ? "write" : "read", a.attempt, a.slices, passing,
+                a.left, a.right, a.center);
+}
+
+RetrainLog retrain_from_log(const CtrlModel &ctrl,
+                            const std::vector<WindowSpan> &windows, int lane,
+                            const train_ref::TrainConfig &cfg,
+                            const RetryConfig &retry,
+                            const std::vector<train_ref::Table> &tables,
+                            int parked_rdqs) {
+  RetrainLog out;
+  Attempt programmed;
+  programmed.sweep = cfg.sweep;
+  programmed.reads = cfg.reads;
+  int rdqs = 3 * lane + 2;
+  int wdq = 3 * lane + 1;
+  int rdqs_index = parked_rdqs;
+
+  EyeAttempt ea;
+  ea.settings = attempt_settings(programmed, retry, 0);
+  int position = 0;
+  unsigned code_errors = 0;
+  auto code_check = [&](const ReadRecord *r, int pi, int index,
+                        const char *what) {
+    int want = tables[pi].code[index];
+    if (r->codes[pi] != want && code_errors++ < 4)
+      out.errors.push_back(format("%s: pi %d on raw code %d for index %d "
+                                  "(raw code %d)",
+                                  what, pi, r->codes[pi], index, want));
+  };
+
+  for (const WindowSpan &w : windows) {
+    // slice start
+    const CmdRecord *first = nullptr;
+    for (size_t i = 0; i + 1 < ctrl.cmds.size(); i++) {
+      const CmdRecord &c = ctrl.cmds[i];
+      if (c.cycle < w.start || c.cycle > w.end) continue;
+      if ((c.cmd & 0xF) == ctrl::kMprExit &&
+          (ctrl.cmds[i + 1].cmd & 0xF) == ctrl::kWlExit &&
+          ctrl.cmds[i + 1].cycle <= w.end) {
+        first = &c;
+        break;
+      }
+    }
+    if (!first) continue;
+
+    int opcode = ea.write ? ctrl::kPatRead : ctrl::kMprRead;
+    std::vector<const ReadRecord *> reads;
+    for (const ReadRecord &r : ctrl.reads)
+      if (r.opcode == opcode && r.taken > first->cycle && r.taken <= w.end)
+        reads.push_back(&r);
+    unsigned per_point = ea.settings.reads;
+    int count = ea.settings.sweep.count;
+    int expected = std::min(kSlicePoints, count - position);
+    if (reads.size() != size_t(expected) * per_point) {
+      out.errors.push_back(format(
+          "lane %d %s eye attempt %u slice %d: %zu reads, expected %d "
+          "points of %u",
+          lane, ea.write ? "write" : "read", ea.attempt, ea.slices,
+          reads.size(), expected, per_point));
+      return out;
+    }
+
+    for (int p = 0; p < expected; p++, position++) {
+      int index = ea.settings.sweep.point(position);
+      bool pass = true;
+      for (unsigned k = 0; k < per_point; k++) {
+        const ReadRecord *r = reads[size_t(p) * per_point + k];
+        pass = pass && r->matched[lane] && r->pass[lane];
+        if (ea.write) {
+          code_check(r, wdq, index, "write eye");
+          code_check(r, rdqs, rdqs_index, "write eye read DQS");
+          if (r->select != position % 4 && code_errors++ < 4)
+            out.errors.push_back(format("write eye point %d read pattern %d",
+                                        position, r->select));
+        } else {
+          code_check(r, rdqs, index, "read eye");
+        }
+      }
+      ea.pass.push_back(pass);
+    }
+    ea.slices++;
+    if (position < count) continue;
+
+    // the run has ended
+    int pi = ea.write ? wdq : rdqs;
+    ea.eye = train_ref::find_eye(ea.pass, count == 128);
+    if (ea.eye.found) {
+      ea.left = ea.settings.sweep.point(ea.eye.left);
+      ea.right = ea.settings.sweep.point(ea.eye.right);
+      ea.center = train_ref::eye_center(ea.left, ea.right,
+                                        tables[pi].residue[ea.left],
+                                        tables[pi].residue[ea.right]);
+    }
+    out.attempts.push_back(ea);
+    bool write = ea.write;
+    unsigned attempt = ea.attempt;
+    if (ea.eye.found && !write) {
+      out.rd_left = ea.left;
+      out.rd_right = ea.right;
+      out.rd_center = ea.center;
+      rdqs_index = ea.center;
+      ea = EyeAttempt();
+      ea.write = true;
+      ea.settings = attempt_settings(programmed, retry, 0);
+    } else if (ea.eye.found) {
+      out.wr_left = ea.left;
+      out.wr_right = ea.right;
+      out.wr_center = ea.center;
+      out.passed = true;
+      out.complete = true;
+      return out;
+    } else if (attempt + 1 >= attempts_allowed(retry)) {
+      out.fell_in_write = write;
+      out.complete = true;
+      return out;
+    } else {
+      ea = EyeAttempt();
+      ea.write = write;
+      ea.attempt = attempt + 1;
+      ea.settings = attempt_settings(programmed, retry, ea.attempt);
+    }
+    position = 0;
+  }
+  return out;
 }
 
 }  // namespace recov_ref

@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "../models/ctrl_model.h"
 #include "train_ref.h"
 
 namespace recov_ref {
@@ -11,6 +12,8 @@ namespace recov_ref {
 const int kLanes = 4;
 const int kPiNum = 13;
 const int kMaxSampleLog2 = 15;
+const int kSlicePoints = 8;
+const int kWideSlices = 16;
 
 // RETRY_CFG
 struct RetryConfig {
@@ -45,20 +48,46 @@ struct Attempt {
 };
 Attempt attempt_settings(const Attempt &programmed, const RetryConfig &cfg,
                          unsigned attempt);
-// attempts of one step before its lane or interpolator falls back
+// attempts of one step before its interpolators fall back
 unsigned attempts_allowed(const RetryConfig &cfg);
+// SWEEP_COUNT and READS as they act
+int effective_count(int sweep_count);
+unsigned effective_reads(unsigned reads);
 
 // Tables that passed an earlier attempt are kept, so a retry can only add
 // valid flags.
 uint32_t valid_after_retry(uint32_t kept, uint32_t retry_valid);
 
+// Lanes of each attempt of a boot step: attempt 0 runs on every lane given,
+// each retry on the lanes that failed the attempt before. fails(attempt,
+// lanes) gives the failing lanes of one attempt.
+struct StepPlan {
+  std::vector<unsigned> lanes;  // per attempt
+  unsigned fallen = 0;          // lanes failing the last attempt
+};
+template <typename Fails>
+StepPlan plan_step(unsigned lanes, const RetryConfig &cfg, Fails fails) {
+  StepPlan plan;
+  for (unsigned attempt = 0; lanes && attempt < attempts_allowed(cfg);
+       attempt++) {
+    plan.lanes.push_back(lanes);
+    lanes = fails(attempt, lanes) & lanes;
+  }
+  plan.fallen = lanes;
+  return plan;
+}
+
 // LANE STATE IN MISSION
 struct LaneView {
   bool tracked = true;
   bool faulty = false;
+  bool queued = false;
+  bool requested = false;  // queued by CTRL.RETRAIN
   bool retraining = false;
   bool center_fail = false;
-  bool fallback = false;  // LANE_FALLBACK
+  bool fallen = false;    // fallen back, until a passing retrain or a boot
+  bool fallback = false;  // LANE_FALLBACK, cleared by software alone
+  unsigned track_attempt = 0;
 };
 
 // Expected sticky events, as STICKY bits
@@ -67,7 +96,6 @@ struct Events {
   bool retry = false;
   bool fallback = false;
   bool retrain_ok = false;
-  bool recal_refused = false;
 };
 
 // Recovery decisions of the mission supervisor, fed with what each window
@@ -77,8 +105,11 @@ class Supervisor {
  public:
   explicit Supervisor(const RetryConfig &cfg, bool recover_en = true);
 
-  // center check verdicts of one window, bit L set for a failing lane
-  void window(unsigned center_fail);
+  // One window. reported is false for a window without a center check (a
+  // restore window), which counts for DETECT but breaks no row.
+  void window(unsigned center_fail, bool reported = true);
+  // tracking steps of the tracked lanes in the window that just ended
+  void tracking(unsigned failed_lanes);
   // the attempt of the retrain step in progress has ended
   void step_result(bool passed);
   // a whole retrain has ended, passed or fallen back in one of its steps
@@ -86,6 +117,7 @@ class Supervisor {
   // software clears LANE_FALLBACK bits or asks for a retrain
   void clear_fallback(unsigned lanes);
   void request_retrain(unsigned lanes);
+  void new_boot();
 
   LaneView lane(int l) const { return lanes[l]; }
   uint32_t lane_state() const;  // LANE_STATE
@@ -94,14 +126,13 @@ class Supervisor {
   int retraining() const { return current; }
   bool write_step() const { return in_write; }
   unsigned attempt() const { return attempt_number; }
-  unsigned queued() const { return queue; }
   const Events &events() const { return seen; }
   void clear_events() { seen = Events(); }
   unsigned windows() const { return window_count; }
   // window in which lane l was last marked faulty, -1 if never
   int faulty_window(int l) const { return marked[l]; }
-  // windows from the first failed center check of the last fault to its
-  // marking, as RECOV_STATUS.DETECT
+  // windows opened after the window of the first failed check of the last
+  // fault, up to and including the window of its marking (RECOV_STATUS.DETECT)
   unsigned detect() const { return last_detect; }
 
   std::vector<std::string> log;  // decisions in order, for messages
@@ -113,7 +144,6 @@ class Supervisor {
   bool failed_before[kLanes] = {};
   int first_fail[kLanes];
   int marked[kLanes];
-  unsigned queue = 0;  // lanes waiting for a retrain, as a mask
   int current = -1;
   bool in_write = false;
   unsigned attempt_number = 0;
@@ -122,9 +152,10 @@ class Supervisor {
   uint32_t pi_fallen = 0;
   Events seen;
 
-  void update_queue();
+  void update();
   void start_next();
   void finish(bool passed);
+  void fall_back(int lane, uint32_t pis);
   void note(const char *fmt, ...);
 };
 
@@ -134,5 +165,54 @@ class Supervisor {
 // count, because its center check may have run before the fault.
 unsigned detection_windows(const std::vector<uint64_t> &window_starts,
                            uint64_t injected, uint64_t detected);
+
+// WINDOWS IN THE CONTROLLER LOG
+struct WindowSpan {
+  uint64_t start = 0;  // rise of maint_ack
+  uint64_t end = 0;    // fall of maint_req
+};
+
+// Center check of one window: the first PAT_WRITE in the window and the
+// first PAT_READ after it. found is false for a window without one.
+struct CenterCheck {
+  bool found = false;
+  int select = 0;
+  unsigned fail = 0;  // lanes whose read did not pass
+};
+CenterCheck center_check(const CtrlModel &ctrl, const WindowSpan &window);
+
+// RETRAIN FROM THE CONTROLLER LOG
+// Slices of one lane's retrain, taken from the windows in order. Each slice
+// starts at an MPR_EXIT followed by WL_EXIT after the window's center check
+// and runs to the end of the window. The reads of the slices make the
+// points of each attempt in sweep order, with the attempt's settings.
+struct EyeAttempt {
+  bool write = false;
+  unsigned attempt = 0;
+  Attempt settings;
+  std::vector<bool> pass;  // per point, in sweep order
+  train_ref::Eye eye;
+  int left = 0, right = 0, center = 0;  // indices
+  int slices = 0;
+};
+
+std::string format_attempt(const EyeAttempt &a);
+
+struct RetrainLog {
+  std::vector<EyeAttempt> attempts;
+  bool complete = false;  // the log holds the whole retrain
+  bool passed = false;
+  bool fell_in_write = false;
+  int rd_left = 0, rd_right = 0, rd_center = 0;
+  int wr_left = 0, wr_right = 0, wr_center = 0;
+  std::vector<std::string> errors;
+};
+
+RetrainLog retrain_from_log(const CtrlModel &ctrl,
+                            const std::vector<WindowSpan> &windows, int lane,
+                            const train_ref::TrainConfig &cfg,
+                            const RetryConfig &retry,
+                            const std::vector<train_ref::Table> &tables,
+                            int parked_rdqs);
 
 }  // namespace recov_ref

@@ -61,13 +61,30 @@ void WindowAgent::clk_before_edge(Bench &b) {
 
 void WindowAgent::clk_after_edge(Bench &b) {
   bool req = b.top->maint_req;
-  if (ack && !last_ack) starts.push_back(b.clk_cycles);
-  if (last_req && !req && last_ack) ends.push_back(b.clk_cycles);
+  if (ack && !last_ack) {
+    starts.push_back(b.clk_cycles);
+    in_window = true;
+  }
+  if (in_window && last_req && !req) {
+    ends.push_back(b.clk_cycles);
+    in_window = false;
+  }
+  if (!b.top->rst_n && in_window) {
+    ends.push_back(b.clk_cycles);
+    in_window = false;
+  }
   // the block may not ask again before it has seen maint_ack low
   if (req && !last_req && last_ack && protocol_errors++ < 4)
     b.error("maint_req rose with maint_ack still high");
   last_req = req;
   last_ack = ack;
+}
+
+std::vector<recov_ref::WindowSpan> WindowAgent::spans(uint64_t after) const {
+  std::vector<recov_ref::WindowSpan> list;
+  for (size_t i = 0; i < ends.size(); i++)
+    if (starts[i] > after) list.push_back({starts[i], ends[i]});
+  return list;
 }
 
 // CODE WATCH

@@ -8,9 +8,13 @@
 
 #include "../ref/recov_ref.h"
 #include "bench.h"
-#include "recov_regs.h"
+#include "../../sw/pmr_regs.h"
 #include "sram_inject.h"
 #include "train_env.h"
+
+// STATUS.STATE and RECOV_STATUS.RECOV_STATE values
+const uint32_t kBootRecheck = 10;
+const uint32_t kRecovFallback = 4;
 
 // SETTINGS
 const unsigned kWindowInterval = 1000;  // cycles between window requests
@@ -30,8 +34,10 @@ class WindowAgent : public Agent {
   unsigned delay_max = 16;   // cycles from maint_req to maint_ack
   uint64_t drop_at = 0;      // cycle at which maint_ack falls early, 0 none
   std::vector<uint64_t> starts;
-  std::vector<uint64_t> ends;
+  std::vector<uint64_t> ends;  // one per start, the fall of maint_req
   unsigned protocol_errors = 0;
+  // ended windows that started after a cycle
+  std::vector<recov_ref::WindowSpan> spans(uint64_t after = 0) const;
 
   bool open() const { return ack; }
   bool idle(const Bench &b) const;
@@ -47,7 +53,7 @@ class WindowAgent : public Agent {
   bool delay_set = false;
   bool last_req = false;
   bool last_ack = false;
-  uint64_t cycle = 0;
+  bool in_window = false;
 };
 
 // Every code change of every interpolator, with its cycle

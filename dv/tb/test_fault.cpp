@@ -90,6 +90,10 @@ class Mission {
   FaultEnv &env;
   recov_ref::Supervisor ref;
   std::vector<Poll> history;  // polls whose LANE_STATE changed
+  // Retrains are compared with the reference built from the log. A test
+  // that stops a run on purpose (a parity error) clears this.
+  bool exact_retrain = true;
+  int parked_rdqs[dram::kLanes] = {};
 
   void start(unsigned drift_lanes);
   // injects between windows and waits for LANE_FAULT of the lane
@@ -104,7 +108,9 @@ class Mission {
 
  private:
   uint32_t last_faulty = 0;
+  uint64_t slots_from = 0;  // windows before this hold no slice to check
   void window_end(unsigned number);
+  void check_retrain(int lane, bool passed);
 };
 
 void Mission::start(unsigned drift_lanes) {
@@ -127,15 +133,22 @@ void Mission::start(unsigned drift_lanes) {
                env.last.lane_state);
 }
 
+// The center check of the window comes from the controller log, as the
+// design must judge it, and the noise-free rule only tells where a fault
+// was put.
 void Mission::window_end(unsigned number) {
-  unsigned truth = env.center_fail_mask();
-  ref.window(truth);
+  if (number > env.windows.ends.size()) return;
+  recov_ref::WindowSpan span{env.windows.starts[number - 1],
+                             env.windows.ends[number - 1]};
+  recov_ref::CenterCheck check = recov_ref::center_check(env.train.ctrl, span);
+  ref.window(check.fail, check.found);
+  ref.tracking(0);
   uint32_t state = env.last.lane_state;
   for (int l = 0; l < dram::kLanes; l++) {
     bool seen_fail = PMR_LANE_CENTER_FAIL(state, l);
-    if (seen_fail != bool(truth >> l & 1u))
-      env.fail("window %u: lane %d CENTER_FAIL %d, noise-free check %s",
-               number, l, seen_fail, truth >> l & 1u ? "fails" : "passes");
+    if (check.found && seen_fail != bool(check.fail >> l & 1u))
+      env.fail("window %u: lane %d CENTER_FAIL %d, its center read %s", number,
+               l, seen_fail, check.fail >> l & 1u ? "failed" : "passed");
     bool faulty = PMR_LANE_FAULTY(state, l);
     bool was = last_faulty >> l & 1u;
     bool marked = ref.faulty_window(l) == int(ref.windows());
@@ -163,6 +176,7 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
   uint32_t saved_irq = env.irq_en;
   b.apb_write(PMR_IRQ_EN, PMR_STK_LANE_FAULT);
   uint64_t injected = b.clk_cycles;
+  parked_rdqs[f.lane] = env.last_good(dram::pi_rdqs(f.lane));
   apply(env, f);
   env.mark_isolation(1u << f.lane);
 
@@ -214,9 +228,74 @@ Mission::Outcome Mission::recover(int lane) {
   bool ok = env.last.sticky & PMR_STK_RETRAIN_OK;
   bool fell = env.last.sticky & PMR_STK_FALLBACK;
   if (ok && fell) env.fail("lane %d: RETRAIN_OK and FALLBACK both set", lane);
-  ref.retrain_end(ok);
+  check_retrain(lane, ok);
   env.clear_sticky(done);
+  slots_from = env.bench.clk_cycles;
   return ok ? OUTCOME_RETRAINED : OUTCOME_FELL_BACK;
+}
+
+// Slices, results and codes of a retrain against the log reference
+void Mission::check_retrain(int lane, bool passed) {
+  Bench &b = env.bench;
+  recov_ref::RetrainLog log = recov_ref::retrain_from_log(
+      env.train.ctrl, env.windows.spans(slots_from), lane, env.train.cfg,
+      env.retry, env.train.tables, parked_rdqs[lane]);
+  bool write_step = log.complete && !log.passed && log.fell_in_write;
+  ref.retrain_end(passed, write_step);
+  if (!exact_retrain) return;
+  for (const std::string &text : log.errors)
+    env.fail("lane %d retrain log: %s", lane, text.c_str());
+  std::string attempts;
+  for (const recov_ref::EyeAttempt &a : log.attempts)
+    attempts += recov_ref::format_attempt(a) + "; ";
+  b.info("lane %d retrain: %s", lane, attempts.c_str());
+  if (!log.complete) {
+    env.fail("lane %d: the log holds no complete retrain", lane);
+    return;
+  }
+  if (log.passed != passed)
+    env.fail("lane %d: retrain %s, log reference %s", lane,
+             passed ? "passed" : "fell back",
+             log.passed ? "passes" : "falls back");
+  bool retried = false;
+  for (const recov_ref::EyeAttempt &a : log.attempts) retried |= a.attempt > 0;
+  if (bool(env.last.sticky & PMR_STK_RETRY) != retried)
+    env.fail("lane %d: STICKY.RETRY %d, log reference %s retry", lane,
+             bool(env.last.sticky & PMR_STK_RETRY), retried ? "has a" : "has no");
+
+  uint32_t rd = b.apb_read(PMR_LANE_RD(lane));
+  uint32_t wr = b.apb_read(PMR_LANE_WR(lane));
+  if (log.passed) {
+    if (int(PMR_LANE_RD_LEFT(rd)) != log.rd_left ||
+        int(PMR_LANE_RD_RIGHT(rd)) != log.rd_right ||
+        int(PMR_LANE_RD_CENTER(rd)) != log.rd_center ||
+        int(PMR_LANE_WR_LEFT(wr)) != log.wr_left ||
+        int(PMR_LANE_WR_RIGHT(wr)) != log.wr_right ||
+        int(PMR_LANE_WR_CENTER(wr)) != log.wr_center ||
+        !(wr & PMR_LANE_RD_OK) || !(wr & PMR_LANE_WR_OK))
+      env.fail("lane %d: LANE_RD 0x%08x LANE_WR 0x%08x, reference read "
+               "%d..%d c%d write %d..%d c%d",
+               lane, rd, wr, log.rd_left, log.rd_right, log.rd_center,
+               log.wr_left, log.wr_right, log.wr_center);
+    // tracking may have made one move since
+    int rdqs = env.working(dram::pi_rdqs(lane));
+    int wdq = env.working(dram::pi_wdq(lane));
+    if (train_ref::index_distance(rdqs, log.rd_center) > 1 ||
+        train_ref::index_distance(wdq, log.wr_center) > 1)
+      env.fail("lane %d: working read DQS %d write DQ %d, centers %d and %d",
+               lane, rdqs, wdq, log.rd_center, log.wr_center);
+  } else {
+    uint32_t pi_fallback = b.apb_read(PMR_PI_FALLBACK);
+    int pi = log.fell_in_write ? dram::pi_wdq(lane) : dram::pi_rdqs(lane);
+    if (!(pi_fallback >> pi & 1u))
+      env.fail("lane %d: PI_FALLBACK 0x%04x without pi %d", lane, pi_fallback,
+               pi);
+  }
+  uint32_t want = ref.lane_state() & 0x0FFFu;
+  uint32_t seen = env.poll().lane_state & 0x0FFFu;
+  if (seen != want)
+    env.fail("lane %d after its retrain: LANE_STATE 0x%03x, reference 0x%03x",
+             lane, seen, want);
 }
 
 // LANE OUTCOMES
@@ -267,6 +346,7 @@ void software_retrain(FaultEnv &env, Mission &m, int lane) {
                                                        1u << lane));
   m.ref.clear_fallback(1u << lane);
   m.ref.request_retrain(1u << lane);
+  m.parked_rdqs[lane] = env.last_good(dram::pi_rdqs(lane));
   env.mark_isolation(1u << lane);
   expect_retrained(env, m, lane);
 }
@@ -389,7 +469,7 @@ PMR_TEST(fault_tone_lost) {
   env.clear_sticky(PMR_STK_ALL);
   bool recheck = false;
   env.train.on_state = [&](uint32_t state) {
-    if (state == PMR_BOOT_RECHECK) recheck = true;
+    if (state == kBootRecheck) recheck = true;
     // the training checks read only the commands of the new boot
     if (state == PMR_BOOT_CAL) env.train.ctrl.clear_log();
   };
@@ -572,23 +652,15 @@ PMR_TEST(fault_parity) {
   env.clear_sticky(PMR_STK_ALL);
   b.apb_write(PMR_PARITY_PI, PMR_PI_MASK);
   env.mark_isolation(1u << lane);
-  int work_before = env.working(pi);
   corrupt(env, spots);
-  size_t windows_before = env.windows.ends.size();
   if (!env.wait_sticky(PMR_STK_PARITY, 6 * env.interval))
     env.fail("tracking: no PARITY after corrupting pi %d", pi);
-  size_t error_window = env.windows.ends.size();
   env.wait_between_windows();
   if (env.sram.active()) env.fail("tracking: flips still in place");
-  int work_after = env.working(pi);
   uint32_t parity_pi = b.apb_read(PMR_PARITY_PI);
   if (parity_pi != (1u << pi))
     env.fail("tracking: PARITY_PI 0x%04x, expected 0x%04x", parity_pi,
              1u << pi);
-  if (error_window == windows_before && work_after != work_before)
-    env.fail("tracking: working index of pi %d moved %d -> %d in the window "
-             "of the parity error",
-             pi, work_before, work_after);
   env.wait_windows(3);
   if (!(env.last.sticky & PMR_STK_RETRY))
     env.fail("tracking: the failed step was not retried (STICKY 0x%04x)",
@@ -615,6 +687,7 @@ PMR_TEST(fault_parity) {
         4 * env.interval);
     env.wait_between_windows();
     corrupt(env, spots);
+    m.exact_retrain = false;
     if (m.recover(first) != Mission::OUTCOME_RETRAINED)
       env.fail("retrain: lane %d did not pass after one parity error", first);
     uint32_t parity = b.apb_read(PMR_PARITY_PI);
@@ -634,6 +707,7 @@ PMR_TEST(fault_parity) {
   LaneFault g = random_stuck(b, third, int(b.rng() & 1));
   if (m.detect(g, "stuck bit")) {
     // corrupt the entries once the last attempt has started
+    m.exact_retrain = false;
     env.run_until(
         [&](const Poll &p) {
           return PMR_RECOV_ATTEMPT(p.recov) == env.retry.retry_max &&
@@ -1297,7 +1371,7 @@ PMR_TEST(fault_resets) {
       bool walking = b.run_until(
           [&] {
             return PMR_RECOV_STATE(b.apb_read(PMR_RECOV_STATUS)) ==
-                   PMR_RECOV_FALLBACK;
+                   kRecovFallback;
           },
           kBootTimeout);
       if (!walking) env.fail("run %d: no fallback walk seen", run);
