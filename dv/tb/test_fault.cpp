@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -852,6 +853,88 @@ PMR_TEST(recov_rules) {
   expect("reads", wide.reads, 8);
   expect("span", wide.span, 4);
   expect("attempts", recov_ref::attempts_allowed(cfg), 4);
+
+  // a retrain rebuilt from a log written by hand: a sweep of 16 points from
+  // index 10 with two reads a point, so each eye takes two slices
+  PiBank bank(bench, 1);
+  DramModel dram(bench, bank, 1);
+  CtrlModel log(bench, dram, CtrlConfig(), 1);
+  std::vector<recov_ref::WindowSpan> spans;
+  std::vector<train_ref::Table> tables(PiBank::kPiNum);
+  train_ref::TrainConfig train;
+  train.sweep.first = 10;
+  train.sweep.count = 16;
+  train.reads = 2;
+  const int lane = 1;
+  uint64_t cycle = 100;
+  int write_position = 0;
+  auto add_cmd = [&](int op, int select) {
+    log.cmds.push_back({++cycle, uint8_t(op | select << 4)});
+  };
+  auto add_read = [&](int op, int select, bool pass, int rdqs, int wdq) {
+    add_cmd(op, 0);
+    ReadRecord r;
+    r.opcode = op;
+    r.select = select;
+    r.taken = cycle;
+    for (int l = 0; l < 4; l++) {
+      r.retired[l] = r.matched[l] = true;
+      r.pass[l] = l != lane || pass;
+    }
+    r.codes[3 * lane + 2] = rdqs;
+    r.codes[3 * lane + 1] = wdq;
+    log.reads.push_back(r);
+  };
+  // a window with its center check and one slice of points
+  auto add_window = [&](bool write, int from, int points, int rdqs,
+                        const std::function<bool(int)> &passes) {
+    recov_ref::WindowSpan span;
+    span.start = ++cycle;
+    add_cmd(ctrl::kPatWrite, 2);
+    add_read(ctrl::kPatRead, 2, true, rdqs, 0);
+    add_cmd(ctrl::kMprExit, 0);
+    add_cmd(ctrl::kWlExit, 0);
+    if (!write) add_cmd(ctrl::kMprEnter, 0);
+    for (int p = from; p < from + points; p++) {
+      int index = (10 + p) % 128;
+      if (write) add_cmd(ctrl::kPatWrite, write_position % 4);
+      for (int k = 0; k < 2; k++) {
+        if (write)
+          add_read(ctrl::kPatRead, write_position % 4, passes(index), rdqs,
+                   index);
+        else
+          add_read(ctrl::kMprRead, 0, passes(index), index, 0);
+      }
+      write_position += write;
+    }
+    if (!write) add_cmd(ctrl::kMprExit, 0);
+    span.end = ++cycle;
+    spans.push_back(span);
+  };
+  auto read_pass = [](int index) { return index >= 13 && index <= 17; };
+  auto write_pass = [](int index) { return index >= 12; };
+  add_window(false, 0, 8, 40, read_pass);
+  add_window(false, 8, 8, 40, read_pass);
+  add_window(true, 0, 8, 15, write_pass);
+  add_window(true, 8, 8, 15, write_pass);
+  recov_ref::RetrainLog rebuilt =
+      recov_ref::retrain_from_log(log, spans, lane, train, cfg, tables, 40);
+  for (const std::string &text : rebuilt.errors)
+    bench.error("hand log: %s", text.c_str());
+  expect("hand log complete", rebuilt.complete, 1);
+  expect("hand log passes", rebuilt.passed, 1);
+  expect("read left", rebuilt.rd_left, 13);
+  expect("read right", rebuilt.rd_right, 17);
+  expect("read center, half down", rebuilt.rd_center, 15);
+  expect("write left", rebuilt.wr_left, 12);
+  expect("write right", rebuilt.wr_right, 25);
+  expect("write center", rebuilt.wr_center, 19);
+  expect("two steps", long(rebuilt.attempts.size()), 2);
+  expect("two slices a step", rebuilt.attempts[0].slices, 2);
+  recov_ref::CenterCheck check = recov_ref::center_check(log, spans[0]);
+  expect("center check found", check.found, 1);
+  expect("center check passes", check.fail, 0);
+  expect("center check pattern", check.select, 2);
 
   // detection latency
   std::vector<uint64_t> starts = {1000, 2000, 3000, 4000};
