@@ -222,11 +222,21 @@ Poll FaultEnv::poll() {
   return p;
 }
 
+// The next window can open a few cycles after the last one ends, so a
+// window end is polled at once, before its successor can change LANE_STATE.
+void FaultEnv::step_to_poll() {
+  size_t ended = windows.ends.size();
+  for (unsigned n = 0; n < kPollCycles; n++) {
+    bench.run_clk(1);
+    if (windows.ends.size() != ended) return;
+  }
+}
+
 void FaultEnv::run(uint64_t cycles) {
   uint64_t target = bench.clk_cycles + cycles;
   while (bench.clk_cycles < target) {
     poll();
-    bench.run_clk(kPollCycles);
+    step_to_poll();
   }
 }
 
@@ -235,7 +245,7 @@ bool FaultEnv::run_until(const std::function<bool(const Poll &)> &done,
   uint64_t limit = bench.clk_cycles + max_cycles;
   while (bench.clk_cycles < limit) {
     if (done(poll())) return true;
-    bench.run_clk(kPollCycles);
+    step_to_poll();
   }
   return false;
 }

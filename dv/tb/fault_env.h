@@ -184,6 +184,7 @@ class FaultEnv {
   std::map<std::string, unsigned> worst_latency;
 
  private:
+  void step_to_poll();
   std::vector<std::string> messages;
   unsigned isolated_lanes = 0;
   uint64_t isolation_cycle = 0;

@@ -229,9 +229,12 @@ Mission::Outcome Mission::recover(int lane) {
   bool ok = env.last.sticky & PMR_STK_RETRAIN_OK;
   bool fell = env.last.sticky & PMR_STK_FALLBACK;
   if (ok && fell) env.fail("lane %d: RETRAIN_OK and FALLBACK both set", lane);
+  // the window of the last slice ends before the log is read
+  env.wait_between_windows();
+  env.poll();
   check_retrain(lane, ok);
   env.clear_sticky(done);
-  slots_from = env.bench.clk_cycles;
+  if (!env.windows.ends.empty()) slots_from = env.windows.ends.back();
   return ok ? OUTCOME_RETRAINED : OUTCOME_FELL_BACK;
 }
 
@@ -476,6 +479,7 @@ PMR_TEST(fault_tone_lost) {
   };
   b.apb_write(PMR_CTRL, PMR_CTRL_BOOT | PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN |
                             PMR_CTRL_WREYE_EN);
+  m.ref.new_boot();
   env.train.check(env.train.wait_done());
   env.train.on_state = nullptr;
   if (!recheck) env.fail("STATUS never showed RECHECK");
