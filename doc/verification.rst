@@ -52,7 +52,10 @@ Models
    * - training reference
      - votes, leveling edge, eyes, centers and write DQ from the
        controller's log of commands and bursts (exact) and from the
-       noise-free DRAM rule (within the noise band)
+       noise-free DRAM rule (within the noise band), run by run: the first
+       attempt on every lane, each retry on the lanes that failed before
+       with the widened sweep, votes and reads, and a run cut short taken
+       as failed on all its lanes
    * - table SRAM
      - the macro's behaviour, plus read and write counts per word, so that a
        test can flip a stored bit for a given number of reads, until it

@@ -25,54 +25,6 @@ std::string format(const char *fmt, ...) {
   return text;
 }
 
-// Fill the read and write eye fields of a lane from its pass vectors.
-void finish_eyes(const TrainConfig &cfg, const std::vector<Table> &tables,
-                 int l, Prediction &p, bool with_write) {
-  LaneResult &r = p.lane[l];
-  const Sweep &s = cfg.sweep;
-  int rdqs = dram::pi_rdqs(l);
-  int wdq = dram::pi_wdq(l);
-  if (cfg.rd_en) {
-    Eye eye = find_eye(p.rd_pass[l], s.full());
-    r.rd_ok = eye.found;
-    if (eye.found) {
-      r.rd_left = s.point(eye.left);
-      r.rd_right = s.point(eye.right);
-      r.rd_center =
-          eye_center(r.rd_left, r.rd_right, tables[rdqs].residue[r.rd_left],
-                     tables[rdqs].residue[r.rd_right]);
-      r.final_index[2] = r.rd_center;
-    }
-  }
-  if (cfg.wr_en && with_write) {
-    Eye eye = find_eye(p.wr_pass[l], s.full());
-    r.wr_ok = eye.found;
-    if (eye.found) {
-      r.wr_left = s.point(eye.left);
-      r.wr_right = s.point(eye.right);
-      r.wr_center =
-          eye_center(r.wr_left, r.wr_right, tables[wdq].residue[r.wr_left],
-                     tables[wdq].residue[r.wr_right]);
-      r.final_index[1] = r.wr_center;
-    }
-  }
-}
-
-void start_lane(const TrainConfig &cfg, int l, LaneResult &r) {
-  for (int k = 0; k < 3; k++) r.final_index[k] = cfg.start[3 * l + k];
-}
-
-void finish_leveling(const TrainConfig &cfg, int l, Prediction &p) {
-  LaneResult &r = p.lane[l];
-  int position = wl_edge(p.votes[l], cfg.wl_confirm, cfg.sweep.full());
-  r.wl_ok = position >= 0;
-  if (r.wl_ok) {
-    r.edge = cfg.sweep.point(position);
-    r.final_index[0] = r.edge;
-    r.final_index[1] = mod128(r.edge + 32);
-  }
-}
-
 }  // namespace
 
 Table::Table() {
@@ -142,36 +94,121 @@ int eye_center(int left, int right, int res_left, int res_right) {
   return mod128((c + 256) >> 9);
 }
 
+
+RunSettings run_settings(const TrainConfig &cfg, int stage, unsigned attempt) {
+  RunSettings r;
+  r.sweep.first = cfg.sweep.first;
+  r.sweep.count = std::min(std::max(cfg.sweep.count, 1), 128);
+  unsigned reads = cfg.reads ? cfg.reads : 1;
+  r.per_point = stage == STAGE_WL ? cfg.wl_votes : reads;
+  if (attempt == 0) return r;
+  r.sweep.count = 128;
+  unsigned wide_reads = cfg.reads_wide ? cfg.reads_wide : 1;
+  r.per_point = stage == STAGE_WL ? cfg.wl_votes_wide : wide_reads;
+  return r;
+}
+
+namespace {
+
+void start_lane(const TrainConfig &cfg, int l, LaneResult &r) {
+  for (int k = 0; k < 3; k++) r.final_index[k] = cfg.start[3 * l + k];
+  for (int stage = 0; stage < kStages; stage++) r.sweep[stage] = cfg.sweep;
+}
+
+// Leveling result of one lane from its votes; false when no edge
+bool level_lane(const TrainConfig &cfg, const Sweep &sweep,
+                const std::vector<int> &votes, LaneResult &r) {
+  int position = wl_edge(votes, cfg.wl_confirm, sweep.full());
+  r.sweep[STAGE_WL] = sweep;
+  r.wl_ok = position >= 0;
+  r.edge = 0;
+  if (!r.wl_ok) return false;
+  r.edge = sweep.point(position);
+  r.final_index[0] = r.edge;
+  r.final_index[1] = mod128(r.edge + 32);
+  return true;
+}
+
+// Eye result of one lane from its passing points; false when no eye
+bool eye_lane(const std::vector<Table> &tables, const Sweep &sweep,
+              const std::vector<bool> &pass, int l, bool write,
+              LaneResult &r) {
+  int pi = write ? dram::pi_wdq(l) : dram::pi_rdqs(l);
+  Eye eye = find_eye(pass, sweep.full());
+  int left = 0, right = 0, center = 0;
+  if (eye.found) {
+    left = sweep.point(eye.left);
+    right = sweep.point(eye.right);
+    center = eye_center(left, right, tables[pi].residue[left],
+                        tables[pi].residue[right]);
+  }
+  if (write) {
+    r.sweep[STAGE_WR] = sweep;
+    r.wr_ok = eye.found;
+    r.wr_left = left;
+    r.wr_right = right;
+    r.wr_center = center;
+    if (eye.found) r.final_index[1] = center;
+  } else {
+    r.sweep[STAGE_RD] = sweep;
+    r.rd_ok = eye.found;
+    r.rd_left = left;
+    r.rd_right = right;
+    r.rd_center = center;
+    if (eye.found) r.final_index[2] = center;
+  }
+  return eye.found;
+}
+
+}  // namespace
+
 // NOISE-FREE PREDICTION
 Prediction predict_ideal(const TrainConfig &cfg,
                          const std::vector<Table> &tables, const PiBank &bank,
                          const DramModel &dram) {
   Prediction p;
-  const Sweep &s = cfg.sweep;
   double ck = phase_at(bank, tables, dram::kPiCkca, cfg.start[dram::kPiCkca]);
+  unsigned tries = cfg.retry_max > 0 ? 2 : 1;
   for (int l = 0; l < dram::kLanes; l++) {
     LaneResult &r = p.lane[l];
     start_lane(cfg, l, r);
-    for (int i = 0; i < s.count && cfg.wl_en; i++) {
-      double phase = phase_at(bank, tables, dram::pi_wdqs(l), s.point(i));
-      p.votes[l].push_back(dram.wl_level(l, phase, ck) ? 1 : 0);
-    }
-    if (cfg.wl_en) finish_leveling(cfg, l, p);
 
-    for (int i = 0; i < s.count && cfg.rd_en; i++) {
-      double phase = phase_at(bank, tables, dram::pi_rdqs(l), s.point(i));
-      p.rd_pass[l].push_back(dram.rd_inside(l, phase));
+    // noise-free, so every retry repeats the first widened one
+    for (unsigned a = 0; a < tries && cfg.wl_en; a++) {
+      Sweep s = run_settings(cfg, STAGE_WL, a).sweep;
+      p.votes[l].clear();
+      for (int i = 0; i < s.count; i++) {
+        double phase = phase_at(bank, tables, dram::pi_wdqs(l), s.point(i));
+        p.votes[l].push_back(dram.wl_level(l, phase, ck) ? 1 : 0);
+      }
+      if (level_lane(cfg, s, p.votes[l], r)) break;
+      if (a + 1 == tries) p.fallen[STAGE_WL] |= 1u << l;
     }
-    finish_eyes(cfg, tables, l, p, false);
+
+    for (unsigned a = 0; a < tries && cfg.rd_en; a++) {
+      Sweep s = run_settings(cfg, STAGE_RD, a).sweep;
+      p.rd_pass[l].clear();
+      for (int i = 0; i < s.count; i++) {
+        double phase = phase_at(bank, tables, dram::pi_rdqs(l), s.point(i));
+        p.rd_pass[l].push_back(dram.rd_inside(l, phase));
+      }
+      if (eye_lane(tables, s, p.rd_pass[l], l, false, r)) break;
+      if (a + 1 == tries) p.fallen[STAGE_RD] |= 1u << l;
+    }
 
     double read_phase =
         phase_at(bank, tables, dram::pi_rdqs(l), r.final_index[2]);
     bool read_back = dram.rd_inside(l, read_phase);
-    for (int i = 0; i < s.count && cfg.wr_en; i++) {
-      double phase = phase_at(bank, tables, dram::pi_wdq(l), s.point(i));
-      p.wr_pass[l].push_back(read_back && dram.wr_inside(l, phase, ck));
+    for (unsigned a = 0; a < tries && cfg.wr_en; a++) {
+      Sweep s = run_settings(cfg, STAGE_WR, a).sweep;
+      p.wr_pass[l].clear();
+      for (int i = 0; i < s.count; i++) {
+        double phase = phase_at(bank, tables, dram::pi_wdq(l), s.point(i));
+        p.wr_pass[l].push_back(read_back && dram.wr_inside(l, phase, ck));
+      }
+      if (eye_lane(tables, s, p.wr_pass[l], l, true, r)) break;
+      if (a + 1 == tries) p.fallen[STAGE_WR] |= 1u << l;
     }
-    finish_eyes(cfg, tables, l, p, true);
   }
   return p;
 }
@@ -182,15 +219,17 @@ std::vector<std::string> check_noise_band(const TrainConfig &cfg,
                                           const PiBank &bank,
                                           const DramModel &dram,
                                           const LaneResult seen[dram::kLanes],
+                                          const Prediction &plan,
                                           const NoiseBand &band) {
   std::vector<std::string> errors;
-  const Sweep &s = cfg.sweep;
   double ck = phase_at(bank, tables, dram::kPiCkca, cfg.start[dram::kPiCkca]);
-  auto position = [&](int index) { return mod128(index - s.first); };
-  auto inside = [&](int index) { return position(index) < s.count; };
 
   for (int l = 0; l < dram::kLanes; l++) {
     const LaneResult &r = seen[l];
+    // sweep of the attempt that decided each stage
+    const Sweep *s = &plan.lane[l].sweep[STAGE_WL];
+    auto position = [&](int index) { return mod128(index - s->first); };
+    auto inside = [&](int index) { return position(index) < s->count; };
 
     // leveling, where the high half of CK spans 0 to 64 steps
     if (cfg.wl_en && r.wl_ok) {
@@ -202,7 +241,7 @@ std::vector<std::string> check_noise_band(const TrainConfig &cfg,
       double before = rel(mod128(r.edge - 1));
       bool can_one = x < 64 + band.leveling || x >= 128 - band.leveling;
       bool rising = std::fabs(dram::diff(x, 0)) < 16;
-      bool first = position(r.edge) == 0 && !s.full();
+      bool first = position(r.edge) == 0 && !s->full();
       bool can_zero =
           first || !(before >= band.leveling && before < 64 - band.leveling);
       if (!inside(r.edge) || !can_one || !rising || !can_zero)
@@ -219,8 +258,8 @@ std::vector<std::string> check_noise_band(const TrainConfig &cfg,
       int length = mod128(right - left) + 1;
       for (int k = 0; k < length; k++)
         can_pass = can_pass && distance(mod128(left + k)) < half + band.eye;
-      bool left_end = position(left) == 0 && !s.full();
-      bool right_end = position(right) == s.count - 1 && !s.full();
+      bool left_end = position(left) == 0 && !s->full();
+      bool right_end = position(right) == s->count - 1 && !s->full();
       bool whole = length == 128;
       bool left_fail =
           whole || left_end || distance(mod128(left - 1)) > half - band.eye;
@@ -239,6 +278,7 @@ std::vector<std::string> check_noise_band(const TrainConfig &cfg,
                                 name, center, want));
     };
     if (cfg.rd_en && r.rd_ok) {
+      s = &plan.lane[l].sweep[STAGE_RD];
       int pi = dram::pi_rdqs(l);
       auto distance = [&](int index) {
         double phase = phase_at(bank, tables, pi, index);
@@ -248,6 +288,7 @@ std::vector<std::string> check_noise_band(const TrainConfig &cfg,
                 dram.lane[l].rd_width / 2);
     }
     if (cfg.wr_en && r.wr_ok) {
+      s = &plan.lane[l].sweep[STAGE_WR];
       int pi = dram::pi_wdq(l);
       auto distance = [&](int index) {
         double phase = phase_at(bank, tables, pi, index);
@@ -261,52 +302,72 @@ std::vector<std::string> check_noise_band(const TrainConfig &cfg,
 }
 
 // PREDICTION FROM THE CONTROLLER LOG
+namespace {
+
+// Walks the command log in order, with the read record of each read
+class LogCursor {
+ public:
+  LogCursor(const CtrlModel &ctrl, std::vector<std::string> &errors)
+      : ctrl(ctrl), errors(errors) {}
+
+  int next() const {
+    return at < ctrl.cmds.size() ? ctrl.cmds[at].cmd & 0xF : -1;
+  }
+  int next_select() const {
+    return at < ctrl.cmds.size() ? ctrl.cmds[at].cmd >> 4 : -1;
+  }
+  size_t position() const { return at; }
+  size_t size() const { return ctrl.cmds.size(); }
+
+  // takes the next command, which must be op; a read returns its record
+  const ReadRecord *take(int op) {
+    int seen = next();
+    if (seen != op) {
+      report("command %zu is %d, expected %d", at, seen, op);
+      return nullptr;
+    }
+    at++;
+    bool read = op == ctrl::kWlPulse || op == ctrl::kMprRead ||
+                op == ctrl::kPatRead;
+    if (!read) return nullptr;
+    if (read_at >= ctrl.reads.size()) {
+      report("read command %zu has no read record", at - 1);
+      return nullptr;
+    }
+    return &ctrl.reads[read_at++];
+  }
+  bool take_if(int op) {
+    if (next() != op) return false;
+    take(op);
+    return true;
+  }
+  void report(const char *fmt, ...) {
+    if (reported++ >= 6) return;
+    char text[200];
+    va_list args;
+    va_start(args, fmt);
+    std::vsnprintf(text, sizeof text, fmt, args);
+    va_end(args);
+    errors.push_back(text);
+  }
+
+ private:
+  const CtrlModel &ctrl;
+  std::vector<std::string> &errors;
+  size_t at = 0;
+  size_t read_at = 0;
+  unsigned reported = 0;
+};
+
+}  // namespace
+
 Prediction predict_from_log(const TrainConfig &cfg,
                             const std::vector<Table> &tables,
                             const CtrlModel &ctrl,
                             std::vector<std::string> &errors) {
   Prediction p;
-  const Sweep &s = cfg.sweep;
-
-  // command sequence of a boot
-  std::vector<int> expect;
-  if (cfg.wl_en) {
-    expect.push_back(ctrl::kWlEnter);
-    for (int i = 0; i < s.count * int(cfg.wl_votes); i++)
-      expect.push_back(ctrl::kWlPulse);
-    expect.push_back(ctrl::kWlExit);
-  }
-  if (cfg.rd_en) {
-    expect.push_back(ctrl::kMprEnter);
-    for (int i = 0; i < s.count * int(cfg.reads); i++)
-      expect.push_back(ctrl::kMprRead);
-    expect.push_back(ctrl::kMprExit);
-  }
-  if (cfg.wr_en) {
-    for (int i = 0; i < s.count; i++) {
-      expect.push_back(ctrl::kPatWrite | (i % 4) << 4);
-      for (unsigned k = 0; k < cfg.reads; k++) expect.push_back(ctrl::kPatRead);
-    }
-  }
-  size_t n = std::min(expect.size(), ctrl.cmds.size());
-  for (size_t i = 0; i < n; i++) {
-    int seen = ctrl.cmds[i].cmd;
-    int want = expect[i];
-    bool same =
-        (want & 0xF) == ctrl::kPatWrite ? seen == want : (seen & 0xF) == want;
-    if (!same) {
-      errors.push_back(
-          format("command %d is 0x%02x, expected 0x%02x", int(i), seen, want));
-      break;
-    }
-  }
-  if (expect.size() != ctrl.cmds.size())
-    errors.push_back(format("%d commands sent, expected %d",
-                            int(ctrl.cmds.size()), int(expect.size())));
-
-  auto pulses = ctrl.reads_of(ctrl::kWlPulse);
-  auto mpr = ctrl.reads_of(ctrl::kMprRead);
-  auto pat = ctrl.reads_of(ctrl::kPatRead);
+  LogCursor log(ctrl, errors);
+  for (int l = 0; l < dram::kLanes; l++) start_lane(cfg, l, p.lane[l]);
   unsigned code_errors = 0;
   auto check_code = [&](const ReadRecord *rec, int pi, int index) {
     int want = tables[pi].code[index];
@@ -316,58 +377,121 @@ Prediction predict_from_log(const TrainConfig &cfg,
                  "%d, expected raw code %d",
                  pi, rec->codes[pi], index, want));
   };
+  auto open_run = [&]() {
+    if (!cfg.exit_commands) return;
+    log.take(ctrl::kMprExit);
+    log.take(ctrl::kWlExit);
+  };
 
-  for (int l = 0; l < dram::kLanes; l++) {
-    LaneResult &r = p.lane[l];
-    start_lane(cfg, l, r);
+  const int stages[kStages] = {STAGE_WL, STAGE_RD, STAGE_WR};
+  const bool enabled[kStages] = {cfg.wl_en, cfg.rd_en, cfg.wr_en};
+  for (int stage : stages) {
+    if (!enabled[stage]) continue;
+    unsigned lanes = (1u << dram::kLanes) - 1;
+    for (unsigned attempt = 0; lanes && attempt <= cfg.retry_max; attempt++) {
+      RunRecord run;
+      run.stage = stage;
+      run.attempt = attempt;
+      run.lanes = lanes;
+      run.settings = run_settings(cfg, stage, attempt);
+      const Sweep &s = run.settings.sweep;
+      unsigned per_point = run.settings.per_point;
+      open_run();
+      if (stage == STAGE_WL) log.take(ctrl::kWlEnter);
+      if (stage == STAGE_RD) log.take(ctrl::kMprEnter);
 
-    // votes
-    for (int i = 0; i < s.count && cfg.wl_en; i++) {
-      unsigned ones = 0;
-      for (unsigned k = 0; k < cfg.wl_votes; k++) {
-        size_t j = size_t(i) * cfg.wl_votes + k;
-        if (j >= pulses.size()) break;
-        const ReadRecord *rec = pulses[j];
-        check_code(rec, dram::pi_wdqs(l), s.point(i));
-        ones += rec->matched[l] && rec->feedback[l];
-      }
-      p.votes[l].push_back(2 * ones > cfg.wl_votes ? 1 : 0);
-    }
-    if (cfg.wl_en) finish_leveling(cfg, l, p);
-
-    // read eye
-    for (int i = 0; i < s.count && cfg.rd_en; i++) {
-      bool pass = true;
-      for (unsigned k = 0; k < cfg.reads; k++) {
-        size_t j = size_t(i) * cfg.reads + k;
-        if (j >= mpr.size()) {
-          pass = false;
-          break;
+      // points of the run, each vote or read in order
+      std::vector<int> ones[dram::kLanes];
+      std::vector<bool> pass[dram::kLanes];
+      for (int i = 0; i < s.count && !run.aborted; i++) {
+        int index = s.point(i);
+        if (stage == STAGE_WR) {
+          if (log.next() != ctrl::kPatWrite) {
+            run.aborted = true;
+            break;
+          }
+          if (log.next_select() != i % 4)
+            log.report("write eye point %d wrote pattern %d", i,
+                       log.next_select());
+          log.take(ctrl::kPatWrite);
         }
-        check_code(mpr[j], dram::pi_rdqs(l), s.point(i));
-        pass = pass && mpr[j]->matched[l] && mpr[j]->pass[l];
-      }
-      p.rd_pass[l].push_back(pass);
-    }
-    finish_eyes(cfg, tables, l, p, false);
-
-    // write eye
-    for (int i = 0; i < s.count && cfg.wr_en; i++) {
-      bool pass = true;
-      for (unsigned k = 0; k < cfg.reads; k++) {
-        size_t j = size_t(i) * cfg.reads + k;
-        if (j >= pat.size()) {
-          pass = false;
-          break;
+        int op = stage == STAGE_WL   ? ctrl::kWlPulse
+                 : stage == STAGE_RD ? ctrl::kMprRead
+                                     : ctrl::kPatRead;
+        for (int l = 0; l < dram::kLanes; l++) {
+          ones[l].push_back(0);
+          pass[l].push_back(true);
         }
-        check_code(pat[j], dram::pi_wdq(l), s.point(i));
-        check_code(pat[j], dram::pi_rdqs(l), r.final_index[2]);
-        pass = pass && pat[j]->matched[l] && pat[j]->pass[l];
+        for (unsigned k = 0; k < per_point; k++) {
+          if (log.next() != op) {
+            run.aborted = true;
+            break;
+          }
+          const ReadRecord *rec = log.take(op);
+          if (!rec) break;
+          for (int l = 0; l < dram::kLanes; l++) {
+            if (!(lanes >> l & 1u)) continue;
+            if (stage == STAGE_WL) {
+              check_code(rec, dram::pi_wdqs(l), index);
+              ones[l].back() += rec->matched[l] && rec->feedback[l];
+            } else {
+              int pi = stage == STAGE_RD ? dram::pi_rdqs(l) : dram::pi_wdq(l);
+              check_code(rec, pi, index);
+              if (stage == STAGE_WR)
+                check_code(rec, dram::pi_rdqs(l), p.lane[l].final_index[2]);
+              pass[l].back() = pass[l].back() && rec->matched[l] &&
+                               rec->pass[l];
+            }
+          }
+        }
       }
-      p.wr_pass[l].push_back(pass);
+      if (stage == STAGE_WL && !log.take_if(ctrl::kWlExit) && !run.aborted)
+        log.report("leveling run %u has no WL_EXIT", attempt);
+      if (stage == STAGE_RD && !log.take_if(ctrl::kMprExit) && !run.aborted)
+        log.report("read eye run %u has no MPR_EXIT", attempt);
+
+      // decisions of the lanes of the run
+      for (int l = 0; l < dram::kLanes; l++) {
+        if (!(lanes >> l & 1u)) continue;
+        LaneResult &r = p.lane[l];
+        bool ok = false;
+        if (!run.aborted && stage == STAGE_WL) {
+          std::vector<int> votes;
+          for (int n : ones[l])
+            votes.push_back(2 * unsigned(n) > per_point ? 1 : 0);
+          p.votes[l] = votes;
+          ok = level_lane(cfg, s, votes, r);
+        } else if (!run.aborted) {
+          bool write = stage == STAGE_WR;
+          (write ? p.wr_pass[l] : p.rd_pass[l]) = pass[l];
+          ok = eye_lane(tables, s, pass[l], l, write, r);
+        }
+        if (!ok) run.failed |= 1u << l;
+      }
+      p.runs.push_back(run);
+      lanes = run.failed;
     }
-    finish_eyes(cfg, tables, l, p, true);
+
+    // lanes that failed their last attempt read zero results
+    p.fallen[stage] = lanes;
+    for (int l = 0; l < dram::kLanes; l++) {
+      if (!(lanes >> l & 1u)) continue;
+      LaneResult &r = p.lane[l];
+      if (stage == STAGE_WL) {
+        r.wl_ok = false;
+        r.edge = 0;
+      } else if (stage == STAGE_RD) {
+        r.rd_ok = false;
+        r.rd_left = r.rd_right = r.rd_center = 0;
+      } else {
+        r.wr_ok = false;
+        r.wr_left = r.wr_right = r.wr_center = 0;
+      }
+    }
   }
+  if (log.position() != log.size())
+    errors.push_back(format("%zu commands sent after the last run",
+                            log.size() - log.position()));
   return p;
 }
 

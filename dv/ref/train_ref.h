@@ -34,6 +34,34 @@ struct TrainConfig {
   bool wl_en = true;
   bool rd_en = true;
   bool wr_en = true;
+
+  // RETRIES, as written to RETRY_CFG
+  unsigned retry_max = 0;
+  unsigned wl_votes_wide = 9;
+  unsigned reads_wide = 8;
+  // every run opens with MPR_EXIT and WL_EXIT
+  bool exit_commands = false;
+};
+
+// STAGES AND RUNS
+enum Stage { STAGE_WL = 0, STAGE_RD = 1, STAGE_WR = 2 };
+const int kStages = 3;
+
+// Settings of one attempt: attempt 0 the programmed sweep, a retry 128
+// points from SWEEP_FIRST with the wide votes or reads.
+struct RunSettings {
+  Sweep sweep;
+  unsigned per_point = 1;  // votes or reads
+};
+RunSettings run_settings(const TrainConfig &cfg, int stage, unsigned attempt);
+
+struct RunRecord {
+  int stage = 0;
+  unsigned attempt = 0;
+  unsigned lanes = 0;   // lanes of the run
+  unsigned failed = 0;  // lanes that failed it
+  bool aborted = false; // cut short, so every lane of it failed
+  RunSettings settings;
 };
 
 // DECISION RULES, positions in sweep order
@@ -59,6 +87,8 @@ struct LaneResult {
   int wr_left = 0, wr_right = 0, wr_center = 0;
   // final indices of write DQS, write DQ and read DQS
   int final_index[3] = {};
+  // sweep of the attempt that decided each stage
+  Sweep sweep[kStages];
 };
 
 struct Prediction {
@@ -66,16 +96,21 @@ struct Prediction {
   std::vector<int> votes[dram::kLanes];
   std::vector<bool> rd_pass[dram::kLanes];
   std::vector<bool> wr_pass[dram::kLanes];
+  std::vector<RunRecord> runs;
+  unsigned fallen[kStages] = {};  // lanes failing their last attempt
 };
 
-// Decisions taken from the noise-free DRAM rule at each point.
+// Decisions taken from the noise-free DRAM rule at each point. A lane that
+// fails a stage is run again on the widened sweep when retries are set.
 Prediction predict_ideal(const TrainConfig &cfg,
                          const std::vector<Table> &tables, const PiBank &bank,
                          const DramModel &dram);
 
 // Decisions taken from the bursts that the controller really returned,
-// retired by the arrival-window rule. Problems with the command sequence
-// itself are appended to errors.
+// retired by the arrival-window rule, run by run: attempt 0 on every lane,
+// each retry on the lanes that failed the attempt before. A run that stops
+// before its last command is taken as aborted. Problems with the command
+// sequence itself are appended to errors.
 Prediction predict_from_log(const TrainConfig &cfg,
                             const std::vector<Table> &tables,
                             const CtrlModel &ctrl,
@@ -90,11 +125,14 @@ struct NoiseBand {
   double leveling = 1.0;  // feedback chatter plus jitter, steps
   double eye = 0.5;       // jitter, steps
 };
+// The sweep of each lane and stage is taken from the plan, the prediction
+// whose attempts decided the results.
 std::vector<std::string> check_noise_band(const TrainConfig &cfg,
                                           const std::vector<Table> &tables,
                                           const PiBank &bank,
                                           const DramModel &dram,
                                           const LaneResult seen[dram::kLanes],
+                                          const Prediction &plan,
                                           const NoiseBand &band);
 
 // circular distance between two indices

@@ -174,15 +174,15 @@ int FaultEnv::finish() {
 }
 
 void FaultEnv::configure() {
+  train.cfg.retry_max = retry.retry_max;
+  train.cfg.wl_votes_wide = retry.wl_votes_wide;
+  train.cfg.reads_wide = retry.reads_wide;
+  train.retry_span = retry.span_wide;
   train.configure();
   bench.apb_write(PMR_IRQ_EN, irq_en);
   bench.apb_write(PMR_LOST_LIMIT, lost_limit);
   bench.apb_write(PMR_TRK_CFG, trk_cfg & ~PMR_TRK_TRACK_EN);
   bench.apb_write(PMR_TRK_INTERVAL, interval);
-  bench.apb_write(PMR_RETRY_CFG, PMR_RETRY_MAX(retry.retry_max) |
-                                     PMR_RETRY_WL_VOTES(retry.wl_votes_wide) |
-                                     PMR_RETRY_READS(retry.reads_wide) |
-                                     PMR_RETRY_SPAN(retry.span_wide));
   for (unsigned n = 0; n < recov_ref::kWatchdogs; n++)
     bench.apb_write(PMR_WDOG(n), wdog[n]);
 }

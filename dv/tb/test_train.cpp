@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -445,5 +446,66 @@ PMR_TEST(train_rules) {
   expect("center with residues", train_ref::eye_center(10, 20, -16, 8), 15);
   expect("center below index 0", train_ref::eye_center(0, 0, -100, -100), 125);
   expect("center rounds half up", train_ref::eye_center(10, 11, 0, 0), 11);
+
+  // leveling runs rebuilt from a log written by hand: 8 points with one
+  // vote, lane 2 has no edge there and is retried alone over 128 points
+  PiBank bank(bench, 1);
+  DramModel dram(bench, bank, 1);
+  std::vector<train_ref::Table> tables(PiBank::kPiNum);
+  train_ref::TrainConfig cfg;
+  cfg.sweep.count = 8;
+  cfg.wl_votes = 1;
+  cfg.wl_votes_wide = 1;
+  cfg.retry_max = 1;
+  cfg.rd_en = false;
+  cfg.wr_en = false;
+  auto leveling = [&](CtrlModel &log, int points,
+                      const std::function<bool(int, int)> &one) {
+    log.cmds.push_back({log.cmds.size() + 1, ctrl::kWlEnter});
+    for (int i = 0; i < points; i++) {
+      log.cmds.push_back({log.cmds.size() + 1, ctrl::kWlPulse});
+      ReadRecord r;
+      r.opcode = ctrl::kWlPulse;
+      for (int l = 0; l < dram::kLanes; l++) {
+        r.retired[l] = r.matched[l] = true;
+        r.feedback[l] = one(l, i);
+        r.codes[3 * l] = i;
+      }
+      log.reads.push_back(r);
+    }
+    log.cmds.push_back({log.cmds.size() + 1, ctrl::kWlExit});
+  };
+  auto first_run = [](int l, int i) { return l == 2 || i >= 2; };
+  auto wide_run = [](int l, int i) {
+    return l == 2 ? i >= 100 || i < 36 : i >= 2 && i < 64;
+  };
+  CtrlModel log(bench, dram, CtrlConfig(), 1);
+  leveling(log, 8, first_run);
+  leveling(log, 128, wide_run);
+  std::vector<std::string> problems;
+  train_ref::Prediction plan =
+      train_ref::predict_from_log(cfg, tables, log, problems);
+  for (auto &text : problems) bench.error("hand log: %s", text.c_str());
+  expect("runs", long(plan.runs.size()), 2);
+  expect("first run fails lane 2", plan.runs[0].failed, 0x4);
+  expect("retry on lane 2 alone", plan.runs[1].lanes, 0x4);
+  expect("retried edge", plan.lane[2].edge, 100);
+  expect("retried edge sweep", plan.lane[2].sweep[train_ref::STAGE_WL].count,
+         128);
+  expect("edge of the first run", plan.lane[0].edge, 2);
+  expect("write DQ a quarter on", plan.lane[2].final_index[1], 4);
+
+  // a first run cut after five pulses fails every lane
+  CtrlModel cut(bench, dram, CtrlConfig(), 1);
+  leveling(cut, 5, first_run);
+  leveling(cut, 128, wide_run);
+  problems.clear();
+  plan = train_ref::predict_from_log(cfg, tables, cut, problems);
+  for (auto &text : problems) bench.error("hand log, cut: %s", text.c_str());
+  expect("cut run aborted", plan.runs[0].aborted, 1);
+  expect("retry on every lane", plan.runs[1].lanes, 0xF);
+  expect("lane 0 edge from the retry", plan.lane[0].edge, 2);
+  expect("lane 0 retry sweep", plan.lane[0].sweep[train_ref::STAGE_WL].count,
+         128);
   return bench.errors();
 }

@@ -47,6 +47,10 @@ void TrainEnv::configure() {
                                PMR_WR_LAT(ctrl.cfg.wr_lat));
   b.apb_write(PMR_SWEEP, PMR_SWEEP_FIRST(cfg.sweep.first) |
                              PMR_SWEEP_COUNT(cfg.sweep.count));
+  b.apb_write(PMR_RETRY_CFG, PMR_RETRY_MAX(cfg.retry_max) |
+                                 PMR_RETRY_WL_VOTES(cfg.wl_votes_wide) |
+                                 PMR_RETRY_READS(cfg.reads_wide) |
+                                 PMR_RETRY_SPAN(retry_span));
   for (int word = 0; word < 4; word++) {
     uint32_t value = 0;
     for (int n = 4 * word; n < 4 * word + 4 && n < PiBank::kPiNum; n++)
@@ -240,14 +244,25 @@ void TrainEnv::check(const BootFigures &figures) {
   for (auto &text : problems) fail("command log: %s", text.c_str());
   train_ref::Prediction ideal =
       train_ref::predict_ideal(cfg, tables, bank, dram);
+  // every run that ends with a failed lane raises its stage's flag, a run
+  // cut by a watchdog raises none
   bool wl_fail = false, eye_fail = false;
+  for (const train_ref::RunRecord &run : exact.runs) {
+    if (run.aborted || !run.failed) continue;
+    if (run.stage == train_ref::STAGE_WL)
+      wl_fail = true;
+    else
+      eye_fail = true;
+  }
   for (int l = 0; l < dram::kLanes; l++) {
-    const train_ref::LaneResult &r = exact.lane[l];
-    wl_fail = wl_fail || (cfg.wl_en && !r.wl_ok);
-    eye_fail = eye_fail || (cfg.rd_en && !r.rd_ok) || (cfg.wr_en && !r.wr_ok);
-    compare(l, seen[l], r, true);
+    compare(l, seen[l], exact.lane[l], true);
     compare(l, seen[l], ideal.lane[l], false);
   }
+  for (const train_ref::RunRecord &run : exact.runs)
+    if (run.attempt > 0 || run.aborted)
+      b.info("training run: stage %d attempt %u lanes 0x%x failed 0x%x%s",
+             run.stage, run.attempt, run.lanes, run.failed,
+             run.aborted ? " (aborted)" : "");
   if (bool(sticky & PMR_STK_WL_FAIL) != wl_fail ||
       bool(sticky & PMR_STK_EYE_FAIL) != eye_fail)
     fail("STICKY 0x%03x, reference WL_FAIL %d EYE_FAIL %d", sticky, wl_fail,
@@ -258,7 +273,7 @@ void TrainEnv::check(const BootFigures &figures) {
   band.eye = 4 * bank.jitter_steps();
   band.leveling = dram.wl_chatter + band.eye;
   for (auto &text :
-       train_ref::check_noise_band(cfg, tables, bank, dram, seen, band))
+       train_ref::check_noise_band(cfg, tables, bank, dram, seen, exact, band))
     fail("noise band: %s", text.c_str());
 
   if (!dram.app_intact()) fail("application data region changed");

@@ -57,6 +57,7 @@ class TrainEnv {
   bool enforce_time = true;
   unsigned qmax_long = kQmaxLong;
   unsigned sample_log2 = kSampleLog2;
+  unsigned retry_span = 4;  // RETRY_CFG.SPAN, which training does not use
   train_ref::LaneResult seen[dram::kLanes];  // results of the last boot
   std::vector<std::string> messages;
   std::function<void(uint32_t)> on_state;  // called with every STATUS.STATE
