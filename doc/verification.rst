@@ -216,6 +216,25 @@ every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
 that the interface note gives.
 
+The center check of each window and the slices of each retrain are rebuilt
+from the controller's log. A slice is taken to start at an MPR_EXIT
+followed by WL_EXIT after the window's center check, and its reads make the
+next points of the attempt in sweep order. A retrain that a parity error
+cuts short is checked on its outcome alone.
+
+Where the interface note leaves a reading open, the tests take these.
+
+* A center check report counts for a row whatever the lane was doing, so a
+  lane whose last report in retrain failed is marked at once when the first
+  report after the retrain fails too.
+* A retrain writes its edges and centers to ``LANE_RD`` and ``LANE_WR``,
+  because the tracker arms a lane from those fields.
+* ``WL_FAIL`` and ``EYE_FAIL`` are raised by every run that ends with a
+  failed lane, also when a retry then passes, and never by a run cut by a
+  watchdog.
+* With still eyes, "no code moves" means that no working code moves.
+  Probe moves within a window are the lane's own tracking.
+
 Unit testbenches
 ----------------
 
