@@ -204,7 +204,10 @@ void FaultEnv::start_mission() {
 }
 
 // POLLING
+// Only windows that ended before the reads are passed on, so that their
+// LANE_STATE is the one read here.
 Poll FaultEnv::poll() {
+  size_t ended = windows.ends.size();
   Poll p;
   p.sticky = bench.apb_read(PMR_STICKY);
   p.lane_state = bench.apb_read(PMR_LANE_STATE);
@@ -215,7 +218,7 @@ Poll FaultEnv::poll() {
     if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
   last = p;
   if (on_poll) on_poll(p);
-  while (windows_seen < windows.ends.size()) {
+  while (windows_seen < ended) {
     windows_seen++;
     if (on_window_end) on_window_end(windows_seen);
   }
