@@ -316,7 +316,9 @@ void FaultEnv::check_parked(int l, const char *when) {
     uint32_t code = bench.apb_read(PMR_CODE(pi));
     int good = last_good(pi);
     int raw = train.tables[pi].code[good];
-    if (int(PMR_CODE_INDEX(code)) != good || int(PMR_CODE_RAW(code)) != raw ||
+    // a fallback walk is a raw move, which may leave the raw code as index
+    int index = int(PMR_CODE_INDEX(code));
+    if ((index != good && index != raw) || int(PMR_CODE_RAW(code)) != raw ||
         train.bank.taken_code(pi) != raw)
       fail("%s: pi %d CODE 0x%08x, interpolator on %d, last-good index %d "
            "is raw code %d",
