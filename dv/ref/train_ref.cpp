@@ -445,9 +445,10 @@ Prediction predict_from_log(const TrainConfig &cfg,
           }
         }
       }
-      if (stage == STAGE_WL && !log.take_if(ctrl::kWlExit) && !run.aborted)
+      // an aborted run sends no closing exit
+      if (stage == STAGE_WL && !run.aborted && !log.take_if(ctrl::kWlExit))
         log.report("leveling run %u has no WL_EXIT", attempt);
-      if (stage == STAGE_RD && !log.take_if(ctrl::kMprExit) && !run.aborted)
+      if (stage == STAGE_RD && !run.aborted && !log.take_if(ctrl::kMprExit))
         log.report("read eye run %u has no MPR_EXIT", attempt);
 
       // decisions of the lanes of the run

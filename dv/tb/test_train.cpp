@@ -461,6 +461,10 @@ PMR_TEST(train_rules) {
   cfg.wr_en = false;
   auto leveling = [&](CtrlModel &log, int points,
                       const std::function<bool(int, int)> &one) {
+    if (cfg.exit_commands) {
+      log.cmds.push_back({log.cmds.size() + 1, ctrl::kMprExit});
+      log.cmds.push_back({log.cmds.size() + 1, ctrl::kWlExit});
+    }
     log.cmds.push_back({log.cmds.size() + 1, ctrl::kWlEnter});
     for (int i = 0; i < points; i++) {
       log.cmds.push_back({log.cmds.size() + 1, ctrl::kWlPulse});
@@ -495,9 +499,11 @@ PMR_TEST(train_rules) {
   expect("edge of the first run", plan.lane[0].edge, 2);
   expect("write DQ a quarter on", plan.lane[2].final_index[1], 4);
 
-  // a first run cut after five pulses fails every lane
+  // a first run cut after five pulses sends no closing exit and fails
+  // every lane
   CtrlModel cut(bench, dram, CtrlConfig(), 1);
   leveling(cut, 5, first_run);
+  cut.cmds.pop_back();
   leveling(cut, 128, wide_run);
   problems.clear();
   plan = train_ref::predict_from_log(cfg, tables, cut, problems);
@@ -507,5 +513,17 @@ PMR_TEST(train_rules) {
   expect("lane 0 edge from the retry", plan.lane[0].edge, 2);
   expect("lane 0 retry sweep", plan.lane[0].sweep[train_ref::STAGE_WL].count,
          128);
+
+  // the same with the exit commands that open every run
+  cfg.exit_commands = true;
+  CtrlModel opened(bench, dram, CtrlConfig(), 1);
+  leveling(opened, 5, first_run);
+  opened.cmds.pop_back();
+  leveling(opened, 128, wide_run);
+  problems.clear();
+  plan = train_ref::predict_from_log(cfg, tables, opened, problems);
+  for (auto &text : problems) bench.error("hand log, exits: %s", text.c_str());
+  expect("cut run with exits aborted", plan.runs[0].aborted, 1);
+  expect("lane 2 edge after exits", plan.lane[2].edge, 100);
   return bench.errors();
 }
