@@ -12,10 +12,18 @@ rtl/step/pmr_pi_out.v
 rtl/ctrl/pmr_move_mux.v
 rtl/ctrl/pmr_supervisor.v
 rtl/ctrl/pmr_apb_regs.v
+rtl/train/pmr_match_count.v
 rtl/train/pmr_train_port.v
 rtl/train/pmr_run_search.v
 rtl/train/pmr_sweep_seq.v
 rtl/train/pmr_lane_moves.v
 rtl/train/pmr_wl_engine.v
 rtl/train/pmr_eye_trainer.v
+rtl/track/pmr_track_ram.v
+rtl/track/pmr_window_ctrl.v
+rtl/track/pmr_track_moves.v
+rtl/track/pmr_track_fetch.v
+rtl/track/pmr_track_lane.v
+rtl/track/pmr_track_seq.v
+rtl/track/pmr_drift_tracker.v
 rtl/top/pmr_top.v

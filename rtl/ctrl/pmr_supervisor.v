@@ -17,7 +17,6 @@ module pmr_supervisor (
     ev_tone_lost,
     ev_table_fail,
     init_done,
-    maint_req,
     own_sel,
     tp_sel_eye,
     cal_start_short,
@@ -72,7 +71,6 @@ module pmr_supervisor (
   output ev_table_fail;  // pulse
   // WINDOW
   output init_done;
-  output maint_req;
   // OWNERSHIP
   output [PI_NUM*OWN_W-1:0] own_sel;
   output tp_sel_eye;  // command port to the eye trainer
@@ -121,7 +119,6 @@ module pmr_supervisor (
   reg tp_sel_eye_q;
   reg eye_mode_wr_q;
   reg init_done_q;
-  reg maint_req_q;
   reg tone_ok_q;
   reg abort_q;
   reg lost_q;
@@ -440,16 +437,6 @@ module pmr_supervisor (
     end
   end
 
-  // MAINTENANCE WINDOW
-  // Drift tracking is not built, so the request stays low.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      maint_req_q <= 1'b0;
-    end else begin
-      maint_req_q <= 1'b0;
-    end
-  end
-
   // OUTPUTS
   assign sv_state = state_q;
   assign sv_busy = (state_q != BOOT_IDLE) & (state_q != BOOT_DONE);
@@ -460,7 +447,6 @@ module pmr_supervisor (
   assign ev_tone_lost = ev_tone_lost_q;
   assign ev_table_fail = ev_table_fail_q;
   assign init_done = init_done_q;
-  assign maint_req = maint_req_q;
   assign own_sel = {PI_NUM{owner_q}};
   assign tp_sel_eye = tp_sel_eye_q;
   assign cal_start_short = short_start_q;

@@ -12,5 +12,6 @@ localparam RAM_DATA_W = 32;
 localparam RAM_WORDS_USED = 832;    // 13 interpolators x 64 words
 
 // LOOKUP REQUESTERS
-localparam LK_NUM = 14;             // 13 steppers and one engine port
+localparam LK_NUM = 15;             // 13 steppers, the engine port and the tracker
 localparam LK_ENGINE = 13;
+localparam LK_TRACK = 14;

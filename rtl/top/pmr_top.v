@@ -35,6 +35,7 @@ module pmr_top (
   `include "pmr_table_defs.vh"
   `include "pmr_trn_defs.vh"
   `include "pmr_reg_defs.vh"
+  `include "pmr_trk_defs.vh"
 
   input clk;
   input rst_n;
@@ -270,6 +271,160 @@ module pmr_top (
   wire [PI_W-1:0] eye_lk_pi;
   wire [CODE_W-1:0] eye_lk_index;
 
+  // DRIFT TRACKER
+  wire [PI_NUM-1:0] trk_mv_valid;
+  wire [PI_NUM*MV_KIND_W-1:0] trk_mv_kind;
+  wire [PI_NUM*CODE_W-1:0] trk_mv_target;
+  wire [PI_NUM-1:0] trk_mv_ready;
+  wire [PI_NUM-1:0] trk_mv_abort;
+  wire [PI_NUM-1:0] sup_save_work;
+  wire [PI_NUM-1:0] sup_save_good;
+  wire [PI_NUM-1:0] trk_save_work;
+  wire [PI_NUM-1:0] trk_save_good;
+  wire [PI_NUM-1:0] trk_parity_pi;
+  wire [PI_NUM*OWN_W-1:0] own_sel_mux;
+  wire [TP_SEL_W-1:0] tp_sel;
+  wire tp_withdraw;
+  wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
+  wire tp_mpr_open;
+  wire tp_wl_open;
+  wire wl_tp_cmd_ready;
+  wire eye_tp_cmd_ready;
+  wire trk_tp_cmd_valid;
+  wire [TRN_OP_W-1:0] trk_tp_cmd_op;
+  wire [TRN_PAT_W-1:0] trk_tp_cmd_pat;
+  wire trk_tp_cmd_ready;
+  wire trk_tp_abort;
+  wire trk_lk_req;
+  wire [PI_W-1:0] trk_lk_pi;
+  wire [CODE_W-1:0] trk_lk_index;
+  // Status and contract outputs whose readers land with the register file
+  // and the error supervisor.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PI_NUM-1:0] mv_abort;
+  wire win_open;
+  wire ev_win_drop;
+  wire win_slot_go;
+  wire [15:0] trk_windows;
+  wire [7:0] trk_win_len_max;
+  wire [LANE_NUM*TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
+  wire trk_center_valid;
+  wire [LANE_NUM-1:0] trk_center_pass;
+  wire trk_fail;
+  wire [LANE_NUM-1:0] trk_fail_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REGISTER INPUTS
+  wire cfg_track_en = 1'b0;
+  wire [3:0] cfg_span = TRK_SPAN_RST;
+  wire [3:0] cfg_trk_reads = TRK_READS_RST;
+  wire [3:0] cfg_edge_set = TRK_EDGE_SET_RST;
+  wire [7:0] cfg_hyst = TRK_HYST_RST;
+  wire [3:0] cfg_acc = TRK_ACC_RST;
+  wire [15:0] cfg_interval = TRK_INTERVAL_RST;
+  wire [3:0] cfg_retry_span = RETRY_SPAN_RST;
+
+  // RECOVERY INPUTS
+  wire [LANE_NUM-1:0] rc_track_lanes = {LANE_NUM{1'b1}};
+  wire [LANE_NUM-1:0] rc_wide_lanes = {LANE_NUM{1'b0}};
+  wire rc_trk_abort = 1'b0;
+  wire win_slot_req = 1'b0;
+  wire win_slot_done = 1'b0;
+
+  // Stepper owners and the command port go to the tracker once the boot
+  // is done, until the error supervisor sets them per interpolator.
+  assign own_sel_mux = init_done ? {PI_NUM{OWN_TRK}} : own_sel;
+  assign tp_sel = init_done ? TP_SEL_TRK : (tp_sel_eye ? TP_SEL_EYE : TP_SEL_WL);
+
+  assign tp_cmd_valid = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_valid :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_valid : wl_tp_cmd_valid;
+  assign tp_cmd_op = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_op :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_op : wl_tp_cmd_op;
+  assign tp_cmd_pat = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_pat :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_pat : wl_tp_cmd_pat;
+  assign tp_abort = (tp_sel == TP_SEL_TRK) ? trk_tp_abort :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_abort : wl_tp_abort;
+  assign wl_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_WL);
+  assign eye_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_EYE);
+  assign trk_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_TRK);
+
+  assign save_work = sup_save_work | trk_save_work;
+  assign save_good = sup_save_good | trk_save_good;
+
+  assign lk_req[LK_TRACK] = trk_lk_req;
+  assign lk_index[LK_TRACK*CODE_W+:CODE_W] = trk_lk_index;
+  assign lk_pi[LK_TRACK*PI_W+:PI_W] = trk_lk_pi;
+
+  pmr_drift_tracker u_drift_tracker (
+      .clk             (clk),
+      .rst_n           (rst_ctl_n),
+      .cfg_track_en    (cfg_track_en),
+      .cfg_span        (cfg_span),
+      .cfg_trk_reads   (cfg_trk_reads),
+      .cfg_edge_set    (cfg_edge_set),
+      .cfg_hyst        (cfg_hyst),
+      .cfg_acc         (cfg_acc),
+      .cfg_interval    (cfg_interval),
+      .cfg_retry_span  (cfg_retry_span),
+      .init_done       (init_done),
+      .maint_req       (maint_req),
+      .maint_ack       (maint_ack),
+      .win_open        (win_open),
+      .win_drop        (ev_win_drop),
+      .rc_track_lanes  (rc_track_lanes),
+      .rc_wide_lanes   (rc_wide_lanes),
+      .rc_trk_abort    (rc_trk_abort),
+      .win_slot_req    (win_slot_req),
+      .win_slot_go     (win_slot_go),
+      .win_slot_done   (win_slot_done),
+      .own_sel         (own_sel_mux),
+      .rd_ok           (rd_ok),
+      .rd_left         (rd_left),
+      .rd_right        (rd_right),
+      .wr_ok           (wr_ok),
+      .wr_left         (wr_left),
+      .wr_right        (wr_right),
+      .st_work_index   (st_work_index),
+      .st_settled      (st_settled),
+      .out_pending     (out_pending),
+      .trk_mv_valid    (trk_mv_valid),
+      .trk_mv_kind     (trk_mv_kind),
+      .trk_mv_target   (trk_mv_target),
+      .trk_mv_ready    (trk_mv_ready),
+      .mv_done         (mv_done),
+      .mv_err          (mv_err),
+      .trk_mv_abort    (trk_mv_abort),
+      .save_work       (trk_save_work),
+      .save_good       (trk_save_good),
+      .lk_req          (trk_lk_req),
+      .lk_pi           (trk_lk_pi),
+      .lk_index        (trk_lk_index),
+      .lk_ack          (lk_ack[LK_TRACK]),
+      .lk_code         (lk_code),
+      .lk_residue      (lk_residue),
+      .lk_perr         (lk_perr),
+      .tp_cmd_valid    (trk_tp_cmd_valid),
+      .tp_cmd_op       (trk_tp_cmd_op),
+      .tp_cmd_pat      (trk_tp_cmd_pat),
+      .tp_cmd_ready    (trk_tp_cmd_ready),
+      .tp_abort        (trk_tp_abort),
+      .tp_withdraw     (tp_withdraw),
+      .tp_res_valid    (tp_res_valid),
+      .tp_res_pass     (tp_res_pass),
+      .tp_res_match    (tp_res_match),
+      .tp_idle         (tp_idle),
+      .tp_mpr_open     (tp_mpr_open),
+      .tp_wl_open      (tp_wl_open),
+      .trk_windows     (trk_windows),
+      .trk_win_len_max (trk_win_len_max),
+      .trk_edge        (trk_edge),
+      .trk_center_valid(trk_center_valid),
+      .trk_center_pass (trk_center_pass),
+      .trk_fail        (trk_fail),
+      .trk_fail_lanes  (trk_fail_lanes),
+      .trk_parity_pi   (trk_parity_pi)
+  );
+
   // TONE DOMAIN
   pmr_cal_counter u_cal_counter (
       .tone_clk     (tone_clk),
@@ -401,27 +556,37 @@ module pmr_top (
 
   // MOVE PORT OWNERSHIP
   pmr_move_mux u_move_mux (
-      .own_sel      (own_sel),
+      .own_sel      (own_sel_mux),
       .sup_mv_valid (sup_mv_valid),
       .sup_mv_kind  (sup_mv_kind),
       .sup_mv_target(sup_mv_target),
       .sup_mv_ready (sup_mv_ready),
+      .sup_mv_abort ({PI_NUM{1'b0}}),
       .cal_mv_valid (cal_mv_valid),
       .cal_mv_kind  (cal_mv_kind),
       .cal_mv_target(cal_mv_target),
       .cal_mv_ready (cal_mv_ready),
+      .cal_mv_abort ({PI_NUM{1'b0}}),
       .wl_mv_valid  (wl_mv_valid),
       .wl_mv_kind   (wl_mv_kind),
       .wl_mv_target (wl_mv_target),
       .wl_mv_ready  (wl_mv_ready),
+      .wl_mv_abort  ({PI_NUM{1'b0}}),
       .eye_mv_valid (eye_mv_valid),
       .eye_mv_kind  (eye_mv_kind),
       .eye_mv_target(eye_mv_target),
       .eye_mv_ready (eye_mv_ready),
+      .eye_mv_abort ({PI_NUM{1'b0}}),
+      .trk_mv_valid (trk_mv_valid),
+      .trk_mv_kind  (trk_mv_kind),
+      .trk_mv_target(trk_mv_target),
+      .trk_mv_ready (trk_mv_ready),
+      .trk_mv_abort (trk_mv_abort),
       .mv_valid     (mv_valid),
       .mv_kind      (mv_kind),
       .mv_target    (mv_target),
-      .mv_ready     (mv_ready)
+      .mv_ready     (mv_ready),
+      .mv_abort     (mv_abort)
   );
 
   // STEPPERS AND OUTPUT STAGES
@@ -476,12 +641,7 @@ module pmr_top (
     end
   endgenerate
 
-  // COMMAND PORT OWNERSHIP
-  assign tp_cmd_valid = tp_sel_eye ? eye_tp_cmd_valid : wl_tp_cmd_valid;
-  assign tp_cmd_op = tp_sel_eye ? eye_tp_cmd_op : wl_tp_cmd_op;
-  assign tp_cmd_pat = tp_sel_eye ? eye_tp_cmd_pat : wl_tp_cmd_pat;
-  assign tp_abort = tp_sel_eye ? eye_tp_abort : wl_tp_abort;
-
+  // COMMAND PORT
   pmr_train_port u_train_port (
       .clk         (clk),
       .rst_n       (rst_ctl_n),
@@ -499,11 +659,15 @@ module pmr_top (
       .tp_cmd_pat  (tp_cmd_pat),
       .tp_cmd_ready(tp_cmd_ready),
       .tp_abort    (tp_abort),
+      .tp_withdraw (tp_withdraw),
       .tp_res_valid(tp_res_valid),
       .tp_res_pass (tp_res_pass),
       .tp_res_fbk  (tp_res_fbk),
       .tp_res_bits (tp_res_bits),
+      .tp_res_match(tp_res_match),
       .tp_idle     (tp_idle),
+      .tp_mpr_open (tp_mpr_open),
+      .tp_wl_open  (tp_wl_open),
       .tp_proto    (tp_proto)
   );
 
@@ -529,7 +693,7 @@ module pmr_top (
       .tp_cmd_valid   (wl_tp_cmd_valid),
       .tp_cmd_op      (wl_tp_cmd_op),
       .tp_cmd_pat     (wl_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & ~tp_sel_eye),
+      .tp_cmd_ready   (wl_tp_cmd_ready),
       .tp_abort       (wl_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_fbk     (tp_res_fbk),
@@ -569,7 +733,7 @@ module pmr_top (
       .tp_cmd_valid   (eye_tp_cmd_valid),
       .tp_cmd_op      (eye_tp_cmd_op),
       .tp_cmd_pat     (eye_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & tp_sel_eye),
+      .tp_cmd_ready   (eye_tp_cmd_ready),
       .tp_abort       (eye_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_pass    (tp_res_pass),
@@ -594,7 +758,6 @@ module pmr_top (
       .ev_tone_lost   (ev_tone_lost),
       .ev_table_fail  (ev_table_fail),
       .init_done      (init_done),
-      .maint_req      (maint_req),
       .own_sel        (own_sel),
       .tp_sel_eye     (tp_sel_eye),
       .cal_start_short(cal_start_short),
@@ -618,8 +781,8 @@ module pmr_top (
       .sup_mv_ready   (sup_mv_ready),
       .mv_done        (mv_done),
       .st_settled     (st_settled),
-      .save_work      (save_work),
-      .save_good      (save_good),
+      .save_work      (sup_save_work),
+      .save_good      (sup_save_good),
       .wl_start       (wl_start),
       .wl_done        (wl_done),
       .eye_start      (eye_start),
@@ -698,7 +861,7 @@ module pmr_top (
       .ev_tone_ratio  (ev_tone_ratio),
       .ev_tone_lost   (ev_tone_lost),
       .ev_table_fail  (ev_table_fail),
-      .ev_parity      (mv_err),
+      .ev_parity      (mv_err | trk_parity_pi),
       .ev_proto       (tp_proto),
       .ev_wl_fail     (ev_wl_fail),
       .ev_eye_fail    (ev_eye_fail),

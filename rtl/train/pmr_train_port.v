@@ -17,16 +17,21 @@ module pmr_train_port (
     tp_cmd_pat,
     tp_cmd_ready,
     tp_abort,
+    tp_withdraw,
     tp_res_valid,
     tp_res_pass,
     tp_res_fbk,
     tp_res_bits,
+    tp_res_match,
     tp_idle,
+    tp_mpr_open,
+    tp_wl_open,
     tp_proto
 );
 
   `include "pmr_defs.vh"
   `include "pmr_trn_defs.vh"
+  `include "pmr_trk_defs.vh"
 
   input clk;
   input rst_n;
@@ -46,11 +51,15 @@ module pmr_train_port (
   input [TRN_PAT_W-1:0] tp_cmd_pat;
   output tp_cmd_ready;
   input tp_abort;  // level, stop issuing and drain
+  input tp_withdraw;  // drop a command still waiting for its grant
   output [LANE_NUM-1:0] tp_res_valid;  // pulse per lane, in command order
   output [LANE_NUM-1:0] tp_res_pass;
   output [LANE_NUM-1:0] tp_res_fbk;  // leveling feedback
   output [LANE_NUM*DQ_W-1:0] tp_res_bits;  // failing DQ bits
+  output [LANE_NUM*MATCH_W-1:0] tp_res_match;  // DQ bits equal to the pattern
   output tp_idle;
+  output tp_mpr_open;  // MPR_ENTER taken, MPR_EXIT not yet
+  output tp_wl_open;  // WL_ENTER taken, WL_EXIT not yet
   output tp_proto;  // pulse
 
   // QUEUE LAYOUT
@@ -100,7 +109,7 @@ module pmr_train_port (
 
   // ENGINE HANDSHAKE
   assign cmd_accept = tp_cmd_valid && tp_cmd_ready;
-  assign tp_cmd_ready = !tp_abort && (!cmd_req_q || trn_gnt) && (fill < RD_FLIGHT);
+  assign tp_cmd_ready = !tp_abort && !tp_withdraw && (!cmd_req_q || trn_gnt) && (fill < RD_FLIGHT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,6 +121,30 @@ module pmr_train_port (
         cmd_q <= {tp_cmd_pat, tp_cmd_op};
       end else if (cmd_taken) begin
         cmd_req_q <= 1'b0;
+      end else if (tp_withdraw) begin
+        cmd_req_q <= 1'b0;
+      end
+    end
+  end
+
+  // MODES LEFT ENTERED
+  reg mpr_open_q;
+  reg wl_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpr_open_q <= 1'b0;
+      wl_open_q  <= 1'b0;
+    end else if (cmd_taken) begin
+      if (cmd_op == OP_MPR_ENTER) begin
+        mpr_open_q <= 1'b1;
+      end else if (cmd_op == OP_MPR_EXIT) begin
+        mpr_open_q <= 1'b0;
+      end
+      if (cmd_op == OP_WL_ENTER) begin
+        wl_open_q <= 1'b1;
+      end else if (cmd_op == OP_WL_EXIT) begin
+        wl_open_q <= 1'b0;
       end
     end
   end
@@ -199,6 +232,7 @@ module pmr_train_port (
   reg [LANE_NUM-1:0] res_pass_q;
   reg [LANE_NUM-1:0] res_fbk_q;
   reg [LANE_NUM*DQ_W-1:0] res_bits_q;
+  reg [LANE_NUM*MATCH_W-1:0] res_match_q;
   wire [LANE_NUM-1:0] lane_drop;
   wire [LANE_NUM-1:0] lane_expire;
 
@@ -219,6 +253,7 @@ module pmr_train_port (
       reg [DQ_W-1:0] bad_bits;
       wire dqs_ok;
       wire data_ok;
+      wire [MATCH_W-1:0] match_count;
       integer beat;
 
       // HEAD OF THE LANE
@@ -263,12 +298,18 @@ module pmr_train_port (
         end
       end
 
+      pmr_match_count u_match_count (
+          .bits (~mismatch),
+          .count(match_count)
+      );
+
       assign dqs_ok  = (dqs_q[lane*DQS_W+:DQS_W] == DQS_EXPECT);
       assign data_ok = (bad_bits == {DQ_W{1'b0}}) && dqs_ok;
 
       // RESULT
       // A leveling pulse carries no pattern, so it passes when its burst
-      // arrives. An expired read reports every DQ bit as failing.
+      // arrives. An expired read reports every DQ bit as failing and no
+      // bit as matching.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_q[lane*SLOT_W+:SLOT_W] <= {SLOT_W{1'b0}};
@@ -276,6 +317,7 @@ module pmr_train_port (
           res_pass_q[lane] <= 1'b0;
           res_fbk_q[lane] <= 1'b0;
           res_bits_q[lane*DQ_W+:DQ_W] <= {DQ_W{1'b0}};
+          res_match_q[lane*MATCH_W+:MATCH_W] <= {MATCH_W{1'b0}};
         end else begin
           res_valid_q[lane] <= resolve;
           if (resolve) begin
@@ -284,12 +326,15 @@ module pmr_train_port (
             if (!match) begin
               res_pass_q[lane] <= 1'b0;
               res_bits_q[lane*DQ_W+:DQ_W] <= {DQ_W{1'b1}};
+              res_match_q[lane*MATCH_W+:MATCH_W] <= {MATCH_W{1'b0}};
             end else if (head_kind == KIND_PULSE) begin
               res_pass_q[lane] <= 1'b1;
               res_bits_q[lane*DQ_W+:DQ_W] <= {DQ_W{1'b0}};
+              res_match_q[lane*MATCH_W+:MATCH_W] <= {MATCH_W{1'b0}};
             end else begin
               res_pass_q[lane] <= data_ok;
               res_bits_q[lane*DQ_W+:DQ_W] <= bad_bits;
+              res_match_q[lane*MATCH_W+:MATCH_W] <= match_count;
             end
           end
         end
@@ -313,6 +358,9 @@ module pmr_train_port (
   assign tp_res_pass = res_pass_q;
   assign tp_res_fbk = res_fbk_q;
   assign tp_res_bits = res_bits_q;
+  assign tp_res_match = res_match_q;
+  assign tp_mpr_open = mpr_open_q;
+  assign tp_wl_open = wl_open_q;
   assign tp_proto = proto_q;
 
   // Idle waits one cycle past the last result pulse, so an engine that

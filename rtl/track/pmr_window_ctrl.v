@@ -1,0 +1,185 @@
+// Maintenance window request, grant, early drop and window statistics.
+
+module pmr_window_ctrl (
+    clk,
+    rst_n,
+    init_done,
+    cfg_track_en,
+    cfg_interval,
+    maint_req,
+    maint_ack,
+    seq_close,
+    close_ok,
+    track_on,
+    win_open,
+    win_live,
+    win_restore,
+    win_drop,
+    win_end,
+    win_withdraw,
+    trk_windows,
+    trk_win_len_max
+);
+
+  `include "pmr_trk_defs.vh"
+
+  localparam LEN_W = 8;
+  localparam [INTERVAL_W-1:0] COUNT_ONE = 16'd1;
+  localparam [INTERVAL_W-1:0] COUNT_TOP = {INTERVAL_W{1'b1}};
+  localparam [LEN_W-1:0] LEN_TOP = {LEN_W{1'b1}};
+
+  input clk;
+  input rst_n;
+  input init_done;
+  input cfg_track_en;
+  input [INTERVAL_W-1:0] cfg_interval;
+  // CONTROLLER
+  output maint_req;
+  input maint_ack;
+  // SEQUENCER
+  input seq_close;  // level, the window's work is done
+  input close_ok;  // steppers settled, nothing pending, port idle
+  output track_on;
+  output win_open;  // request and grant seen at the last edge
+  output win_live;  // open and the grant still high now
+  output win_restore;  // the open or requested window is a restore window
+  output win_drop;  // pulse
+  output win_end;  // pulse, maint_req fell at the end of a window
+  output win_withdraw;  // a waiting command must be dropped
+  // STATUS
+  output [15:0] trk_windows;
+  output [LEN_W-1:0] trk_win_len_max;
+
+  // ENABLE
+  wire track_en_now;
+
+  assign track_en_now = init_done && cfg_track_en;
+
+  // REQUEST STATE
+  reg req_q;
+  reg ack_q;
+  reg restore_q;
+  reg restore_due_q;  // one low cycle before the restore request
+  reg wait_low_q;  // window ended, grant not yet seen low
+  reg [INTERVAL_W-1:0] count_q;
+  wire [INTERVAL_W-1:0] interval;
+  wire drop;
+  wire close;
+  wire rise_normal;
+  wire rise_restore;
+  wire rise;
+
+  assign interval = (cfg_interval == {INTERVAL_W{1'b0}}) ? COUNT_ONE : cfg_interval;
+  assign drop = req_q && ack_q && !maint_ack;
+  assign close = req_q && ack_q && maint_ack && seq_close && close_ok;
+  assign rise_normal = track_en_now && !req_q && !restore_due_q && !wait_low_q && !maint_ack &&
+      (count_q >= interval);
+  assign rise_restore = init_done && restore_due_q;
+  assign rise = rise_normal || rise_restore;
+
+  // A rise at edge t is followed by the next one at edge t + interval, so
+  // the count reads 1 after the rise and the interval just before the next.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= COUNT_ONE;
+    end else if (!track_en_now || rise) begin
+      count_q <= COUNT_ONE;
+    end else if (count_q != COUNT_TOP) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+      ack_q <= 1'b0;
+      restore_q <= 1'b0;
+      restore_due_q <= 1'b0;
+      wait_low_q <= 1'b0;
+    end else if (!init_done) begin
+      req_q <= 1'b0;
+      ack_q <= maint_ack;
+      restore_q <= 1'b0;
+      restore_due_q <= 1'b0;
+      wait_low_q <= 1'b0;
+    end else begin
+      ack_q <= maint_ack;
+      if (drop) begin
+        req_q <= 1'b0;
+        restore_due_q <= 1'b1;
+      end else if (close) begin
+        req_q <= 1'b0;
+        restore_q <= 1'b0;
+        wait_low_q <= 1'b1;
+      end else if (rise) begin
+        req_q <= 1'b1;
+        restore_q <= rise_restore;
+        restore_due_q <= 1'b0;
+      end
+      if (wait_low_q && !maint_ack) begin
+        wait_low_q <= 1'b0;
+      end
+    end
+  end
+
+  // PULSES
+  reg drop_pulse_q;
+  reg end_pulse_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_pulse_q <= 1'b0;
+      end_pulse_q  <= 1'b0;
+    end else begin
+      drop_pulse_q <= init_done && drop;
+      end_pulse_q  <= init_done && close;
+    end
+  end
+
+  // WINDOW STATISTICS
+  reg [15:0] windows_q;
+  reg [LEN_W-1:0] len_q;
+  reg [LEN_W-1:0] len_max_q;
+  wire both_high;
+  wire [LEN_W-1:0] len_next;
+
+  assign both_high = req_q && maint_ack;
+  assign len_next  = (len_q == LEN_TOP) ? LEN_TOP : len_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      windows_q <= 16'd0;
+      len_q <= {LEN_W{1'b0}};
+      len_max_q <= {LEN_W{1'b0}};
+    end else if (!init_done) begin
+      windows_q <= 16'd0;
+      len_q <= {LEN_W{1'b0}};
+      len_max_q <= {LEN_W{1'b0}};
+    end else begin
+      if (drop || close) begin
+        windows_q <= windows_q + 1'b1;
+      end
+      if (rise) begin
+        len_q <= {LEN_W{1'b0}};
+      end else if (both_high) begin
+        len_q <= len_next;
+        if (len_next > len_max_q) begin
+          len_max_q <= len_next;
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign maint_req = req_q;
+  assign track_on = track_en_now;
+  assign win_open = req_q && ack_q;
+  assign win_live = req_q && ack_q && maint_ack;
+  assign win_restore = restore_q || restore_due_q;
+  assign win_drop = drop_pulse_q;
+  assign win_end = end_pulse_q;
+  assign win_withdraw = drop || (req_q && !init_done);
+  assign trk_windows = windows_q;
+  assign trk_win_len_max = len_max_q;
+
+endmodule
