@@ -10,6 +10,7 @@ module pmr_train_checker (
     input logic [3:0] tp_cmd_op,
     input logic [3:0] tp_cmd_pat,
     input logic tp_cmd_ready,
+    input logic tp_withdraw,
     input logic [3:0] tp_res_valid,
     input logic tp_idle
 );
@@ -62,18 +63,27 @@ module pmr_train_checker (
   end
 
   // COMMAND HANDSHAKES
+  // A window that closes early withdraws the waiting command, the one case
+  // in which a request may fall without its grant.
   a_trn_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) trn_req && !trn_gnt |=> trn_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trn_req && !trn_gnt && !tp_withdraw |=> trn_req && $stable(
       trn_cmd
   ))
   else $error("trn_req or trn_cmd changed before the grant");
 
+  a_withdraw_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) trn_req && !trn_gnt && tp_withdraw |=> !trn_req)
+  else $error("a withdrawn command is still requested");
+
   a_engine_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_cmd_valid && !tp_cmd_ready |=> tp_cmd_valid && $stable(
+      tp_cmd_valid && !tp_cmd_ready |=> (tp_cmd_valid && $stable(
       tp_cmd_op
   ) && $stable(
       tp_cmd_pat
+  )) || tp_withdraw || $past(
+      tp_withdraw
   ))
   else $error("engine command changed before it was taken");
 
@@ -93,6 +103,7 @@ bind pmr_train_port pmr_train_checker u_train_port_checker (
     .tp_cmd_op(tp_cmd_op),
     .tp_cmd_pat(tp_cmd_pat),
     .tp_cmd_ready(tp_cmd_ready),
+    .tp_withdraw(tp_withdraw),
     .tp_res_valid(tp_res_valid),
     .tp_idle(tp_idle)
 );

@@ -1,0 +1,150 @@
+// Maintenance window handshake and drift tracker move rules.
+
+module pmr_track_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic maint_req,
+    input logic maint_ack,
+    input logic [12:0] st_settled,
+    input logic [12:0] out_pending,
+    input logic tp_idle,
+    input logic tp_cmd_valid,
+    input logic tp_cmd_ready,
+    input logic [12:0] trk_mv_valid,
+    input logic [12:0] trk_mv_ready,
+    input logic [12:0] save_work,
+    input logic [90:0] st_work_index
+);
+
+  localparam int PI_NUM = 13;
+  localparam int CODE_W = 7;
+  localparam int LANES = 4;
+
+  // EARLY DROP
+  logic drop;
+  logic dropped_q;
+  logic ack_prev_q;
+
+  assign drop = init_done && maint_req && !maint_ack && ack_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_prev_q <= 1'b0;
+    end else begin
+      ack_prev_q <= maint_ack;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else if (!init_done || (maint_req && maint_ack)) begin
+      dropped_q <= 1'b0;
+    end else if (drop) begin
+      dropped_q <= 1'b1;
+    end
+  end
+
+  // WINDOW HANDSHAKE
+  a_rise_after_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(maint_req) |-> !$past(maint_ack))
+  else $error("maint_req rose while maint_ack was still high");
+
+  a_no_request_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> !maint_req)
+  else $error("maint_req high while init_done is low");
+
+  a_fall_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      maint_req
+  ) |-> $past(
+      maint_ack
+  ) || !$past(
+      init_done
+  ) || $past(
+      maint_ack, 2
+  ))
+  else $error("maint_req fell before the window was granted");
+
+  a_fall_when_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      maint_req
+  ) && $past(
+      maint_ack
+  ) && $past(
+      init_done
+  ) |-> $past(
+      (&st_settled) && !(|out_pending) && tp_idle
+  ))
+  else $error("maint_req fell with a stepper moving, a strobe pending or the port busy");
+
+  a_restore_request :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |=> !maint_req ##1 (maint_req || !init_done))
+  else $error("an early drop was not followed by one low cycle and a restore request");
+
+  // NOTHING AFTER AN EARLY DROP
+  a_no_command_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drop || dropped_q) |-> !(tp_cmd_valid && tp_cmd_ready))
+  else $error("tracker command taken after an early drop");
+
+  a_no_move_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drop || dropped_q) |-> (trk_mv_valid & trk_mv_ready) == '0)
+  else $error("tracker move taken after an early drop");
+
+  a_no_save_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) (drop || dropped_q) |-> save_work == '0)
+  else $error("working code saved after an early drop");
+
+  a_no_move_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_mv_valid & trk_mv_ready) != '0 |-> maint_req && maint_ack)
+  else $error("tracker move taken outside an open window");
+
+  // ONE LINEAR STEP PER WINDOW
+  // The working index of each lane interpolator may move by one index at
+  // most from the rise of maint_req to its fall.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    for (genvar ofs = 1; ofs < 3; ofs++) begin : g_pi
+      localparam int PI = 3 * lane + ofs;
+      logic [CODE_W-1:0] start_q;
+      logic [CODE_W-1:0] now_index;
+      logic [CODE_W-1:0] step;
+
+      assign now_index = st_work_index[PI*CODE_W+:CODE_W];
+      assign step = now_index - start_q;
+
+      always_ff @(posedge clk) begin
+        if (!maint_req) begin
+          start_q <= now_index;
+        end
+      end
+
+      a_one_step :
+      assert property (@(posedge clk) disable iff (!rst_n || !init_done) maint_req && $past(
+          maint_req
+      ) |-> step == 7'd0 || step == 7'd1 || step == 7'd127)
+      else $error("interpolator %0d working index moved by more than one in a window", PI);
+    end
+  end
+
+endmodule
+
+bind pmr_drift_tracker pmr_track_checker u_track_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .maint_req(maint_req),
+    .maint_ack(maint_ack),
+    .st_settled(st_settled),
+    .out_pending(out_pending),
+    .tp_idle(tp_idle),
+    .tp_cmd_valid(tp_cmd_valid),
+    .tp_cmd_ready(tp_cmd_ready),
+    .trk_mv_valid(trk_mv_valid),
+    .trk_mv_ready(trk_mv_ready),
+    .save_work(save_work),
+    .st_work_index(st_work_index)
+);
