@@ -1,0 +1,661 @@
+// Unit testbench of the drift tracker's lookups, edge estimates, history and move decisions.
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <vector>
+
+#include "Vtracker_tb_top.h"
+#include "verilated.h"
+
+// SIZES
+static const int kLanes = 4;
+static const int kPiNum = 13;
+static const int kCodes = 128;
+static const int kEdges = 4;  // read left, read right, write left, write right
+static const int kSlots = 8;
+static const int kPointsMax = 8;
+static const uint64_t kWaitLimit = 5000;
+
+static int sd16(int x) {
+  x &= 0xFFFF;
+  return x >= 0x8000 ? x - 0x10000 : x;
+}
+
+static int wrap128(int k) { return ((k % kCodes) + kCodes) % kCodes; }
+
+// arithmetic shift right, rounding toward minus infinity
+static int64_t asr(int64_t x, int s) { return x >= 0 ? x >> s : -((-x + (int64_t(1) << s) - 1) >> s); }
+
+struct Rng {
+  std::mt19937_64 gen;
+  explicit Rng(uint64_t seed) : gen(seed) {}
+  int range(int lo, int hi) { return lo + int(gen() % uint64_t(hi - lo + 1)); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(gen) < p; }
+};
+
+// TABLE, as the lookups see it
+struct Table {
+  int code[kPiNum][kCodes];
+  int res[kPiNum][kCodes];
+  bool perr[kPiNum][kCodes];
+
+  int phase(int pi, int k) const { return (512 * wrap128(k) + 16 * res[pi][wrap128(k)]) & 0xFFFF; }
+};
+
+// Identity tables, tables with runs of repeated codes and backward codes,
+// and random residues.
+static void make_table(Rng &rng, Table &t, double perr_rate) {
+  for (int pi = 0; pi < kPiNum; pi++) {
+    int kind = rng.range(0, 3);
+    int offset = rng.range(0, 127);
+    int code = offset;
+    for (int k = 0; k < kCodes; k++) {
+      if (kind == 0) {
+        t.code[pi][k] = k;
+        t.res[pi][k] = 0;
+      } else {
+        int step = 1;
+        if (kind >= 2 && rng.chance(0.25)) step = 0;   // repeated code
+        if (kind == 3 && rng.chance(0.08)) step = -1;  // backward code
+        if (rng.chance(0.1)) step = 2;
+        if (k > 0) code += step;
+        t.code[pi][k] = wrap128(code);
+        t.res[pi][k] = rng.chance(0.05) ? rng.range(-128, 127) : rng.range(-20, 20);
+      }
+      t.perr[pi][k] = rng.chance(perr_rate);
+    }
+  }
+}
+
+// REFERENCE MODEL OF ONE LANE, from the interface note
+struct LaneModel {
+  bool armed = false;
+  int est[kEdges] = {0, 0, 0, 0};
+  bool hist_ok[kEdges][kSlots] = {};
+  int hist[kEdges][kSlots] = {};
+  int field[kEdges] = {0, 0, 0, 0};
+
+  // plan of the window
+  int span = 1;
+  int work[2] = {0, 0};  // read, write
+  bool right[2] = {false, false};
+  int base[2] = {0, 0};
+  bool probe[2] = {false, false};
+  bool tracked[2] = {false, false};
+  bool move[2] = {false, false};
+  int target[2] = {0, 0};
+  int point_index[2][kPointsMax];
+  int msum[2][kPointsMax];
+  bool est_ok[2] = {false, false};
+  int est_new[2] = {0, 0};
+
+  int points() const { return 2 * span; }
+  int visit_index(int side, int v) const {
+    return right[side] ? wrap128(base[side] - span + 1 + v) : wrap128(base[side] + span - v);
+  }
+};
+
+static const int kRecip[9] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192};
+
+struct Lookup {
+  int pi;
+  int index;
+};
+
+// Decision of one interpolator, and the lookups it makes.
+static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hyst,
+                         std::vector<Lookup> &phase_b, bool &err) {
+  int w = m.work[side];
+  int p = t.phase(pi, w);
+  int left = m.est[2 * side];
+  int right = m.est[2 * side + 1];
+  int center_abs = (left + (((right - left) & 0xFFFF) >> 1)) & 0xFFFF;
+  int c = sd16(center_abs - p);
+  int s = c >= 0 ? 1 : -1;
+  err = t.perr[pi][w];
+  int v = wrap128(w + 4 * s);
+  bool found = false;
+  for (int j = 1; j <= 4; j++) {
+    int k = wrap128(w + s * j);
+    phase_b.push_back({pi, k});
+    err = err || t.perr[pi][k];
+    if (!found && t.code[pi][k] != t.code[pi][w]) {
+      found = true;
+      v = k;
+    }
+  }
+  int d = sd16(t.phase(pi, v) - p);
+  int64_t lhs = int64_t(std::abs(c - d)) + hyst;
+  m.move[side] = m.tracked[side] && !err && lhs < int64_t(std::abs(c));
+  m.target[side] = wrap128(w + s);
+}
+
+static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, bool two_reads) {
+  int n = m.points();
+  int reads = two_reads ? 2 : 1;
+  int d = m.right[side] ? -1 : 1;
+  // outside to inside: point i is visit n - 1 - i
+  std::vector<int> x(n), g(n);
+  for (int i = 0; i < n; i++) {
+    int v = n - 1 - i;
+    x[i] = t.phase(pi, m.visit_index(side, v));
+    int corrected = 2 * m.msum[side][v] - 64 * reads;
+    g[i] = corrected > 0 ? corrected : 0;
+  }
+  int64_t area = 0;
+  for (int i = 0; i + 1 < n; i++) area += int64_t(g[i] + g[i + 1]) * d * sd16(x[i + 1] - x[i]);
+  int s = 6 + reads;
+  int64_t q = asr(area + (int64_t(1) << (s - 1)), s);
+  return int((x[n - 1] - d * q) & 0xFFFF);
+}
+
+static void model_accumulate(LaneModel &m, int slot, int depth) {
+  for (int e = 0; e < kEdges; e++) {
+    int side = e / 2;
+    if (m.tracked[side]) {
+      bool mine = m.est_ok[side] && (m.right[side] == (e % 2 == 1));
+      m.hist_ok[e][slot] = mine;
+      if (mine) m.hist[e][slot] = m.est_new[side];
+      int64_t sum = 0;
+      int cnt = 0;
+      for (int j = 0; j < depth; j++) {
+        int sl = (slot - j + kSlots) % kSlots;
+        if (!m.hist_ok[e][sl]) continue;
+        sum += sd16(m.hist[e][sl] - m.est[e]);
+        cnt++;
+      }
+      if (cnt > 0) m.est[e] = int((m.est[e] + asr(sum * kRecip[cnt] + 32768, 16)) & 0xFFFF);
+    }
+    if (m.armed) {
+      int diff = sd16(m.est[e] - 512 * m.work[side]);
+      int64_t f = asr(diff + 64, 7);
+      if (f > 127) f = 127;
+      if (f < -128) f = -128;
+      m.field[e] = int(f);
+    }
+  }
+}
+
+// BENCH
+struct Bench {
+  VerilatedContext *ctx;
+  Vtracker_tb_top *top;
+  uint64_t cycle = 0;
+  unsigned passed = 0;
+  unsigned failed = 0;
+  unsigned reported = 0;
+
+  // lookup agent
+  const Table *table = nullptr;
+  bool in_flight = false;
+  int countdown = 0;
+  int flight_pi = 0;
+  int flight_index = 0;
+  Rng *rng = nullptr;
+  std::vector<Lookup> seen;
+  unsigned fail_pulses = 0;
+  unsigned parity_pulses = 0;
+  unsigned fail_lane_bits[kLanes] = {};
+
+  Bench(int argc, char **argv) {
+    ctx = new VerilatedContext;
+    ctx->commandArgs(argc, argv);
+    ctx->randReset(2);
+    ctx->fatalOnError(false);
+    top = new Vtracker_tb_top{ctx};
+  }
+  ~Bench() {
+    top->final();
+    delete top;
+    delete ctx;
+  }
+
+  void check(bool ok, const char *what, int lane = -1, int value = 0, int expect = 0) {
+    if (ok) {
+      passed++;
+      return;
+    }
+    failed++;
+    if (reported++ < 40)
+      printf("FAIL cycle %llu: %s (lane %d, got %d, expected %d)\n", (unsigned long long)cycle, what, lane,
+             value, expect);
+  }
+
+  // One clock cycle: inputs set by the caller stay for this cycle, the
+  // lookup agent answers, then the rising edge.
+  void step() {
+    top->lk_ack = 0;
+    if (in_flight && countdown == 0) {
+      top->lk_ack = 1;
+      top->lk_code = table->code[flight_pi][flight_index];
+      top->lk_residue = uint8_t(table->res[flight_pi][flight_index]);
+      top->lk_perr = table->perr[flight_pi][flight_index];
+      in_flight = false;
+    }
+    top->clk = 0;
+    top->eval();
+    if (!in_flight && top->lk_req && !top->lk_ack) {
+      in_flight = true;
+      countdown = 2 + (rng ? rng->range(0, 3) : 0);
+      flight_pi = top->lk_pi;
+      flight_index = top->lk_index;
+      seen.push_back({flight_pi, flight_index});
+    } else if (in_flight) {
+      countdown--;
+    }
+    if (top->fail) {
+      fail_pulses++;
+      for (int l = 0; l < kLanes; l++) fail_lane_bits[l] += (top->fail_lanes >> l) & 1;
+    }
+    parity_pulses += __builtin_popcount(top->parity_pi);
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    ctx->timeInc(1);
+    top->clk = 0;
+    top->eval();
+  }
+
+  void clear_pulses() {
+    top->arm = 0;
+    top->disarm = 0;
+    top->plan_start = 0;
+    top->fetch_start = 0;
+    top->point_clear = 0;
+    top->tp_res_valid = 0;
+    top->probe_begin = 0;
+    top->point_done = 0;
+    top->probe_end = 0;
+    top->acc_start = 0;
+  }
+
+  void pulse_step() {
+    step();
+    clear_pulses();
+  }
+
+  template <typename F>
+  bool wait(F done) {
+    for (uint64_t n = 0; n < kWaitLimit; n++) {
+      if (done()) return true;
+      step();
+    }
+    return false;
+  }
+};
+
+static void set_field(uint32_t &word, int lane, int width, int value) {
+  uint32_t mask = ((1u << width) - 1) << (lane * width);
+  word = (word & ~mask) | ((uint32_t(value) << (lane * width)) & mask);
+}
+
+static int get_field(uint64_t word, int lane, int width) { return int((word >> (lane * width)) & ((1ull << width) - 1)); }
+
+static int wide_field(const VlWide<8> &w, int lsb, int width) {
+  int v = 0;
+  for (int b = 0; b < width; b++) v |= int((w[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1) << b;
+  return v;
+}
+
+static int wide_field4(const VlWide<4> &w, int lsb, int width) {
+  int v = 0;
+  for (int b = 0; b < width; b++) v |= int((w[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1) << b;
+  return v;
+}
+
+// ONE WINDOW
+struct Stats {
+  unsigned windows = 0;
+  unsigned moves = 0;
+  unsigned repeats_crossed = 0;
+  unsigned probes = 0;
+  unsigned parity = 0;
+  unsigned dropped = 0;
+};
+
+static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], int &number, Stats &st,
+                       bool reconfigure) {
+  Vtracker_tb_top *top = b.top;
+
+  // SETTINGS
+  static int span[kLanes] = {2, 2, 2, 2};
+  static bool two_reads = false;
+  static int depth = 4;
+  static int hyst = 32;
+  if (reconfigure) {
+    for (int l = 0; l < kLanes; l++) span[l] = rng.chance(0.5) ? 2 : rng.range(1, 4);
+    two_reads = rng.chance(0.4);
+    depth = rng.chance(0.5) ? 4 : rng.range(1, 8);
+    hyst = rng.chance(0.6) ? 32 : rng.range(0, 255);
+  }
+  uint32_t span_word = 0;
+  for (int l = 0; l < kLanes; l++) set_field(span_word, l, 3, span[l]);
+  top->cfg_span = span_word;
+  top->cfg_two_reads = two_reads;
+  top->cfg_acc = depth;
+  top->cfg_hyst = hyst;
+
+  // ARMING, eye results and working indices
+  uint32_t rdl = 0, rdr = 0, wrl = 0, wrr = 0, wkr = top->work_rd, wkw = top->work_wr;
+  int arm_mask = 0, disarm_mask = 0;
+  int rd_ok = 0, wr_ok = 0;
+  for (int l = 0; l < kLanes; l++) {
+    LaneModel &m = lanes[l];
+    bool track = rng.chance(0.9);
+    int center = rng.range(0, 127);
+    int half = rng.range(3, 25);
+    set_field(rdl, l, 7, wrap128(center - half));
+    set_field(rdr, l, 7, wrap128(center + half));
+    int wcenter = rng.range(0, 127);
+    set_field(wrl, l, 7, wrap128(wcenter - half));
+    set_field(wrr, l, 7, wrap128(wcenter + half));
+    if (!m.armed && track) {
+      arm_mask |= 1 << l;
+      m.armed = true;
+      m.est[0] = (512 * wrap128(center - half) - 256) & 0xFFFF;
+      m.est[1] = (512 * wrap128(center + half) + 256) & 0xFFFF;
+      m.est[2] = (512 * wrap128(wcenter - half) - 256) & 0xFFFF;
+      m.est[3] = (512 * wrap128(wcenter + half) + 256) & 0xFFFF;
+      memset(m.hist_ok, 0, sizeof m.hist_ok);
+      set_field(wkr, l, 7, center);
+      set_field(wkw, l, 7, wcenter);
+    } else if (m.armed && !track) {
+      disarm_mask |= 1 << l;
+      m.armed = false;
+    }
+    bool rok = rng.chance(0.92), wok = rng.chance(0.92);
+    rd_ok |= rok << l;
+    wr_ok |= wok << l;
+    m.tracked[0] = m.armed && rok;
+    m.tracked[1] = m.armed && wok;
+    m.work[0] = get_field(wkr, l, 7);
+    m.work[1] = get_field(wkw, l, 7);
+    m.span = span[l];
+  }
+  top->eye_rd_left = rdl;
+  top->eye_rd_right = rdr;
+  top->eye_wr_left = wrl;
+  top->eye_wr_right = wrr;
+  top->work_rd = wkr;
+  top->work_wr = wkw;
+  top->arm = arm_mask;
+  top->disarm = disarm_mask;
+  b.pulse_step();
+  top->rd_ok = rd_ok;
+  top->wr_ok = wr_ok;
+
+  // PLAN
+  bool rd_right = number & 1;
+  bool wr_right = (number >> 1) & 1;
+  int edge_set = rng.chance(0.85) ? 0xF : rng.range(0, 15);
+  bool rd_want = (edge_set >> (rd_right ? 1 : 0)) & 1;
+  bool wr_want = !(number & 1) && ((edge_set >> (wr_right ? 3 : 2)) & 1);
+  top->plan_rd_right = rd_right;
+  top->plan_wr_right = wr_right;
+  top->plan_rd_want = rd_want;
+  top->plan_wr_want = wr_want;
+  top->plan_start = 1;
+  top->fetch_start = 1;
+  b.seen.clear();
+  b.fail_pulses = 0;
+  b.parity_pulses = 0;
+  for (auto &n : b.fail_lane_bits) n = 0;
+  b.pulse_step();
+
+  // MODEL OF THE FETCH AND THE DECISIONS
+  std::vector<Lookup> expect;
+  std::vector<Lookup> phase_b;
+  unsigned expect_parity = 0;
+  for (int l = 0; l < kLanes; l++) {
+    LaneModel &m = lanes[l];
+    for (int side = 0; side < 2; side++) {
+      m.right[side] = side == 0 ? rd_right : wr_right;
+      int e = 2 * side + (m.right[side] ? 1 : 0);
+      m.base[side] = (m.est[e] >> 9) & 0x7F;
+      m.probe[side] = m.tracked[side] && (side == 0 ? rd_want : wr_want);
+      m.est_ok[side] = false;
+    }
+    if (m.tracked[0]) expect.push_back({3 * l + 2, m.work[0]});
+    if (m.tracked[1]) expect.push_back({3 * l + 1, m.work[1]});
+  }
+  for (int l = 0; l < kLanes; l++) {
+    LaneModel &m = lanes[l];
+    bool err[2] = {false, false};
+    std::vector<Lookup> lane_b[4];
+    for (int side = 0; side < 2; side++) {
+      int pi = 3 * l + (side == 0 ? 2 : 1);
+      m.move[side] = false;
+      if (m.tracked[side]) {
+        model_decide(m, side, pi, t, hyst, lane_b[side], err[side]);
+        if (t.perr[pi][m.work[side]]) expect_parity++;
+        for (auto &lk : lane_b[side]) expect_parity += t.perr[lk.pi][lk.index];
+      }
+      if (m.probe[side]) {
+        for (int v = 0; v < m.points(); v++) {
+          int k = m.visit_index(side, v);
+          lane_b[2 + side].push_back({pi, k});
+          if (t.perr[pi][k]) {
+            expect_parity++;
+            m.probe[side] = false;
+            break;
+          }
+        }
+      }
+    }
+    for (int n = 0; n < 4; n++)
+      for (auto &lk : lane_b[n]) phase_b.push_back(lk);
+  }
+  for (auto &lk : phase_b) expect.push_back(lk);
+
+  b.check(b.wait([&] { return !top->fetch_busy; }), "fetch ends");
+  for (int n = 0; n < 3; n++) b.step();
+  st.parity += expect_parity;
+
+  // LOOKUPS AND DECISIONS
+  b.check(b.seen.size() == expect.size(), "lookup count", -1, int(b.seen.size()), int(expect.size()));
+  for (size_t n = 0; n < b.seen.size() && n < expect.size(); n++) {
+    b.check(b.seen[n].pi == expect[n].pi && b.seen[n].index == expect[n].index, "lookup order and index",
+            b.seen[n].pi, b.seen[n].index, expect[n].index);
+  }
+  b.check(b.parity_pulses == expect_parity, "parity pulses", -1, int(b.parity_pulses), int(expect_parity));
+  b.check(b.fail_pulses == expect_parity, "trk_fail pulses", -1, int(b.fail_pulses), int(expect_parity));
+  int max_points[2] = {0, 0};
+  for (int l = 0; l < kLanes; l++) {
+    LaneModel &m = lanes[l];
+    b.check(((top->rd_tracked >> l) & 1) == m.tracked[0], "read tracked", l);
+    b.check(((top->wr_tracked >> l) & 1) == m.tracked[1], "write tracked", l);
+    b.check(((top->rd_probe >> l) & 1) == m.probe[0], "read probe", l, (top->rd_probe >> l) & 1, m.probe[0]);
+    b.check(((top->wr_probe >> l) & 1) == m.probe[1], "write probe", l, (top->wr_probe >> l) & 1, m.probe[1]);
+    b.check(((top->rd_move >> l) & 1) == m.move[0], "read move", l, (top->rd_move >> l) & 1, m.move[0]);
+    b.check(((top->wr_move >> l) & 1) == m.move[1], "write move", l, (top->wr_move >> l) & 1, m.move[1]);
+    if (m.move[0]) b.check(get_field(top->rd_target, l, 7) == m.target[0], "read target", l);
+    if (m.move[1]) b.check(get_field(top->wr_target, l, 7) == m.target[1], "write target", l);
+    b.check(get_field(top->rd_points, l, 4) == m.points(), "point count", l);
+    for (int side = 0; side < 2; side++) {
+      if (m.move[side]) {
+        st.moves++;
+        int pi = 3 * l + (side == 0 ? 2 : 1);
+        if (t.code[pi][m.target[side]] == t.code[pi][m.work[side]]) st.repeats_crossed++;
+      }
+      if (m.probe[side] && m.points() > max_points[side]) max_points[side] = m.points();
+    }
+  }
+  for (int v = 0; v < kPointsMax; v++) {
+    top->visit = v;
+    top->eval();
+    for (int l = 0; l < kLanes; l++) {
+      LaneModel &m = lanes[l];
+      for (int side = 0; side < 2; side++) {
+        if (!m.probe[side] || v >= m.points()) continue;
+        int pi = 3 * l + (side == 0 ? 2 : 1);
+        int code = get_field(side == 0 ? top->rd_point_code : top->wr_point_code, l, 7);
+        int k = m.visit_index(side, v);
+        b.check(code == t.code[pi][k], "probe point code", l, code, t.code[pi][k]);
+      }
+    }
+  }
+
+  // CENTER CHECK
+  top->point_clear = 1;
+  b.pulse_step();
+  top->collect = 1;
+  int pass_mask = 0;
+  uint32_t match_word = 0;
+  for (int l = 0; l < kLanes; l++) {
+    bool pass = rng.chance(0.8);
+    pass_mask |= pass << l;
+    set_field(match_word, l, 7, pass ? 64 : rng.range(0, 63));
+  }
+  top->tp_res_valid = 0xF;
+  top->tp_res_pass = pass_mask;
+  top->tp_res_match = match_word;
+  b.pulse_step();
+  top->collect = 0;
+  b.step();
+  b.check(int(top->point_pass) == pass_mask, "center check verdicts", -1, top->point_pass, pass_mask);
+
+  // PROBES, read edge then write edge
+  for (int side = 0; side < 2; side++) {
+    if (max_points[side] == 0) continue;
+    top->probe_begin = 1;
+    top->probe_wr = side;
+    b.pulse_step();
+    for (int v = 0; v < max_points[side]; v++) {
+      top->visit = v;
+      top->point_clear = 1;
+      b.pulse_step();
+      top->collect = 1;
+      int reads = two_reads ? 2 : 1;
+      for (int l = 0; l < kLanes; l++) lanes[l].msum[side][v] = 0;
+      for (int r = 0; r < reads; r++) {
+        // lanes answer in a random order over a few cycles
+        int left = 0xF;
+        while (left) {
+          int mask = left & rng.range(1, 15);
+          uint32_t word = 0;
+          for (int l = 0; l < kLanes; l++) {
+            if (!((mask >> l) & 1)) continue;
+            int match = rng.chance(0.3) ? 64 : rng.chance(0.3) ? rng.range(0, 20) : rng.range(0, 64);
+            set_field(word, l, 7, match);
+            lanes[l].msum[side][v] += match;
+          }
+          top->tp_res_valid = mask;
+          top->tp_res_match = word;
+          top->tp_res_pass = 0;
+          b.pulse_step();
+          left &= ~mask;
+          if (rng.chance(0.3)) b.step();
+        }
+      }
+      top->collect = 0;
+      b.step();
+      top->point_done = 1;
+      b.pulse_step();
+      for (int n = rng.range(0, 3); n > 0; n--) b.step();
+    }
+    top->probe_end = 1;
+    b.pulse_step();
+    for (int n = 0; n < 4; n++) b.step();
+    for (int l = 0; l < kLanes; l++) {
+      LaneModel &m = lanes[l];
+      if (!m.probe[side]) continue;
+      int pi = 3 * l + (side == 0 ? 2 : 1);
+      m.est_ok[side] = true;
+      m.est_new[side] = model_estimate(m, side, t, pi, two_reads);
+      st.probes++;
+    }
+  }
+
+  // ACCUMULATION, or a dropped window that leaves everything as it was
+  if (rng.chance(0.08)) {
+    st.dropped++;
+  } else {
+    top->acc_start = 1;
+    top->acc_slot = number & 7;
+    b.pulse_step();
+    b.check(b.wait([&] { return top->acc_busy == 0; }), "accumulation ends");
+    b.step();
+    for (int l = 0; l < kLanes; l++) {
+      LaneModel &m = lanes[l];
+      if (m.armed) model_accumulate(m, number & 7, depth);
+    }
+    number++;
+    st.windows++;
+  }
+
+  // ESTIMATES AND EDGE FIELDS
+  for (int l = 0; l < kLanes; l++) {
+    LaneModel &m = lanes[l];
+    b.check(((top->armed >> l) & 1) == m.armed, "armed", l);
+    if (!m.armed) continue;
+    for (int e = 0; e < kEdges; e++) {
+      int got = wide_field(top->estimates, (l * kEdges + e) * 16, 16);
+      b.check(got == m.est[e], "edge estimate", l * kEdges + e, got, m.est[e]);
+      int field = int(int8_t(wide_field4(top->trk_edge, (l * kEdges + e) * 8, 8)));
+      b.check(field == m.field[e], "TRK_EDGE field", l * kEdges + e, field, m.field[e]);
+    }
+  }
+
+  // The bench plays the stepper: a move that the window made is saved.
+  uint32_t saved_rd = top->work_rd, saved_wr = top->work_wr;
+  for (int l = 0; l < kLanes; l++) {
+    if (lanes[l].move[0] && rng.chance(0.8)) set_field(saved_rd, l, 7, lanes[l].target[0]);
+    if (lanes[l].move[1] && rng.chance(0.8)) set_field(saved_wr, l, 7, lanes[l].target[1]);
+    if (rng.chance(0.05)) set_field(saved_rd, l, 7, rng.range(0, 127));
+  }
+  top->work_rd = saved_rd;
+  top->work_wr = saved_wr;
+}
+
+int main(int argc, char **argv) {
+  uint64_t seed = 1;
+  int windows = 2000;
+  for (int i = 1; i < argc; i++) {
+    if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+    if (!strncmp(argv[i], "+windows=", 9)) windows = atoi(argv[i] + 9);
+  }
+  Bench b(argc, argv);
+  Rng rng(seed);
+  b.rng = &rng;
+  Vtracker_tb_top *top = b.top;
+  static Table table;
+  make_table(rng, table, 0.0);
+  b.table = &table;
+
+  // RESET
+  top->rst_n = 0;
+  b.clear_pulses();
+  top->collect = 0;
+  top->visit = 0;
+  top->rd_ok = 0;
+  top->wr_ok = 0;
+  top->work_rd = 0;
+  top->work_wr = 0;
+  top->lk_ack = 0;
+  for (int n = 0; n < 3; n++) b.step();
+  top->rst_n = 1;
+  b.step();
+  b.check(top->armed == 0 && top->fetch_busy == 0 && top->acc_busy == 0, "idle after reset");
+
+  LaneModel lanes[kLanes];
+  int number = 0;
+  Stats st;
+  for (int w = 0; w < windows; w++) {
+    if (w % 50 == 0) make_table(rng, table, w % 100 == 0 ? 0.0 : 0.01);
+    run_window(b, rng, table, lanes, number, st, w % 7 == 0);
+    if (b.failed > 40) break;
+  }
+
+  printf("seed %llu, %u windows (%u dropped), %u probed edges, %u moves (%u across a repeated code), %u parity errors\n",
+         (unsigned long long)seed, st.windows, st.dropped, st.probes, st.moves, st.repeats_crossed, st.parity);
+  b.check(st.moves > 0 && st.repeats_crossed > 0 && st.parity > 0 && st.dropped > 0, "every case was reached");
+  if (b.ctx->gotError()) {
+    b.failed++;
+    printf("FAIL assertion or simulation error\n");
+  }
+  printf("%u passed, %u failed\n", b.passed, b.failed);
+  return b.failed ? 1 : 0;
+}

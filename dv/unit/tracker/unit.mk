@@ -1,0 +1,9 @@
+UNIT_NAME = tracker
+UNIT_TOP = tracker_tb_top
+UNIT_VFILES = \
+	rtl/track/pmr_track_ram.v \
+	rtl/track/pmr_track_fetch.v \
+	rtl/track/pmr_track_lane.v \
+	dv/unit/tracker/tracker_tb_top.v
+UNIT_CPP = dv/unit/tracker/tb_tracker.cpp
+UNIT_ARGS ?= +seed=1 +windows=2000
