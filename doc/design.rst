@@ -307,6 +307,11 @@ three owners (``tp_sel``: leveling, eye trainer, tracker). Within a window
 the tracker owns the port first. When its own work is done and its lanes
 are back on their working codes, it gives the rest of the window to the
 error supervisor as a slot, and closes the window once the slot is done.
+The tracker keeps its interpolators and the port while ``maint_req`` is
+high, also after ``init_done`` falls, so that its abort path can return
+them. Until the error supervisor drives ``own_sel`` and ``tp_sel``,
+``pmr_top`` gives every stepper and the port to the tracker while
+``init_done`` or ``maint_req`` is high.
 
 The signals between these units are fixed below. Pulses are one cycle
 wide. Lane vectors carry lane L in bit L.
@@ -400,13 +405,262 @@ wide. Lane vectors carry lane L in bit L.
      - units
      - registers
      - pulses that set the sticky bits of the interface note, one per bit
+   * - ``tp_withdraw``
+     - tracker
+     - command port
+     - level, ``maint_ack`` fell early; a command still waiting for its
+       grant is dropped and no new one is taken
+   * - ``tp_res_match``
+     - command port
+     - tracker
+     - with ``tp_res_valid``, per lane, DQ bits of the burst equal to the
+       expected pattern (0 to 64); 0 for an expired read or a leveling
+       pulse
+   * - ``tp_mpr_open``, ``tp_wl_open``
+     - command port
+     - tracker
+     - level, an MPR_ENTER (WL_ENTER) was taken with no exit taken after it
+   * - ``trk_parity_pi``
+     - tracker
+     - registers
+     - pulse per interpolator, a parity error on a tracker lookup; ORed
+       with ``mv_err`` into ``PARITY`` and ``PARITY_PI``
 
 Drift tracking
 --------------
 
-Drift tracking is not built in this release and ``maint_req`` stays low.
-The rules below bind the tracker when it is built, because they came out of
-the review of the plan.
+The tracker keeps the read DQS and write DQ of every tracked lane on the
+center of its eye while the eyes drift. What it does in a window, and every
+rule that decides a move, is in the interface note, section Mission. This
+section covers how the units do it and what it costs.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``pmr_drift_tracker``
+     - unit top, settings as they act, wiring
+   * - ``pmr_window_ctrl``
+     - interval count, ``maint_req``, early drop and restore request,
+       withdrawal, window count and longest window
+   * - ``pmr_track_seq``
+     - steps of tracking, restore and abort windows, commands, move
+       batches, saves, center verdicts
+   * - ``pmr_track_fetch``
+     - table lookups of the next window's plan on its own requester
+       (``LK_TRACK``)
+   * - ``pmr_track_lane`` (x4)
+     - edge estimates, probe points, window estimate, history and
+       accumulation, move decision, ``TRK_EDGE`` fields
+   * - ``pmr_track_moves``
+     - move requests to the 13 steppers, per-owner ``mv_abort``
+   * - ``pmr_track_ram`` (x4)
+     - 32 x 16 history register file of one lane (4 edges x 8 slots)
+   * - ``pmr_match_count`` (x4)
+     - matching bits of a burst in the command port, an adder tree
+
+Between windows
+~~~~~~~~~~~~~~~
+
+Once a window has ended, the lanes first fold its window estimates into
+their histories and update their estimates. This is serial per lane, one
+history slot per cycle, with one multiply by the reciprocal of the slot
+count, about 50 cycles for the four edges. The sequencer then arms or
+disarms lanes, latches the plan (rotation, probe bases, spans, working
+indices) and starts the fetch.
+
+The fetch looks up, lane by lane, the working entry of each tracked
+interpolator, waits one cycle for the lanes to compute their centers and
+directions, then looks up the four neighbours in that direction and every
+probe point. The count of lookups is fixed by the plan, never by what the
+table holds, so no lookup waits on the result of another beyond the
+direction. A lane needs at most 26 entries, 12 at reset settings in a window
+with a write edge, and the table grants one lookup of a requester every
+three cycles, so a fetch takes about 150 cycles at reset. Decisions are
+registered when the last entry is in. A window granted before this is done
+waits for it.
+
+Probe points are walked with raw moves to the raw codes fetched here, so the
+walk needs no lookup and a parity error is known before the window. The
+stepper's index is therefore wrong while it sits on a probe point, which
+the interface note states for ``CODE``. The return is ``MV_WORK``, which
+restores index and residue.
+
+In the window
+~~~~~~~~~~~~~
+
+The window runs the steps of the interface note. Every step issues one
+batch of moves to all the interpolators it concerns and ends when the
+batch has ended, every stepper is settled and the command port is idle.
+Moves and commands are handed over only while ``maint_ack`` is high in the
+same cycle, so an early drop stops both at once. The results of a burst are
+summed per lane as they arrive (``tp_res_match``). When the point's reads
+have retired, each lane turns its sum into the chance-corrected count and
+adds one trapezoid to its running sum, two cycles later, so the window
+estimate of an edge is ready a few cycles after its last point.
+
+We overlap the walks of the read DQS and the write DQ, and take each probe
+point on the way out. A write probe's read-back needs the read DQS on its
+working code, and read probes need the good pattern of the center check in
+the DRAM, so the write probes can only run once the read DQS is back. Both
+interpolators walk out together, the read probes follow, the read DQS walks
+back, then the write probes run and the write DQ walks back.
+
+Rotation is fixed: every window probes one read edge, alternating left and
+right, and every second window one write edge, alternating too. This is the
+least probing that meets the rule of every read edge at least every second
+window and every write edge at least every fourth. Six edge probes are due
+in four windows, so half the windows must carry two edges.
+
+Early drop, abort and init_done
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An early drop is detected at the first edge with ``maint_ack`` low. The
+window controller drops ``maint_req`` for one cycle and raises the restore
+request, the command port withdraws a waiting command in the same cycle
+(``tp_withdraw``), and the move requests are cleared with an ``mv_abort``
+pulse to every stepper with a tracker move in progress. Until the stepper
+takes ``mv_abort``, the aborted walk resumes when the restore window opens
+and the return waits for it. The port tracks MPR and leveling mode from the
+commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``), which tells the
+restore window which exit to send.
+
+A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
+granted window take the abort path: no more commands, the reads drain, the
+tracker's interpolators return to their working codes and the window
+closes. The stepper owners and the command port stay with the tracker while
+``maint_req`` is high, so that return can finish after ``init_done`` falls.
+
+Window length
+~~~~~~~~~~~~~
+
+We derive the length from the rise of ``maint_ack`` to the fall of
+``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 2, ``TRK_READS`` 1,
+``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
+working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
+probability 0.7 per cycle and read latencies spread evenly over 4 to 32
+cycles (the controller model). With the left edge at W - 20 the probe base
+is W - 20, so the read DQS walks 18 codes to its innermost point, 3 codes
+between points and 21 codes back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles, mean
+     - cycles, best
+   * - grant seen, sequencer start, no move in step 1
+     - 4
+     - 4
+   * - center check, write then read
+     - 23
+     - 13
+   * - walk out, 18 codes
+     - 110
+     - 110
+   * - four read probes, 3 codes between them
+     - 110
+     - 52
+   * - walk back, 21 codes
+     - 128
+     - 128
+   * - write return with no write edge, close
+     - 5
+     - 5
+   * - **window with a read edge**
+     - **380**
+     - **312**
+   * - four write probes, 3 codes between them
+     - 116
+     - 76
+   * - write DQ walk back, 21 codes
+     - 128
+     - 128
+   * - **window with a read and a write edge**
+     - **624**
+     - **516**
+
+The 300-cycle budget cannot be met at reset settings with a 40-step eye.
+The walks alone take 42 codes (252 cycles) for any read edge, and a window
+that also probes a write edge needs 24 codes more, because its probes must
+wait for the read DQS to come home and its return cannot overlap anything.
+The rotation rules force a write edge into every second window. The best
+schedule we found is the one above, about 380 and 620 cycles, with the
+shortest possible latencies 312 and 516. A span of 1 saves 2 codes of walk
+and 2 reads per edge, which still leaves a window with a read edge above
+280 cycles at the shortest latencies and above 300 at the mean ones.
+
+With the present stepper, one code every ``SETTLE + 6`` = 10 cycles, the
+windows of the smoke tests measure about 700 and 1,400 cycles, longer than
+the interval, so they run back to back and the preparation of each window
+falls inside it. ``TRK_STATUS.WIN_LEN_MAX`` saturates at 255 and so reads
+255 for every window at reset settings.
+
+Drift budget
+~~~~~~~~~~~~
+
+The target is a read DQS within one step of its eye center. We budget it
+for a drift of 0.05 step per window (one step per 20,000 cycles with a
+window every 1,000), in steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - steps
+     - reason
+   * - half the local raw gap
+     - 0.5, up to 1.5
+     - the code can only sit on a raw code, 0.5 for an even interpolator
+       and up to 1.5 next to a three-step gap; no estimate can do better
+   * - lag of the estimates
+     - 0.075 (read), 0.1 (write)
+     - the mean age of the history within ``ACC`` = 4 windows, an edge
+       probed every second (read) or fourth (write) window, both edges of
+       a center
+   * - decision delay
+     - 0.05
+     - a decision uses the estimates of the window before
+   * - edge-estimate error
+     - up to 0.5 on the center
+     - with a sharp edge every probe point passes or fails outright, so
+       an edge is found only to the middle of the two points that straddle
+       it; rms jitter of 0.3 step or more makes the fractions at those
+       points partial and brings this under 0.1
+   * - hysteresis
+     - 0.06
+     - ``HYST`` = 32 units
+
+For an even interpolator the raw gap and the estimate error are not
+independent. The estimated center then steps by half steps, the code
+settles on the raw code below it, and the code can trail the true center by
+up to one step before the next step of the estimate. Adding lag, delay and
+hysteresis, the worst distance is about 1.2 steps for a sharp eye whose
+width is a whole number of steps, and about 0.8 step once jitter smears the
+edges over a third of a step. The smoke test measures up to 1.2 steps on such
+eyes (80 windows, four lanes). The target is therefore met only with smeared edges, and the drift
+test decides it.
+
+The estimator also assumes that a failing bit matches by chance. A burst
+that fails on one to three bits out of 64 counts as 95 % matching, and a
+window of such points reads as wholly passing, which walks the estimate
+outward. The tests run the DRAM model with random data in failing bursts.
+
+Resources
+~~~~~~~~~
+
+The four history register files hold 2,048 bits. Each lane also keeps 16
+probe entries of code and residue (240 flops), four estimates and its
+decision state, and has two multipliers, 10 x 17 bits for the trapezoid and
+20 x 18 bits for the mean. The match counters add four 64-bit adder trees
+in the command port, one register stage after the sample registers.
+
+Rules kept from the review
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Estimates are made in measured phase (grid point plus residue). Where the
   neighbouring index holds the same raw code as the working index, the
@@ -414,11 +668,5 @@ the review of the plan.
   holds a different raw code, and still moves the working index by at most
   one per window. Otherwise a run of repeated codes would hold the working
   code for good.
-* A window must fit its interval. At reset settings one update costs about
-  eight cycles (two synchronizer cycles, the code and strobe cycles and a
-  settle of four), so a probe excursion of 26 codes out and back costs over
-  400 cycles per edge. The tracker must therefore overlap the read DQS and
-  write DQ excursions, take one or two reads per probe point and accumulate
-  pass fractions over windows, and keep all four edges in every window.
-  The window length at reset settings will be stated here and measured by
-  the drift test.
+* Returns and fallbacks are raw moves to saved codes, so a parity error can
+  fail a tracking step but never strand a probe.
