@@ -502,9 +502,13 @@ Window protocol
   ``maint_ack`` is low while ``init_done`` is high.
 * A window requested or granted runs to its end when ``TRACK_EN`` is
   cleared. No new window is requested while tracking is disabled.
-* When ``init_done`` falls (a new boot), ``maint_req`` falls at the next
-  edge, a waiting command is withdrawn as below, and the window ends with
-  no further command, move or register update from the tracker.
+* When ``init_done`` falls (a recalibration), a request that has not been
+  granted falls at the next edge. A window already granted is ended by the
+  abort rule of section Errors and recovery: no further probe, the reads
+  drain, the tracker's interpolators return to their working codes and
+  ``maint_req`` falls with no slot. No estimate or working code is updated
+  after the fall, and no window is requested until tracking is enabled
+  again.
 
 Early drop and restore window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,10 +521,11 @@ closed. ``WIN_DROP`` is raised, ``maint_req`` is low for exactly one cycle
 and then rises again for the restore window. This rise counts as a rise for
 the interval.
 
-A command that is waiting for its grant when ``maint_ack`` falls is
+A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
 until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
-low, and the command is never sent. Reads already taken retire by the
+low, and the command is never sent. A watchdog abort or the fall of
+``init_done`` withdraws nothing, because the window is still open. Reads already taken retire by the
 arrival-window rules, and their results are discarded.
 
 The restore window first waits until no read is in flight. It then sends

@@ -51,9 +51,9 @@ module pmr_track_checker (
   assert property (@(posedge clk) disable iff (!rst_n) $rose(maint_req) |-> !$past(maint_ack))
   else $error("maint_req rose while maint_ack was still high");
 
-  a_no_request_before_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> !maint_req)
-  else $error("maint_req high while init_done is low");
+  a_rise_in_mission :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(maint_req) |-> $past(init_done))
+  else $error("maint_req rose while init_done was low");
 
   a_fall_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -72,8 +72,6 @@ module pmr_track_checker (
       maint_req
   ) && $past(
       maint_ack
-  ) && $past(
-      init_done
   ) |-> $past(
       (&st_settled) && !(|out_pending) && tp_idle
   ))

@@ -332,9 +332,10 @@ module pmr_top (
   wire win_slot_done = 1'b0;
 
   // Stepper owners and the command port go to the tracker once the boot
-  // is done, until the error supervisor sets them per interpolator.
-  assign own_sel_mux = init_done ? {PI_NUM{OWN_TRK}} : own_sel;
-  assign tp_sel = init_done ? TP_SEL_TRK : (tp_sel_eye ? TP_SEL_EYE : TP_SEL_WL);
+  // is done, and stay with it until a window open when init_done falls has
+  // ended, until the error supervisor sets them per interpolator.
+  assign own_sel_mux = (init_done || maint_req) ? {PI_NUM{OWN_TRK}} : own_sel;
+  assign tp_sel = (init_done || maint_req) ? TP_SEL_TRK : (tp_sel_eye ? TP_SEL_EYE : TP_SEL_WL);
 
   assign tp_cmd_valid = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_valid :
       (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_valid : wl_tp_cmd_valid;

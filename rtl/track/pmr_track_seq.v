@@ -222,6 +222,7 @@ module pmr_track_seq (
   // STEP CONDITIONS
   wire step_end;
   wire window_state;
+  wire closing_state;  // restore, abort and close steps run to their end
   wire any_rd_probe;
   wire any_wr_probe;
   reg [POINT_CNT_W-1:0] rd_count_max;
@@ -232,6 +233,7 @@ module pmr_track_seq (
 
   assign step_end = !moves_busy && all_settled && tp_idle;
   assign window_state = (state_q >= ST_MOVE) && (state_q <= ST_SLOT);
+  assign closing_state = (state_q == ST_CLOSE) || (state_q >= ST_REXIT);
   assign any_rd_probe = |rd_probe;
   assign any_wr_probe = |wr_probe;
 
@@ -506,11 +508,21 @@ module pmr_track_seq (
     endcase
 
     // Exits that override the step sequence. A drop stops everything at
-    // once, and the restore window then takes over.
+    // once and the restore window then takes over. A watchdog abort, and
+    // the fall of init_done in a granted window, end the window with the
+    // interpolators back on their working codes.
     if (!init_done) begin
-      state_d = ST_OFF;
-      batch = BATCH_NONE;
-      abort_pulse = state_q != ST_OFF;
+      acc_pulse  = 1'b0;
+      slot_pulse = 1'b0;
+      if (window_state || (win_open && !closing_state)) begin
+        state_d = ST_ABORT;
+        batch = BATCH_NONE;
+        abort_pulse = 1'b1;
+      end else if (!closing_state || (state_q == ST_CLOSE && win_end)) begin
+        state_d = ST_OFF;
+        batch = BATCH_NONE;
+        abort_pulse = state_q != ST_OFF;
+      end
     end else if (win_drop) begin
       state_d = ST_DROP;
       batch = BATCH_NONE;

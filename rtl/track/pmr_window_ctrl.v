@@ -89,6 +89,8 @@ module pmr_window_ctrl (
     end
   end
 
+  // A request that is not granted when init_done falls is dropped. A
+  // granted window is ended by the sequencer's abort and closes as usual.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= 1'b0;
@@ -96,17 +98,15 @@ module pmr_window_ctrl (
       restore_q <= 1'b0;
       restore_due_q <= 1'b0;
       wait_low_q <= 1'b0;
-    end else if (!init_done) begin
-      req_q <= 1'b0;
-      ack_q <= maint_ack;
-      restore_q <= 1'b0;
-      restore_due_q <= 1'b0;
-      wait_low_q <= 1'b0;
     end else begin
       ack_q <= maint_ack;
-      if (drop) begin
+      if (!init_done && !(req_q && ack_q)) begin
         req_q <= 1'b0;
-        restore_due_q <= 1'b1;
+        restore_q <= 1'b0;
+        restore_due_q <= 1'b0;
+      end else if (drop) begin
+        req_q <= 1'b0;
+        restore_due_q <= init_done;
       end else if (close) begin
         req_q <= 1'b0;
         restore_q <= 1'b0;
@@ -132,7 +132,7 @@ module pmr_window_ctrl (
       end_pulse_q  <= 1'b0;
     end else begin
       drop_pulse_q <= init_done && drop;
-      end_pulse_q  <= init_done && close;
+      end_pulse_q  <= close;
     end
   end
 
@@ -178,7 +178,7 @@ module pmr_window_ctrl (
   assign win_restore = restore_q || restore_due_q;
   assign win_drop = drop_pulse_q;
   assign win_end = end_pulse_q;
-  assign win_withdraw = drop || (req_q && !init_done);
+  assign win_withdraw = drop;
   assign trk_windows = windows_q;
   assign trk_win_len_max = len_max_q;
 
