@@ -246,6 +246,8 @@ void CtrlModel::clk_before_edge(Bench &b) {
   } else {
     gnt = unit(rng) < cfg.gnt_prob;
   }
+  // in mission, commands are granted only inside a maintenance window
+  if (top->init_done && !top->maint_ack) gnt = false;
   top->trn_gnt = gnt;
   taken_last = req_seen && gnt;
   if (taken_last) take(cmd_seen, edge);
@@ -304,7 +306,10 @@ void CtrlModel::clk_before_edge(Bench &b) {
 }
 
 bool CtrlModel::may_move(int pi) const {
-  if (init_seen) return false;
+  // In mission only the read DQS and write DQ move, inside a window, and
+  // once more after an early drop for the step still on its way.
+  if (init_seen)
+    return (pi % 3 != 0) && pi != dram::kPiCkca && (window_now || !moved_outside[pi]);
   if (pi == dram::kPiCkca) return mode == MODE_NONE && !write_phase;
   int role = pi % 3;
   if (mode == MODE_WL) return role != 2;
@@ -322,8 +327,10 @@ void CtrlModel::clk_after_edge(Bench &b) {
     return;
   }
 
-  // request held until granted
-  if (req_seen && !taken_last && (!top->trn_req || top->trn_cmd != cmd_seen))
+  // request held until granted, except one withdrawn as a window closes
+  bool withdrawn = top->init_done && !top->trn_req && !top->maint_ack;
+  if (req_seen && !taken_last && !withdrawn &&
+      (!top->trn_req || top->trn_cmd != cmd_seen))
     report(
         "ctrl: trn_req/trn_cmd changed from 1/0x%02x to %d/0x%02x "
         "without a grant at cycle %llu",
@@ -340,8 +347,10 @@ void CtrlModel::clk_after_edge(Bench &b) {
              lane_strobes, (unsigned long long)cycle);
   }
 
-  // only the interpolators of the running sweep move, none after the boot
+  // only the interpolators of the running sweep move, and in mission the
+  // tracked ones inside a window
   init_seen = top->init_done;
+  window_now = top->maint_req && top->maint_ack;
   if (init_seen) write_phase = false;
   for (int pi = 0; pi < PiBank::kPiNum; pi++) {
     int code = pi_code_of(top, pi);
@@ -350,6 +359,11 @@ void CtrlModel::clk_after_edge(Bench &b) {
         report("ctrl: pi %d moved %d -> %d at cycle %llu in mode %d%s", pi,
                codes[pi], code, (unsigned long long)cycle, int(mode),
                write_phase ? " (write eye)" : "");
+    }
+    if (window_now) {
+      moved_outside[pi] = false;
+    } else if (codes_known && code != codes[pi]) {
+      moved_outside[pi] = true;
     }
     codes[pi] = code;
   }

@@ -127,6 +127,8 @@ class CtrlModel : public Agent {
   int codes[PiBank::kPiNum] = {};
   bool codes_known = false;
   bool init_seen = false;
+  bool window_now = false;  // maint_req and maint_ack high
+  bool moved_outside[PiBank::kPiNum] = {};  // code changed since the window closed
 
   void reset_state();
   void take(uint8_t cmd, uint64_t edge);

@@ -97,6 +97,7 @@ double DramModel::jittered(int pi) {
 }
 
 uint64_t DramModel::corrupt(uint64_t word) {
+  if (fail_random) return rng();
   uint64_t mask = 0;
   int flips = 1 + int(rng() % 3);
   for (int i = 0; i < flips; i++) mask |= 1ull << (rng() % 64);

@@ -59,6 +59,9 @@ class DramModel : public Agent {
   DramLane lane[dram::kLanes];
   double wl_chatter = 0.6;     // half width of the feedback noise, steps
   unsigned settle_cycles = 3;  // output not usable this long after a strobe
+  // A failing burst carries random data, so each bit matches by chance,
+  // instead of the pattern with one to three bits flipped.
+  bool fail_random = false;
 
   // random lane skews and eye widths
   void randomize(double rd_width_min, double rd_width_max, double wr_width_min,

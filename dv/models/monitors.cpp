@@ -94,8 +94,6 @@ void PiMonitor::clk_after_edge(Bench &bench) {
   bool maint_req = bench.top->maint_req;
   bool window = !last_init_done || (last_maint_req && bench.top->maint_ack);
 
-  if (maint_req) bench.error("maint_req high, drift tracking is not built");
-
   for (int pi = 0; pi < kPiNum; pi++) {
     int gray = pi_code_field(bench.top->pi_code, pi);
     bool now_high = update >> pi & 1u;
