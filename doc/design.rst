@@ -547,58 +547,64 @@ cycles (the controller model). With the left edge at W - 20 the probe base
 is W - 20, so the read DQS walks 18 codes to its innermost point, 3 codes
 between points and 21 codes back.
 
+Every batch of moves costs 5 cycles on top of its walk (hand-over, the done
+pulse and the end of the step), and every burst 1 cycle to hand the command
+over, 1.4 cycles of grant on average, the latency, and 4 cycles until the
+port is idle and the next step starts. A read that follows a write waits
+for the write burst, 9 cycles after the write is taken.
+
 .. list-table::
    :header-rows: 1
 
    * - part
      - cycles, mean
-     - cycles, best
-   * - grant seen, sequencer start, no move in step 1
+     - cycles, shortest
+   * - grant seen, step 1 with no move
      - 4
      - 4
    * - center check, write then read
-     - 23
-     - 13
-   * - walk out, 18 codes
-     - 110
-     - 110
-   * - four read probes, 3 codes between them
-     - 110
-     - 52
-   * - walk back, 21 codes
-     - 128
-     - 128
-   * - write return with no write edge, close
-     - 5
-     - 5
+     - 26
+     - 16
+   * - save, walk out 18 codes
+     - 114
+     - 114
+   * - four read probes, one code between them
+     - 134
+     - 74
+   * - walk back 21 codes, empty write return, close
+     - 135
+     - 135
    * - **window with a read edge**
-     - **380**
-     - **312**
-   * - four write probes, 3 codes between them
-     - 116
-     - 76
+     - **413**
+     - **343**
+   * - four write probes, one code between them
+     - 140
+     - 90
    * - write DQ walk back, 21 codes
-     - 128
-     - 128
+     - 131
+     - 131
    * - **window with a read and a write edge**
-     - **624**
-     - **516**
+     - **682**
+     - **562**
 
 The 300-cycle budget cannot be met at reset settings with a 40-step eye.
 The walks alone take 42 codes (252 cycles) for any read edge, and a window
 that also probes a write edge needs 24 codes more, because its probes must
 wait for the read DQS to come home and its return cannot overlap anything.
-The rotation rules force a write edge into every second window. The best
-schedule we found is the one above, about 380 and 620 cycles, with the
-shortest possible latencies 312 and 516. A span of 1 saves 2 codes of walk
-and 2 reads per edge, which still leaves a window with a read edge above
-280 cycles at the shortest latencies and above 300 at the mean ones.
+The rotation rules force a write edge into every second window. The
+schedule above is the best we found, about 410 and 680 cycles. A span of 1
+saves 2 codes of walk and 2 reads per edge and still leaves a window with a
+read edge above 300 cycles.
 
-With the present stepper, one code every ``SETTLE + 6`` = 10 cycles, the
-windows of the smoke tests measure about 700 and 1,400 cycles, longer than
-the interval, so they run back to back and the preparation of each window
-falls inside it. ``TRK_STATUS.WIN_LEN_MAX`` saturates at 255 and so reads
-255 for every window at reset settings.
+We measure it in ``track_window_budget`` with ``SETTLE`` 0, which gives the
+present stepper (one code every ``SETTLE + 6`` cycles) the pace of 6 cycles
+per code. Over 24 windows (seed 1) the lengths run from 484 to 1,012 cycles,
+median 756. They exceed the derivation because the windows with a write
+edge outlast the gap to the next request, so the next window is granted
+before its preparation (about 300 cycles of accumulation and lookups) has
+finished and waits for it inside the window. At ``SETTLE`` 4 the present
+stepper gives about 700 and 1,400 cycles. ``TRK_STATUS.WIN_LEN_MAX``
+saturates at 255 and so reads 255 for every window at reset settings.
 
 Drift budget
 ~~~~~~~~~~~~
