@@ -271,6 +271,28 @@ module pmr_top (
   wire [PI_W-1:0] eye_lk_pi;
   wire [CODE_W-1:0] eye_lk_index;
 
+  // MISSION REGISTER FIELDS
+  // The mission units that read these are not in this tree yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ctrl_retrain;
+  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
+  wire cfg_track_en;
+  wire cfg_recover_en;
+  wire [TRK_FIELD_W-1:0] cfg_span;
+  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
+  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
+  wire [TRK_HYST_W-1:0] cfg_hyst;
+  wire [TRK_FIELD_W-1:0] cfg_acc;
+  wire [TRK_INTERVAL_W-1:0] cfg_interval;
+  wire [RETRY_MAX_W-1:0] cfg_retry_max;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
+  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
+  wire [LANE_NUM-1:0] lane_fallback;
+  wire [PI_NUM-1:0] pi_fallback;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // DRIFT TRACKER
   wire [PI_NUM-1:0] trk_mv_valid;
   wire [PI_NUM*MV_KIND_W-1:0] trk_mv_kind;
@@ -313,16 +335,6 @@ module pmr_top (
   wire trk_fail;
   wire [LANE_NUM-1:0] trk_fail_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // REGISTER INPUTS
-  wire cfg_track_en = 1'b0;
-  wire [3:0] cfg_span = TRK_SPAN_RST;
-  wire [3:0] cfg_trk_reads = TRK_READS_RST;
-  wire [3:0] cfg_edge_set = TRK_EDGE_SET_RST;
-  wire [7:0] cfg_hyst = TRK_HYST_RST;
-  wire [3:0] cfg_acc = TRK_ACC_RST;
-  wire [15:0] cfg_interval = TRK_INTERVAL_RST;
-  wire [3:0] cfg_retry_span = RETRY_SPAN_RST;
 
   // RECOVERY INPUTS
   wire [LANE_NUM-1:0] rc_track_lanes = {LANE_NUM{1'b1}};
@@ -606,7 +618,7 @@ module pmr_top (
           .mv_ready     (mv_ready[pi]),
           .mv_done      (mv_done[pi]),
           .mv_err       (mv_err[pi]),
-          .mv_abort     (1'b0),
+          .mv_abort     (mv_abort[pi]),
           .save_work    (save_work[pi]),
           .save_good    (save_good[pi]),
           .lk_req       (lk_req[pi]),
@@ -815,28 +827,6 @@ module pmr_top (
       .tp_idle        (tp_idle)
   );
 
-  // NEW REGISTER PORTS
-  // The mission units that read these are not in this tree yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ctrl_retrain;
-  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
-  wire cfg_track_en;
-  wire cfg_recover_en;
-  wire [TRK_FIELD_W-1:0] cfg_span;
-  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
-  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
-  wire [TRK_HYST_W-1:0] cfg_hyst;
-  wire [TRK_FIELD_W-1:0] cfg_acc;
-  wire [TRK_INTERVAL_W-1:0] cfg_interval;
-  wire [RETRY_MAX_W-1:0] cfg_retry_max;
-  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
-  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
-  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
-  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
-  wire [LANE_NUM-1:0] lane_fallback;
-  wire [PI_NUM-1:0] pi_fallback;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // REGISTERS
   pmr_apb_regs u_apb_regs (
       .clk            (clk),
@@ -943,14 +933,14 @@ module pmr_top (
       .recov_lane        ({LANE_W{1'b0}}),
       .recov_attempt     ({RECOV_STATUS_ATTEMPT_W{1'b0}}),
       .recov_detect      ({RECOV_STATUS_DETECT_W{1'b0}}),
-      .trk_windows       ({TRK_STATUS_WINDOWS_W{1'b0}}),
-      .trk_win_len_max   ({TRK_STATUS_LEN_W{1'b0}}),
-      .trk_edge          ({(LANE_NUM * TRK_EDGE_NUM * TRK_EDGE_EST_W) {1'b0}}),
+      .trk_windows       (trk_windows),
+      .trk_win_len_max   (trk_win_len_max),
+      .trk_edge          (trk_edge),
       .ev_wdog           ({WDOG_NUM{1'b0}}),
       .ev_retry          (1'b0),
       .ev_fallback       (1'b0),
       .ev_lane_fault     (1'b0),
-      .ev_win_drop       (1'b0),
+      .ev_win_drop       (ev_win_drop),
       .ev_retrain_ok     (1'b0),
       .ev_recal_refused  (1'b0),
       .ev_lane_fallback  ({LANE_NUM{1'b0}}),
