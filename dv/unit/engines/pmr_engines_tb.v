@@ -65,6 +65,7 @@ module pmr_engines_tb (
 
   `include "pmr_defs.vh"
   `include "pmr_trn_defs.vh"
+  `include "pmr_trk_defs.vh"
 
   input clk;
   input rst_n;
@@ -259,6 +260,9 @@ module pmr_engines_tb (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANE_NUM*DQ_W-1:0] tp_res_bits;
   wire tp_proto;
+  wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
+  wire tp_mpr_open;
+  wire tp_wl_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pmr_train_port u_train_port (
@@ -278,7 +282,11 @@ module pmr_engines_tb (
       .tp_cmd_pat  (tp_cmd_pat),
       .tp_cmd_ready(tp_cmd_ready),
       .tp_abort    (tp_abort),
+      .tp_withdraw (1'b0),
       .tp_res_valid(tp_res_valid),
+      .tp_res_match(tp_res_match),
+      .tp_mpr_open (tp_mpr_open),
+      .tp_wl_open  (tp_wl_open),
       .tp_res_pass (tp_res_pass),
       .tp_res_fbk  (tp_res_fbk),
       .tp_res_bits (tp_res_bits),

@@ -6,6 +6,7 @@ UNIT_VFILES = \
 	rtl/train/pmr_lane_moves.v \
 	rtl/train/pmr_wl_engine.v \
 	rtl/train/pmr_eye_trainer.v \
+	rtl/train/pmr_match_count.v \
 	rtl/train/pmr_train_port.v \
 	dv/sva/pmr_train_checker.sv \
 	dv/unit/engines/pmr_engines_tb.v
