@@ -1114,8 +1114,7 @@ Resets
        pending strobe once the window is open (``init_done`` low opens it
        two cycles after reset). The tone side sees the request fall and
        returns to idle. The table SRAM keeps its contents but no table is
-       valid. ``pready`` is low while the synchronized reset is asserted
-       and for the two cycles of its release.
+       valid. ``pready`` is low as given below the table.
    * - ``tone_rst_n``
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or
@@ -1127,6 +1126,14 @@ Resets
 The tone is lost while its activity toggle (one edge every 8 tone cycles)
 has not changed for more than ``LOST_LIMIT`` cycles, or while the tone
 domain is in reset.
+
+Count the rising edges of ``clk`` from the rise of ``rst_n`` or ``por_n``,
+edge 1 being the first edge after it. The reset synchronizer releases the
+controller reset after edge 2, so the APB slave takes its first decision at
+edge 3. ``pready`` is low at every edge from the fall of the reset up to and
+including edge 3. An access phase that is under way at edge 3, or that
+began inside the reset, completes at edge 4 at the earliest. A transfer
+whose setup phase ends at edge 3 or later has no wait state.
 
 Shared resources
 ----------------
