@@ -4,6 +4,7 @@ rtl/common/pmr_reset_sync.v
 rtl/cal/pmr_cal_counter.v
 rtl/cal/pmr_cal_ctrl.v
 rtl/cal/pmr_tone_mon.v
+rtl/table/pmr_lin_merge.v
 rtl/table/pmr_lin_builder.v
 rtl/table/pmr_table_ram.v
 rtl/table/pmr_table.v

@@ -1,6 +1,7 @@
 UNIT_NAME = builder
 UNIT_TOP = builder_tb_top
 UNIT_VFILES = \
+	rtl/table/pmr_lin_merge.v \
 	rtl/table/pmr_lin_builder.v \
 	rtl/table/pmr_table_ram.v \
 	rtl/table/pmr_table.v \
