@@ -87,7 +87,11 @@ Units
      - lost-tone watchdog, window counts, band and ratio verdicts
    * - ``pmr_lin_builder``
      - controller
-     - phase conversion, unwrap, streaming table build, table checks
+     - result intake, phase conversion, unwrap, monotonic and span checks,
+       outcome
+   * - ``pmr_lin_merge``
+     - controller
+     - pending grid points, final entries, gap checks, table writes
    * - ``pmr_table``
      - controller
      - SRAM wrapper, port arbiter, parity, valid flags
@@ -192,7 +196,7 @@ a registered multiplier, so a check of 256 orders takes under 300 cycles.
 Table build
 ~~~~~~~~~~~
 
-``pmr_lin_builder`` keeps a state per interpolator: the previous measured
+The builder keeps a state per interpolator: the previous measured
 phase, the unwrapped phase, the highest phase so far and a window of eight
 pending grid points, each with the best code, its phase and its distance so
 far. A new code updates every pending grid point in one cycle. Grid point k
@@ -203,6 +207,16 @@ win a grid point that enters the window (the highest code before the last
 one, and the last one), so a freed slot is refilled without a search. Final points are written in index order. After ``res_last`` the
 wrap code (code 0 at 65,536 units) is offered to every pending grid point
 and the rest are written. The checks are those of the interface note.
+
+The builder is two modules with registered signals between them.
+``pmr_lin_builder`` takes the results, unwraps the phase in stages 1 to 4
+and keeps the last code, its phase and the highest phase of each
+interpolator. ``pmr_lin_merge`` takes the unwrapped code from stage 4,
+updates and finalizes the pending grid points in stages 5 and 6, writes the
+entries in stage 7 and refills the freed slot in stage 8. It returns the
+stage 6 results, which the front end writes back into its state, the window
+base of each interpolator, which stage 3 needs for the slot distances, and
+the interpolators that still have codes in its stages or entries to write.
 
 The builder takes one result per cycle and may hold ``res_ready`` low while
 it writes final entries. ``lb_done`` pulses once the last write has been
