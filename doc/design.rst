@@ -127,7 +127,13 @@ Units
      - boot order, ownership of steppers and the command port
    * - ``pmr_apb_regs``
      - controller
-     - APB slave, register map, sticky status, interrupt
+     - APB slave, address decode, read multiplexer, table debug read
+   * - ``pmr_reg_config``
+     - controller
+     - read-write configuration registers and the boot hold
+   * - ``pmr_reg_status``
+     - controller
+     - sticky status, W1C registers, interrupt
 
 Calibration path
 ----------------
@@ -494,11 +500,93 @@ pattern write counts as in flight for ``WR_LAT`` cycles after it is taken.
 write burst is still to leave. ``tp_abort`` stops the port from taking new
 commands while reads drain.
 
-The engines run the four lanes in parallel. At a point they move the
+The engines run the lanes of a run in parallel. At a point they move the
 interpolators of every lane in training, wait until all of them are
 settled, send the point's commands, and end the point only when
 ``tp_idle`` is high. The supervisor gives every stepper to one owner at a
 time and the command port to one engine at a time, in boot order.
+
+Run sequence
+~~~~~~~~~~~~
+
+Both engines are built on ``pmr_sweep_seq``, which holds the point
+sequence, and ``pmr_lane_moves``, which issues and tracks the moves. A run
+goes through these steps:
+
+#. MPR_EXIT and WL_EXIT, then the opening command when the sweep is
+   bracketed (WL_ENTER, or MPR_ENTER for the read eye).
+#. A wait for ``tp_idle``, so that no strobe meets the opening command.
+#. Per point: the moves, the settle wait, the commands and the drain. Only
+   results that arrive while the commands of a point are out or draining are
+   counted, because the port's result pulses reach every engine.
+#. The closing command, the run search over the recorded points and, in
+   the eye trainer, the eight residue lookups and the center sum.
+#. The final moves, then the results of the lanes in the run and the done
+   pulse.
+
+The lane set, the widening and the slice length are taken at
+``wl_start`` or ``eye_start``. A widened run takes 128 points from
+``SWEEP_FIRST`` and the retry vote or read count (``cfg_retry_votes``,
+``cfg_retry_reads``). The interpolator masks of a lane set come from the
+lane-major numbering by the constant function ``lane_pi_mask``.
+
+Abort
+~~~~~
+
+``wl_abort`` and ``eye_abort`` are taken in every state but idle. In the
+abort cycle the engine clears its move requests, and a command it offers is
+withdrawn in the next cycle with ``tp_abort`` high. A move that a stepper
+takes in the abort cycle is still counted, so the move abort pulse
+(``wl_mv_abort``, ``eye_mv_abort``) goes out one cycle later, to every
+interpolator whose move has been taken and has not ended. From then on a
+move counts as ended at ``mv_done``, ``mv_err`` or ``mv_ready``, because an
+aborted stepper returns to idle without either pulse and may still have a
+strobe pending. A residue lookup already requested is held until its
+acknowledge. The run ends with the done pulse once ``tp_idle`` is high and
+no move is pending. An abort in the cycle that the final moves end takes
+precedence, so the run still ends without results.
+
+Pause and resume
+~~~~~~~~~~~~~~~~
+
+``eye_slice`` counts the points of a slice. When the drain of the last
+point of a slice ends and points remain, the sweep position advances as
+usual, the read eye sends MPR_EXIT, and once the port is idle the swept
+interpolators of the run get raw moves to their last-good codes (``MV_GOOD``).
+``eye_pause`` is pulsed when they have settled. ``eye_resume`` reloads the
+slice length and goes back to the two exit commands, so that every slice
+opens as a run does, and from there to the moves of the next point. The
+per-lane point records of ``pmr_run_search`` are written once per sweep
+position and kept across a pause, so the search at the end sees the whole
+sweep.
+
+The write eye moves write DQ only, at the points, at a pause and at the
+end. Read DQS therefore stays on its last-good code, which the supervisor
+sets to the new read center when the read eye of the retrain passes, and
+nothing is moved back with ``MV_WORK`` at a pause.
+
+Checks
+~~~~~~
+
+The bound engine checker watches both engines:
+
+* the first two commands of a run and of every slice are MPR_EXIT and
+  WL_EXIT, and no move is requested before both are taken;
+* WL_PULSE is sent only in leveling mode and MPR_READ only in MPR mode;
+* no move request or move abort reaches an interpolator outside the lanes
+  of the run;
+* after an abort no command or move is requested, and the done pulse comes
+  with the port idle, every moved stepper idle, no failure pulse and the
+  results unchanged;
+* at a pause the port is idle, MPR mode has been left, and every
+  interpolator moved in the run took a last-good move last and is settled,
+  and nothing is requested until the resume.
+
+The top-level tests reach only boot runs. The engine unit testbench
+(``dv/unit/engines``) runs both engines on the real command port with
+models of the steppers, the table port and the DRAM, and checks lane sets,
+widened runs, slices and an abort at every cycle offset of a short run
+against its own model of the command streams and decision rules.
 
 Supervisor
 ----------
@@ -514,6 +602,36 @@ and then pulses ``save_work`` and ``save_good`` for all 13. FINISH waits
 until every stepper is settled and the command port is idle before it
 raises ``init_done``.
 
+Register file
+-------------
+
+``pmr_apb_regs`` is the APB slave. It decodes the word address, answers
+every access in its first access cycle except a ``TBL_ENTRY`` read, and
+registers the read data and ``pslverr`` in the setup cycle. A ``TBL_ENTRY``
+read takes the debug port of the table and waits for its acknowledge.
+``pmr_reg_config`` holds the read-write configuration and gives the
+read-back of its own registers, and ``pmr_reg_status`` holds the sticky
+and W1C registers and ``irq``.
+
+The engines sample the boot configuration at different points of a boot.
+The calibration controller takes ``SAMPLE_LOG2`` when the sweep starts,
+the tone monitor takes ``QMAX`` at each check and uses ``RATIO_LIMIT`` and
+the band throughout it, and the builder reads ``SAMPLE_LOG2`` and
+``MONO_TOL`` with every result. A write during a boot would therefore split
+one boot between two settings. We keep a copy of the boot fields (the
+``CTRL`` enables, CAL_CFG, BAND_MIN, BAND_MAX, RATIO_QMAX, RATIO_LIMIT,
+START_CODE, TRN_CFG, TRN_LAT and SWEEP, 224 flops) that follows the
+registers while ``sv_busy`` is low and holds while it is high, and the
+engines see the copy during a boot. Because ``sv_busy`` rises in the cycle
+after ``ctrl_boot``, the copy includes the enables written with ``BOOT``.
+The boot sequencer must keep that timing.
+
+``irq`` is a flop fed with the next values of STICKY and IRQ_EN, so it
+matches ``STICKY & IRQ_EN`` in every cycle. WDOG_STATUS, LANE_FALLBACK and
+PI_FALLBACK reach it only through the summary bits WDOG and FALLBACK,
+which every event of theirs also sets. This keeps one enable per cause
+and one register for software to poll.
+
 Mission and recovery contracts
 ------------------------------
 
@@ -527,6 +645,11 @@ three owners (``tp_sel``: leveling, eye trainer, tracker). Within a window
 the tracker owns the port first. When its own work is done and its lanes
 are back on their working codes, it gives the rest of the window to the
 error supervisor as a slot, and closes the window once the slot is done.
+The tracker keeps its interpolators and the port while ``maint_req`` is
+high, also after ``init_done`` falls, so that its abort path can return
+them. Until the error supervisor drives ``own_sel`` and ``tp_sel``,
+``pmr_top`` gives every stepper and the port to the tracker while
+``init_done`` or ``maint_req`` is high.
 
 The signals between these units are fixed below. Pulses are one cycle
 wide. Lane vectors carry lane L in bit L.
@@ -616,17 +739,338 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - level, ``LANE_FALLBACK``; such a lane is not retrained
        automatically
+   * - ``pi_fallback``
+     - registers
+     - supervisor
+     - level, ``PI_FALLBACK``
+   * - ``sv_busy``
+     - boot sequencer
+     - registers
+     - level, ``STATUS.BUSY`` (a boot, RECHECK included); rises in the
+       cycle after a ``ctrl_boot`` that starts a boot or RECHECK, and holds
+       the boot configuration while high
+   * - ``ctrl_retrain``, ``ctrl_retrain_lanes``
+     - registers
+     - supervisor
+     - pulse, a ``CTRL`` write with ``RETRAIN``, in the cycle after the
+       write whatever is running; the lanes of ``RETRAIN_LANES``, valid
+       with the pulse and held until the next one
+   * - ``cfg_track_en``, ``cfg_recover_en``, ``cfg_span``,
+       ``cfg_trk_reads``, ``cfg_edge_set``, ``cfg_hyst``, ``cfg_acc``,
+       ``cfg_interval``
+     - registers
+     - tracker, supervisor
+     - levels, the TRK_CFG and TRK_INTERVAL fields; the tracker samples
+       them at each rise of ``maint_req`` (``cfg_interval`` also when
+       tracking becomes enabled), and acts on ``cfg_track_en`` and
+       ``cfg_recover_en`` in every cycle; ``cfg_trk_reads`` is never 0
+   * - ``cfg_retry_max``, ``cfg_retry_votes``, ``cfg_retry_reads``,
+       ``cfg_retry_span``
+     - registers
+     - supervisor, tracker
+     - levels, the RETRY_CFG fields, sampled when a retry starts
+       (``cfg_retry_span`` with the other tracker fields);
+       ``cfg_retry_reads`` is never 0
+   * - ``cfg_wdog``
+     - registers
+     - watchdogs
+     - levels, the budget of watchdog n at bits ``n*WDOG_W``, loaded when
+       the watchdog starts
+   * - ``lane_tracked``, ``lane_faulty``, ``lane_retraining``
+     - supervisor
+     - registers
+     - levels, the fields of LANE_STATE
+   * - ``lane_center_fail``
+     - tracker
+     - registers
+     - level, center check failed in the last window
+   * - ``recov_state``, ``recov_lane``, ``recov_attempt``,
+       ``recov_detect``
+     - supervisor
+     - registers
+     - levels, the fields of RECOV_STATUS
+   * - ``trk_windows``, ``trk_win_len_max``, ``trk_edge``
+     - tracker
+     - registers
+     - levels, TRK_STATUS and TRK_EDGE, lane L of ``trk_edge`` at bits
+       ``32*L``
+   * - ``ev_retry``, ``ev_fallback``, ``ev_lane_fault``,
+       ``ev_win_drop``, ``ev_retrain_ok``, ``ev_recal_refused``
+     - supervisor, tracker
+     - registers
+     - pulses that set the sticky bits of the same name
+   * - ``ev_wdog``, ``ev_lane_fallback``, ``ev_pi_fallback``
+     - watchdogs, supervisor
+     - registers
+     - pulses per watchdog, lane or interpolator that set the bits of
+       WDOG_STATUS, LANE_FALLBACK and PI_FALLBACK, and with them
+       ``STICKY.WDOG`` or ``STICKY.FALLBACK``
    * - ``ev_*``
      - units
      - registers
      - pulses that set the sticky bits of the interface note, one per bit
+   * - ``tp_withdraw``
+     - tracker
+     - command port
+     - level, ``maint_ack`` fell early; a command still waiting for its
+       grant is dropped and no new one is taken
+   * - ``tp_res_match``
+     - command port
+     - tracker
+     - with ``tp_res_valid``, per lane, DQ bits of the burst equal to the
+       expected pattern (0 to 64); 0 for an expired read or a leveling
+       pulse
+   * - ``tp_mpr_open``, ``tp_wl_open``
+     - command port
+     - tracker
+     - level, an MPR_ENTER (WL_ENTER) was taken with no exit taken after it
+   * - ``trk_parity_pi``
+     - tracker
+     - registers
+     - pulse per interpolator, a parity error on a tracker lookup; ORed
+       with ``mv_err`` into ``PARITY`` and ``PARITY_PI``
 
 Drift tracking
 --------------
 
-Drift tracking is not built in this release and ``maint_req`` stays low.
-The rules below bind the tracker when it is built, because they came out of
-the review of the plan.
+The tracker keeps the read DQS and write DQ of every tracked lane on the
+center of its eye while the eyes drift. What it does in a window, and every
+rule that decides a move, is in the interface note, section Mission. This
+section covers how the units do it and what it costs.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``pmr_drift_tracker``
+     - unit top, settings as they act, wiring
+   * - ``pmr_window_ctrl``
+     - interval count, ``maint_req``, early drop and restore request,
+       withdrawal, window count and longest window
+   * - ``pmr_track_seq``
+     - steps of tracking, restore and abort windows, commands, move
+       batches, saves, center verdicts
+   * - ``pmr_track_fetch``
+     - table lookups of the next window's plan on its own requester
+       (``LK_TRACK``)
+   * - ``pmr_track_lane`` (x4)
+     - edge estimates, probe points, window estimate, history and
+       accumulation, move decision, ``TRK_EDGE`` fields
+   * - ``pmr_track_moves``
+     - move requests to the 13 steppers, per-owner ``mv_abort``
+   * - ``pmr_track_ram`` (x4)
+     - 32 x 16 history register file of one lane (4 edges x 8 slots)
+   * - ``pmr_match_count`` (x4)
+     - matching bits of a burst in the command port, an adder tree
+
+Between windows
+~~~~~~~~~~~~~~~
+
+Once a window has ended, the lanes first fold its window estimates into
+their histories and update their estimates. This is serial per lane, one
+history slot per cycle, with one multiply by the reciprocal of the slot
+count, about 50 cycles for the four edges. The sequencer then arms or
+disarms lanes, latches the plan (rotation, probe bases, spans, working
+indices) and starts the fetch.
+
+The fetch looks up, lane by lane, the working entry of each tracked
+interpolator, waits one cycle for the lanes to compute their centers and
+directions, then looks up the four neighbours in that direction and every
+probe point. The count of lookups is fixed by the plan, never by what the
+table holds, so no lookup waits on the result of another beyond the
+direction. A lane needs at most 26 entries, 12 at reset settings in a window
+with a write edge, and the table grants one lookup of a requester every
+three cycles, so a fetch takes about 150 cycles at reset. Decisions are
+registered when the last entry is in. A window granted before this is done
+waits for it.
+
+Probe points are walked with raw moves to the raw codes fetched here, so the
+walk needs no lookup and a parity error is known before the window. The
+stepper's index is therefore wrong while it sits on a probe point, which
+the interface note states for ``CODE``. The return is ``MV_WORK``, which
+restores index and residue.
+
+In the window
+~~~~~~~~~~~~~
+
+The window runs the steps of the interface note. Every step issues one
+batch of moves to all the interpolators it concerns and ends when the
+batch has ended, every stepper is settled and the command port is idle.
+Moves and commands are handed over only while ``maint_ack`` is high in the
+same cycle, so an early drop stops both at once. The results of a burst are
+summed per lane as they arrive (``tp_res_match``). When the point's reads
+have retired, each lane turns its sum into the chance-corrected count and
+adds one trapezoid to its running sum, two cycles later, so the window
+estimate of an edge is ready a few cycles after its last point.
+
+We overlap the walks of the read DQS and the write DQ, and take each probe
+point on the way out. A write probe's read-back needs the read DQS on its
+working code, and read probes need the good pattern of the center check in
+the DRAM, so the write probes can only run once the read DQS is back. Both
+interpolators walk out together, the read probes follow, the read DQS walks
+back, then the write probes run and the write DQ walks back.
+
+Rotation is fixed: every window probes one read edge, alternating left and
+right, and every second window one write edge, alternating too. This is the
+least probing that meets the rule of every read edge at least every second
+window and every write edge at least every fourth. Six edge probes are due
+in four windows, so half the windows must carry two edges.
+
+Early drop, abort and init_done
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An early drop is detected at the first edge with ``maint_ack`` low. The
+window controller drops ``maint_req`` for one cycle and raises the restore
+request, the command port withdraws a waiting command in the same cycle
+(``tp_withdraw``), and the move requests are cleared with an ``mv_abort``
+pulse to every stepper with a tracker move in progress. Until the stepper
+takes ``mv_abort``, the aborted walk resumes when the restore window opens
+and the return waits for it. The port tracks MPR and leveling mode from the
+commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``), which tells the
+restore window which exit to send.
+
+A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
+granted window take the abort path: no more commands, the reads drain, the
+tracker's interpolators return to their working codes and the window
+closes. The stepper owners and the command port stay with the tracker while
+``maint_req`` is high, so that return can finish after ``init_done`` falls.
+
+Window length
+~~~~~~~~~~~~~
+
+We derive the length from the rise of ``maint_ack`` to the fall of
+``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 2, ``TRK_READS`` 1,
+``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
+working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
+probability 0.7 per cycle and read latencies spread evenly over 4 to 32
+cycles (the controller model). With the left edge at W - 20 the probe base
+is W - 20, so the read DQS walks 18 codes to its innermost point, 3 codes
+between points and 21 codes back.
+
+Every batch of moves costs 5 cycles on top of its walk (hand-over, the done
+pulse and the end of the step), and every burst 1 cycle to hand the command
+over, 1.4 cycles of grant on average, the latency, and 4 cycles until the
+port is idle and the next step starts. A read that follows a write waits
+for the write burst, 9 cycles after the write is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles, mean
+     - cycles, shortest
+   * - grant seen, step 1 with no move
+     - 4
+     - 4
+   * - center check, write then read
+     - 26
+     - 16
+   * - save, walk out 18 codes
+     - 114
+     - 114
+   * - four read probes, one code between them
+     - 134
+     - 74
+   * - walk back 21 codes, empty write return, close
+     - 135
+     - 135
+   * - **window with a read edge**
+     - **413**
+     - **343**
+   * - four write probes, one code between them
+     - 140
+     - 90
+   * - write DQ walk back, 21 codes
+     - 131
+     - 131
+   * - **window with a read and a write edge**
+     - **682**
+     - **562**
+
+The 300-cycle budget cannot be met at reset settings with a 40-step eye.
+The walks alone take 42 codes (252 cycles) for any read edge, and a window
+that also probes a write edge needs 24 codes more, because its probes must
+wait for the read DQS to come home and its return cannot overlap anything.
+The rotation rules force a write edge into every second window. The
+schedule above is the best we found, about 410 and 680 cycles. A span of 1
+saves 2 codes of walk and 2 reads per edge and still leaves a window with a
+read edge above 300 cycles.
+
+We measure it in ``track_window_budget`` with ``SETTLE`` 0, which gives the
+present stepper (one code every ``SETTLE + 6`` cycles) the pace of 6 cycles
+per code. Over 24 windows (seed 1) the lengths run from 484 to 1,012 cycles,
+median 756. They exceed the derivation because the windows with a write
+edge outlast the gap to the next request, so the next window is granted
+before its preparation (about 300 cycles of accumulation and lookups) has
+finished and waits for it inside the window. At ``SETTLE`` 4 the present
+stepper gives about 700 and 1,400 cycles. ``TRK_STATUS.WIN_LEN_MAX``
+saturates at 255 and so reads 255 for every window at reset settings.
+
+Drift budget
+~~~~~~~~~~~~
+
+The target is a read DQS within one step of its eye center. We budget it
+for a drift of 0.05 step per window (one step per 20,000 cycles with a
+window every 1,000), in steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - steps
+     - reason
+   * - half the local raw gap
+     - 0.5, up to 1.5
+     - the code can only sit on a raw code, 0.5 for an even interpolator
+       and up to 1.5 next to a three-step gap; no estimate can do better
+   * - lag of the estimates
+     - 0.075 (read), 0.1 (write)
+     - the mean age of the history within ``ACC`` = 4 windows, an edge
+       probed every second (read) or fourth (write) window, both edges of
+       a center
+   * - decision delay
+     - 0.05
+     - a decision uses the estimates of the window before
+   * - edge-estimate error
+     - up to 0.5 on the center
+     - with a sharp edge every probe point passes or fails outright, so
+       an edge is found only to the middle of the two points that straddle
+       it; rms jitter of 0.3 step or more makes the fractions at those
+       points partial and brings this under 0.1
+   * - hysteresis
+     - 0.06
+     - ``HYST`` = 32 units
+
+For an even interpolator the raw gap and the estimate error are not
+independent. The estimated center then steps by half steps, the code
+settles on the raw code below it, and the code can trail the true center by
+up to one step before the next step of the estimate. Adding lag, delay and
+hysteresis, the worst distance is about 1.2 steps for a sharp eye whose
+width is a whole number of steps, and about 0.8 step once jitter smears the
+edges over a third of a step. The smoke test measures up to 1.2 steps on such
+eyes (80 windows, four lanes). The target is therefore met only with smeared edges, and the drift
+test decides it.
+
+The estimator also assumes that a failing bit matches by chance. A burst
+that fails on one to three bits out of 64 counts as 95 % matching, and a
+window of such points reads as wholly passing, which walks the estimate
+outward. The tests run the DRAM model with random data in failing bursts.
+
+Resources
+~~~~~~~~~
+
+The four history register files hold 2,048 bits. Each lane also keeps 16
+probe entries of code and residue (240 flops), four estimates and its
+decision state, and has two multipliers, 10 x 17 bits for the trapezoid and
+20 x 18 bits for the mean. The match counters add four 64-bit adder trees
+in the command port, one register stage after the sample registers.
+
+Rules kept from the review
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Estimates are made in measured phase (grid point plus residue). Where the
   neighbouring index holds the same raw code as the working index, the
@@ -634,10 +1078,5 @@ the review of the plan.
   holds a different raw code, and still moves the working index by at most
   one per window. Otherwise a run of repeated codes would hold the working
   code for good.
-* A window must fit its interval. At reset settings a walk advances one
-  code every six cycles, so a probe excursion of 26 codes out and back
-  costs over 300 cycles per edge. The tracker must therefore overlap the read DQS and
-  write DQ excursions, take one or two reads per probe point and accumulate
-  pass fractions over windows, and keep all four edges in every window.
-  The window length at reset settings will be stated here and measured by
-  the drift test.
+* Returns and fallbacks are raw moves to saved codes, so a parity error can
+  fail a tracking step but never strand a probe.

@@ -8,7 +8,8 @@ calibration and training decision. The reference model and the top-level
 tests were written from the interface note alone. Where the design and the
 model disagree, the interface note decides which one is fixed. The stepper
 and the table builder are the hardest units, so each has a testbench of its
-own as well.
+own as well, and so has the register file, whose mission events have no
+source in the top level yet.
 
 ``make test`` builds the testbenches and runs every unit testbench and every
 line of the test lists (``dv/tests/*.list``, a test name and a seed per
@@ -52,7 +53,23 @@ Models
    * - training reference
      - votes, leveling edge, eyes, centers and write DQ from the
        controller's log of commands and bursts (exact) and from the
-       noise-free DRAM rule (within the noise band)
+       noise-free DRAM rule (within the noise band), run by run: the first
+       attempt on every lane, each retry on the lanes that failed before
+       with the widened sweep, votes and reads, and a run cut short taken
+       as failed on all its lanes
+   * - table SRAM
+     - the macro's behaviour, plus read and write counts per word, so that a
+       test can flip a stored bit for a given number of reads, until it
+       undoes it, or until the word is written again; entries are found
+       through debug reads of ``TBL_ENTRY`` and their parity flag
+   * - recovery reference
+     - center check rows and the faulty lane rule, the retrain queue
+       (lowest lane first), read eye and write eye steps with their
+       attempts, fallbacks and the lanes left out of tracking, widened
+       settings of each retry, and the detection latency in windows
+   * - maintenance windows
+     - grants ``maint_req`` after a random delay, can withhold the grant or
+       drop it early, and keeps the start of every window
 
 Checks on every test
 --------------------
@@ -130,6 +147,184 @@ Top-level tests
        that bit
    * - ``train_rules``
      - the training reference against cases worked by hand
+   * - ``tone_count_wrap``
+     - tones of 26.25 and 40.5 MHz, whose short count passes or nearly
+       fills the 17 bits of ``TONE_SHORT``; the band verdict follows the
+       ideal count
+   * - ``tone_fast_restart``
+     - eight rounds of ``rst_n`` in early CAL and a new boot, on a tone near
+       200 MHz with the band set around it; the new long window is counted
+       on its own
+   * - ``sram_inject``
+     - the injection path: every entry found holds 16 bits, a flip for one
+       read shows in exactly one debug read, a kept flip until undone
+   * - ``recov_rules``
+     - the recovery reference against cases worked by hand
+   * - ``fault_stuck_bit``
+     - stuck sampler bits at 0 and 1 on random lanes and bits under drift,
+       two that clear once flagged (retrain) and two that stay (fallback,
+       then a retrain by software)
+   * - ``fault_eye_vanish``
+     - an eye that closes and returns (retrain passes) and one that closes
+       for good (the lane falls back in that eye)
+   * - ``fault_tone_lost``
+     - tone stopped under drift: ``TONE_LOST`` and ``irq`` within
+       ``LOST_LIMIT`` + 24 cycles, tracking goes on, a recalibration is
+       refused while lost and passes through RECHECK once the tone is back
+   * - ``fault_second_lane``
+     - a second lane faults during the first lane's retrain: flagged within
+       two windows, retrained after the first, never two lanes in retrain
+   * - ``fault_isolation``
+     - a fault on one lane with the other eyes still (no working code of
+       another lane moves) and with them drifting (each within one step of
+       its drift)
+   * - ``fault_permanent``
+     - a fault that never clears: one fallback, no retrain for 30 windows
+       or after the fault is gone, until ``LANE_FALLBACK`` is cleared
+   * - ``fault_parity``
+     - parity errors on a tracking lookup, on a retrain lookup and over
+       the entries of a fallback walk
+   * - ``wdog_gnt``
+     - grants withheld for three port budgets in leveling, in the read eye
+       and in a window: ``WDOG`` bit 5, a retry that passes
+   * - ``wdog_bursts``
+     - no bursts from one lane: reads expire, no watchdog, the lane falls
+       back in leveling (boot) and in its retrain (mission)
+   * - ``wdog_tone``
+     - a tone stopped in the short window and in the sweep past their
+       budgets (retry passes), and a lost tone (no retry)
+   * - ``wdog_maint_ack``
+     - ``maint_ack`` withheld for five intervals (nothing moves, no
+       watchdog), then a tracker budget of 16 cycles for one window
+   * - ``wdog_step``
+     - the START walk of CK/CA cut by the stepper budget; it stays where it
+       stopped and training follows it
+   * - ``retry_widened``
+     - a leveling edge and a read eye outside a partial sweep, found by the
+       full-circle retry; tables that fail their gap check at 32 samples
+       and pass at 64
+   * - ``fallback``
+     - a stuck sampler bit that fails both eyes of a lane in every attempt
+       and a table that fails its span check at every sample count: last-good
+       codes, ``FALLBACK``, ``irq``, the other lanes track on
+   * - ``fault_resets``
+     - ``rst_n`` alone in a retrain slice, inside its MPR part and in a
+       fallback walk, an APB access in the first cycle after it, and a boot
+       that must pass
+
+Fault tests
+-----------
+
+Faults are injected through the models between two windows, never through
+a switch in the design. Each fault test prints the detection latency of
+every fault, counted in windows that began after the injection up to the
+window in which the sticky bit was set, and the worst latency of each fault
+kind. A latency above two windows fails the test. The recovery reference
+runs alongside every mission test. It takes the noise-free center check of
+every lane at the end of each window and checks ``CENTER_FAIL`` and the
+window in which a lane becomes faulty. Recoveries must end within the bound
+that the interface note gives.
+
+The center check of each window and the slices of each retrain are rebuilt
+from the controller's log. A slice is taken to start at an MPR_EXIT
+followed by WL_EXIT after the window's center check, and its reads make the
+next points of the attempt in sweep order. A retrain that a parity error
+cuts short is checked on its outcome alone.
+
+Where the interface note leaves a reading open, the tests take these.
+
+* A center check report counts for a row whatever the lane was doing, so a
+  lane whose last report in retrain failed is marked at once when the first
+  report after the retrain fails too.
+* A retrain writes its edges and centers to ``LANE_RD`` and ``LANE_WR``,
+  because the tracker arms a lane from those fields.
+* ``WL_FAIL`` and ``EYE_FAIL`` are raised by every run that ends with a
+  failed lane, also when a retry then passes, and never by a run cut by a
+  watchdog.
+* With still eyes, "no code moves" means that no working code moves.
+  Probe moves within a window are the lane's own tracking.
+
+Register tests
+--------------
+
+The register tests take the register map, reset values and access rules
+from the interface note, not from the register header. Tests named
+``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests`` and the
+tests of the watchdog, retry, fallback, recalibration, retrain, window and
+fault bits cover the tracking and recovery registers and the rules that
+came with them. They are written against the note and join the test
+list once that RTL is in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``regs_reset``, ``regs_reset_mission``
+     - every register after power-on, then after ``rst_n``, ``por_n`` and
+       ``tone_rst_n`` alone, each after non-reset values were written
+   * - ``regs_masks``, ``regs_masks_mission``
+     - all ones, all zeros and random values in every read-write register,
+       read back through its mask with no other register disturbed; writes
+       to read-only registers and to ``TBL_ENTRY`` before and after a boot;
+       W1C registers cleared bit by bit; byte addresses of every register
+   * - ``regs_unmapped``
+     - every unlisted word address of the 4 KiB space, at a random byte
+       offset, read and written: ``pslverr``, read data 0, one access
+       cycle, every register unchanged
+   * - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``
+     - a STICKY clear whose access phase ends on the edge that sets the bit,
+       and on the edges either side of it
+   * - ``regs_irq_*``
+     - one test per STICKY bit that a stimulus can raise, with the bit's
+       enable on and with every other enable on
+   * - ``regs_boot_in_boot``
+     - ``CTRL.BOOT`` written in every boot state that the polls catch
+   * - ``regs_cfg_in_boot``
+     - training fields, ``SWEEP``, ``START_CODE3`` and the enables written
+       in WL, against the leveling and eye commands of that boot and of the
+       recalibration after it
+   * - ``regs_settle_in_walk``
+     - ``SETTLE`` raised in a 64-step walk: every step takes ``SETTLE`` + 6
+       cycles, with the new value from the update after the write
+   * - ``regs_cfg_in_mission``
+     - ``TRK_INTERVAL`` written between two window requests, and
+       ``TRACK_EN`` cleared in an open window
+   * - ``regs_ctrl_requests``
+     - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
+       ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
+       and with the tone present
+   * - ``regs_apb_after_reset``
+     - a read and a write whose setup phase is the first cycle after the
+       release of each reset alone, and whose access phase starts inside
+       the reset
+
+The same-cycle tests rebuild the testbench from one seed for every run, so
+the event lands on the same edge each time. The first run finds that edge
+from ``irq`` with only the bit enabled, and the clears and reads of the
+later runs are placed on edges around it.
+
+The interface note leaves some points open. We decided them as follows.
+
+* Result registers without a stated reset value (``TONE_SHORT``,
+  ``TONE_LONG``, ``FAIL_*``, ``LANE_RD``, ``LANE_WR``, ``WORK``) must read 0
+  after ``por_n``, because nothing has run since. After ``por_n`` a
+  ``CODE`` register must show raw code 0, index 0 and residue 0 with
+  ``BUSY`` clear. Its ``SETTLED`` bit is not checked.
+* The note does not say whether a read returns its register as it stood at
+  the end of the setup phase or of the access phase. The tests accept
+  either, so they read no register on the edge after an event and compare
+  ``irq`` with read data at both ends of the setup phase.
+* ``pready`` after ``rst_n`` or ``por_n`` is read as low up to and
+  including the second rising edge after the release, which releases the
+  synchronized reset, and high on the third. An access whose setup phase is
+  the first cycle after the release therefore takes two access cycles.
+* A short count too large for the 17 bits of ``TONE_SHORT`` must not read
+  at or below ``BAND_MAX``.
+* Bit 17 of ``TBL_ENTRY`` is the even-parity check of the stored bit
+  against code and residue, also for entries that no build has written.
+* The note sets no upper limit on the tone frequency other than the band,
+  so ``tone_fast_restart`` programs the band around a tone near 200 MHz.
 
 Unit testbenches
 ----------------
@@ -153,6 +348,17 @@ failing tables, random counts, sample counts and tolerances across their
 range, abandoned builds) and compares every entry and outcome flag with an
 independent implementation of the interface note, with lookups and debug
 reads running alongside and parity errors injected.
+
+``unit:regs`` drives the register file alone with random APB traffic
+(every mapped address, unmapped addresses, byte offsets, table reads with
+random acknowledge delays and ``TBL_SEL`` past 12), random event pulses,
+random status inputs, a random ``sv_busy`` and controller resets. A model
+written from the interface note predicts every read, ``pslverr``, ``irq``,
+the control pulses and every configuration output in every cycle,
+including the held boot configuration. Events are sent in the cycle of
+a clearing write of the same bits about 2,000 times per run. The run fails
+if it reaches too few of these races, writes during a boot, table reads,
+slave errors or falls of ``irq``.
 
 Not yet covered
 ---------------
@@ -182,7 +388,18 @@ when the training engines were restructured and their lines went away, and
 five new draws replaced them. CI runs the rows of the stepper and the
 builder, whose unit testbenches catch them quickly. The others each need a
 rebuild of the top-level testbench and run with ``make mutants``. The last
-full run killed 28 of 30. The two survivors are waived in the table with
-their reasons: one is equivalent at the ports, and the other removes a
-margin that only a tone faster than ``clk`` can need, which no test at a
-fixed seed hits reliably.
+full run killed 28 of 30. The two survivors now name tests that kill
+them, and no row is waived.
+
+* M07 lets the short window count wrap instead of saturating. It is not
+  equivalent at the ports: a tone near 26 MHz wraps its count into the band,
+  and ``tone_count_wrap`` sees the band verdict fail.
+* M01 shortens the gap of a restarted long window from four tone cycles to
+  two. The cut follows the request by a fixed number of tone edges, so the
+  gap always spans a ``clk`` edge at ratios near 3.5 (tones of 280 to
+  300 MHz) and can miss one near 2.5. On a tone near 200 MHz
+  ``tone_fast_restart`` at seed 1 reads a long count of 80,165 against an
+  ideal 53,406 in three of its eight rounds.
+
+Both were run on their own (``dv/mutants/run.sh M01 M07``) and killed. The
+other rows were not run again.

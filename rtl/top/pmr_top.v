@@ -35,6 +35,7 @@ module pmr_top (
   `include "pmr_table_defs.vh"
   `include "pmr_trn_defs.vh"
   `include "pmr_reg_defs.vh"
+  `include "pmr_trk_defs.vh"
 
   input clk;
   input rst_n;
@@ -270,6 +271,173 @@ module pmr_top (
   wire [PI_W-1:0] eye_lk_pi;
   wire [CODE_W-1:0] eye_lk_index;
 
+  // MISSION REGISTER FIELDS
+  // The mission units that read these are not in this tree yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ctrl_retrain;
+  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
+  wire cfg_track_en;
+  wire cfg_recover_en;
+  wire [TRK_FIELD_W-1:0] cfg_span;
+  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
+  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
+  wire [TRK_HYST_W-1:0] cfg_hyst;
+  wire [TRK_FIELD_W-1:0] cfg_acc;
+  wire [TRK_INTERVAL_W-1:0] cfg_interval;
+  wire [RETRY_MAX_W-1:0] cfg_retry_max;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
+  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
+  wire [LANE_NUM-1:0] lane_fallback;
+  wire [PI_NUM-1:0] pi_fallback;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DRIFT TRACKER
+  wire [PI_NUM-1:0] trk_mv_valid;
+  wire [PI_NUM*MV_KIND_W-1:0] trk_mv_kind;
+  wire [PI_NUM*CODE_W-1:0] trk_mv_target;
+  wire [PI_NUM-1:0] trk_mv_ready;
+  wire [PI_NUM-1:0] trk_mv_abort;
+  wire [PI_NUM-1:0] sup_save_work;
+  wire [PI_NUM-1:0] sup_save_good;
+  wire [PI_NUM-1:0] trk_save_work;
+  wire [PI_NUM-1:0] trk_save_good;
+  wire [PI_NUM-1:0] trk_parity_pi;
+  wire [PI_NUM*OWN_W-1:0] own_sel_mux;
+  wire [TP_SEL_W-1:0] tp_sel;
+  wire tp_withdraw;
+  wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
+  wire tp_mpr_open;
+  wire tp_wl_open;
+  wire wl_tp_cmd_ready;
+  wire eye_tp_cmd_ready;
+  wire trk_tp_cmd_valid;
+  wire [TRN_OP_W-1:0] trk_tp_cmd_op;
+  wire [TRN_PAT_W-1:0] trk_tp_cmd_pat;
+  wire trk_tp_cmd_ready;
+  wire trk_tp_abort;
+  wire trk_lk_req;
+  wire [PI_W-1:0] trk_lk_pi;
+  wire [CODE_W-1:0] trk_lk_index;
+  // Status and contract outputs whose readers land with the register file
+  // and the error supervisor.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PI_NUM-1:0] mv_abort;
+  wire win_open;
+  wire ev_win_drop;
+  wire win_slot_go;
+  wire [15:0] trk_windows;
+  wire [7:0] trk_win_len_max;
+  wire [LANE_NUM*TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
+  wire trk_center_valid;
+  wire [LANE_NUM-1:0] trk_center_pass;
+  wire trk_fail;
+  wire [LANE_NUM-1:0] trk_fail_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RECOVERY INPUTS
+  wire [LANE_NUM-1:0] rc_track_lanes = {LANE_NUM{1'b1}};
+  wire [LANE_NUM-1:0] rc_wide_lanes = {LANE_NUM{1'b0}};
+  wire rc_trk_abort = 1'b0;
+  wire win_slot_req = 1'b0;
+  wire win_slot_done = 1'b0;
+
+  // Stepper owners and the command port go to the tracker once the boot
+  // is done, and stay with it until a window open when init_done falls has
+  // ended, until the error supervisor sets them per interpolator.
+  assign own_sel_mux = (init_done || maint_req) ? {PI_NUM{OWN_TRK}} : own_sel;
+  assign tp_sel = (init_done || maint_req) ? TP_SEL_TRK : (tp_sel_eye ? TP_SEL_EYE : TP_SEL_WL);
+
+  assign tp_cmd_valid = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_valid :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_valid : wl_tp_cmd_valid;
+  assign tp_cmd_op = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_op :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_op : wl_tp_cmd_op;
+  assign tp_cmd_pat = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_pat :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_pat : wl_tp_cmd_pat;
+  assign tp_abort = (tp_sel == TP_SEL_TRK) ? trk_tp_abort :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_abort : wl_tp_abort;
+  assign wl_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_WL);
+  assign eye_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_EYE);
+  assign trk_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_TRK);
+
+  assign save_work = sup_save_work | trk_save_work;
+  assign save_good = sup_save_good | trk_save_good;
+
+  assign lk_req[LK_TRACK] = trk_lk_req;
+  assign lk_index[LK_TRACK*CODE_W+:CODE_W] = trk_lk_index;
+  assign lk_pi[LK_TRACK*PI_W+:PI_W] = trk_lk_pi;
+
+  pmr_drift_tracker u_drift_tracker (
+      .clk             (clk),
+      .rst_n           (rst_ctl_n),
+      .cfg_track_en    (cfg_track_en),
+      .cfg_span        (cfg_span),
+      .cfg_trk_reads   (cfg_trk_reads),
+      .cfg_edge_set    (cfg_edge_set),
+      .cfg_hyst        (cfg_hyst),
+      .cfg_acc         (cfg_acc),
+      .cfg_interval    (cfg_interval),
+      .cfg_retry_span  (cfg_retry_span),
+      .init_done       (init_done),
+      .maint_req       (maint_req),
+      .maint_ack       (maint_ack),
+      .win_open        (win_open),
+      .win_drop        (ev_win_drop),
+      .rc_track_lanes  (rc_track_lanes),
+      .rc_wide_lanes   (rc_wide_lanes),
+      .rc_trk_abort    (rc_trk_abort),
+      .win_slot_req    (win_slot_req),
+      .win_slot_go     (win_slot_go),
+      .win_slot_done   (win_slot_done),
+      .own_sel         (own_sel_mux),
+      .rd_ok           (rd_ok),
+      .rd_left         (rd_left),
+      .rd_right        (rd_right),
+      .wr_ok           (wr_ok),
+      .wr_left         (wr_left),
+      .wr_right        (wr_right),
+      .st_work_index   (st_work_index),
+      .st_settled      (st_settled),
+      .out_pending     (out_pending),
+      .trk_mv_valid    (trk_mv_valid),
+      .trk_mv_kind     (trk_mv_kind),
+      .trk_mv_target   (trk_mv_target),
+      .trk_mv_ready    (trk_mv_ready),
+      .mv_done         (mv_done),
+      .mv_err          (mv_err),
+      .trk_mv_abort    (trk_mv_abort),
+      .save_work       (trk_save_work),
+      .save_good       (trk_save_good),
+      .lk_req          (trk_lk_req),
+      .lk_pi           (trk_lk_pi),
+      .lk_index        (trk_lk_index),
+      .lk_ack          (lk_ack[LK_TRACK]),
+      .lk_code         (lk_code),
+      .lk_residue      (lk_residue),
+      .lk_perr         (lk_perr),
+      .tp_cmd_valid    (trk_tp_cmd_valid),
+      .tp_cmd_op       (trk_tp_cmd_op),
+      .tp_cmd_pat      (trk_tp_cmd_pat),
+      .tp_cmd_ready    (trk_tp_cmd_ready),
+      .tp_abort        (trk_tp_abort),
+      .tp_withdraw     (tp_withdraw),
+      .tp_res_valid    (tp_res_valid),
+      .tp_res_pass     (tp_res_pass),
+      .tp_res_match    (tp_res_match),
+      .tp_idle         (tp_idle),
+      .tp_mpr_open     (tp_mpr_open),
+      .tp_wl_open      (tp_wl_open),
+      .trk_windows     (trk_windows),
+      .trk_win_len_max (trk_win_len_max),
+      .trk_edge        (trk_edge),
+      .trk_center_valid(trk_center_valid),
+      .trk_center_pass (trk_center_pass),
+      .trk_fail        (trk_fail),
+      .trk_fail_lanes  (trk_fail_lanes),
+      .trk_parity_pi   (trk_parity_pi)
+  );
+
   // TONE DOMAIN
   pmr_cal_counter u_cal_counter (
       .tone_clk     (tone_clk),
@@ -401,27 +569,37 @@ module pmr_top (
 
   // MOVE PORT OWNERSHIP
   pmr_move_mux u_move_mux (
-      .own_sel      (own_sel),
+      .own_sel      (own_sel_mux),
       .sup_mv_valid (sup_mv_valid),
       .sup_mv_kind  (sup_mv_kind),
       .sup_mv_target(sup_mv_target),
       .sup_mv_ready (sup_mv_ready),
+      .sup_mv_abort ({PI_NUM{1'b0}}),
       .cal_mv_valid (cal_mv_valid),
       .cal_mv_kind  (cal_mv_kind),
       .cal_mv_target(cal_mv_target),
       .cal_mv_ready (cal_mv_ready),
+      .cal_mv_abort ({PI_NUM{1'b0}}),
       .wl_mv_valid  (wl_mv_valid),
       .wl_mv_kind   (wl_mv_kind),
       .wl_mv_target (wl_mv_target),
       .wl_mv_ready  (wl_mv_ready),
+      .wl_mv_abort  ({PI_NUM{1'b0}}),
       .eye_mv_valid (eye_mv_valid),
       .eye_mv_kind  (eye_mv_kind),
       .eye_mv_target(eye_mv_target),
       .eye_mv_ready (eye_mv_ready),
+      .eye_mv_abort ({PI_NUM{1'b0}}),
+      .trk_mv_valid (trk_mv_valid),
+      .trk_mv_kind  (trk_mv_kind),
+      .trk_mv_target(trk_mv_target),
+      .trk_mv_ready (trk_mv_ready),
+      .trk_mv_abort (trk_mv_abort),
       .mv_valid     (mv_valid),
       .mv_kind      (mv_kind),
       .mv_target    (mv_target),
-      .mv_ready     (mv_ready)
+      .mv_ready     (mv_ready),
+      .mv_abort     (mv_abort)
   );
 
   // STEPPERS AND OUTPUT STAGES
@@ -440,7 +618,7 @@ module pmr_top (
           .mv_ready     (mv_ready[pi]),
           .mv_done      (mv_done[pi]),
           .mv_err       (mv_err[pi]),
-          .mv_abort     (1'b0),
+          .mv_abort     (mv_abort[pi]),
           .save_work    (save_work[pi]),
           .save_good    (save_good[pi]),
           .lk_req       (lk_req[pi]),
@@ -477,12 +655,7 @@ module pmr_top (
     end
   endgenerate
 
-  // COMMAND PORT OWNERSHIP
-  assign tp_cmd_valid = tp_sel_eye ? eye_tp_cmd_valid : wl_tp_cmd_valid;
-  assign tp_cmd_op = tp_sel_eye ? eye_tp_cmd_op : wl_tp_cmd_op;
-  assign tp_cmd_pat = tp_sel_eye ? eye_tp_cmd_pat : wl_tp_cmd_pat;
-  assign tp_abort = tp_sel_eye ? eye_tp_abort : wl_tp_abort;
-
+  // COMMAND PORT
   pmr_train_port u_train_port (
       .clk         (clk),
       .rst_n       (rst_ctl_n),
@@ -500,13 +673,26 @@ module pmr_top (
       .tp_cmd_pat  (tp_cmd_pat),
       .tp_cmd_ready(tp_cmd_ready),
       .tp_abort    (tp_abort),
+      .tp_withdraw (tp_withdraw),
       .tp_res_valid(tp_res_valid),
       .tp_res_pass (tp_res_pass),
       .tp_res_fbk  (tp_res_fbk),
       .tp_res_bits (tp_res_bits),
+      .tp_res_match(tp_res_match),
       .tp_idle     (tp_idle),
+      .tp_mpr_open (tp_mpr_open),
+      .tp_wl_open  (tp_wl_open),
       .tp_proto    (tp_proto)
   );
+
+  // ENGINE RECOVERY INPUTS
+  // Boot values: all lanes, no widening, no slice and no abort. The abort
+  // pulses and the pause have no reader until the error supervisor is in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PI_NUM-1:0] wl_mv_abort;
+  wire [PI_NUM-1:0] eye_mv_abort;
+  wire eye_pause;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
@@ -515,7 +701,11 @@ module pmr_top (
       .cfg_confirm    (cfg_wl_confirm),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
+      .cfg_retry_votes(RETRY_WL_VOTES_RST),
       .wl_start       (wl_start),
+      .wl_lanes       ({LANE_NUM{1'b1}}),
+      .wl_wide        (1'b0),
+      .wl_abort       (1'b0),
       .wl_done        (wl_done),
       .wl_ok          (wl_ok),
       .wl_edge        (wl_edge),
@@ -523,6 +713,7 @@ module pmr_top (
       .wl_mv_valid    (wl_mv_valid),
       .wl_mv_kind     (wl_mv_kind),
       .wl_mv_target   (wl_mv_target),
+      .wl_mv_abort    (wl_mv_abort),
       .wl_mv_ready    (wl_mv_ready),
       .mv_done        (mv_done),
       .mv_err         (mv_err),
@@ -530,7 +721,7 @@ module pmr_top (
       .tp_cmd_valid   (wl_tp_cmd_valid),
       .tp_cmd_op      (wl_tp_cmd_op),
       .tp_cmd_pat     (wl_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & ~tp_sel_eye),
+      .tp_cmd_ready   (wl_tp_cmd_ready),
       .tp_abort       (wl_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_fbk     (tp_res_fbk),
@@ -543,8 +734,15 @@ module pmr_top (
       .cfg_reads      (cfg_reads),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
+      .cfg_retry_reads(RETRY_READS_RST),
       .eye_start      (eye_start),
       .eye_mode_wr    (eye_mode_wr),
+      .eye_lanes      ({LANE_NUM{1'b1}}),
+      .eye_wide       (1'b0),
+      .eye_slice      (8'd0),
+      .eye_resume     (1'b0),
+      .eye_abort      (1'b0),
+      .eye_pause      (eye_pause),
       .eye_done       (eye_done),
       .rd_ok          (rd_ok),
       .rd_left        (rd_left),
@@ -558,6 +756,7 @@ module pmr_top (
       .eye_mv_valid   (eye_mv_valid),
       .eye_mv_kind    (eye_mv_kind),
       .eye_mv_target  (eye_mv_target),
+      .eye_mv_abort   (eye_mv_abort),
       .eye_mv_ready   (eye_mv_ready),
       .mv_done        (mv_done),
       .mv_err         (mv_err),
@@ -570,7 +769,7 @@ module pmr_top (
       .tp_cmd_valid   (eye_tp_cmd_valid),
       .tp_cmd_op      (eye_tp_cmd_op),
       .tp_cmd_pat     (eye_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & tp_sel_eye),
+      .tp_cmd_ready   (eye_tp_cmd_ready),
       .tp_abort       (eye_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_pass    (tp_res_pass),
@@ -595,7 +794,6 @@ module pmr_top (
       .ev_tone_lost   (ev_tone_lost),
       .ev_table_fail  (ev_table_fail),
       .init_done      (init_done),
-      .maint_req      (maint_req),
       .own_sel        (own_sel),
       .tp_sel_eye     (tp_sel_eye),
       .cal_start_short(cal_start_short),
@@ -619,8 +817,8 @@ module pmr_top (
       .sup_mv_ready   (sup_mv_ready),
       .mv_done        (mv_done),
       .st_settled     (st_settled),
-      .save_work      (save_work),
-      .save_good      (save_good),
+      .save_work      (sup_save_work),
+      .save_good      (sup_save_good),
       .wl_start       (wl_start),
       .wl_done        (wl_done),
       .eye_start      (eye_start),
@@ -699,7 +897,7 @@ module pmr_top (
       .ev_tone_ratio  (ev_tone_ratio),
       .ev_tone_lost   (ev_tone_lost),
       .ev_table_fail  (ev_table_fail),
-      .ev_parity      (mv_err),
+      .ev_parity      (mv_err | trk_parity_pi),
       .ev_proto       (tp_proto),
       .ev_wl_fail     (ev_wl_fail),
       .ev_eye_fail    (ev_eye_fail),
@@ -708,7 +906,45 @@ module pmr_top (
       .dbg_index      (dbg_index),
       .dbg_ack        (dbg_ack),
       .dbg_entry      (dbg_entry),
-      .dbg_perr       (dbg_perr)
+      .dbg_perr       (dbg_perr),
+      // NEW REGISTER PORTS
+      .ctrl_retrain      (ctrl_retrain),
+      .ctrl_retrain_lanes(ctrl_retrain_lanes),
+      .cfg_track_en      (cfg_track_en),
+      .cfg_recover_en    (cfg_recover_en),
+      .cfg_span          (cfg_span),
+      .cfg_trk_reads     (cfg_trk_reads),
+      .cfg_edge_set      (cfg_edge_set),
+      .cfg_hyst          (cfg_hyst),
+      .cfg_acc           (cfg_acc),
+      .cfg_interval      (cfg_interval),
+      .cfg_retry_max     (cfg_retry_max),
+      .cfg_retry_votes   (cfg_retry_votes),
+      .cfg_retry_reads   (cfg_retry_reads),
+      .cfg_retry_span    (cfg_retry_span),
+      .cfg_wdog          (cfg_wdog),
+      .lane_fallback     (lane_fallback),
+      .pi_fallback       (pi_fallback),
+      .lane_tracked      ({LANE_NUM{1'b0}}),
+      .lane_faulty       ({LANE_NUM{1'b0}}),
+      .lane_retraining   ({LANE_NUM{1'b0}}),
+      .lane_center_fail  ({LANE_NUM{1'b0}}),
+      .recov_state       ({RECOV_STATUS_STATE_W{1'b0}}),
+      .recov_lane        ({LANE_W{1'b0}}),
+      .recov_attempt     ({RECOV_STATUS_ATTEMPT_W{1'b0}}),
+      .recov_detect      ({RECOV_STATUS_DETECT_W{1'b0}}),
+      .trk_windows       (trk_windows),
+      .trk_win_len_max   (trk_win_len_max),
+      .trk_edge          (trk_edge),
+      .ev_wdog           ({WDOG_NUM{1'b0}}),
+      .ev_retry          (1'b0),
+      .ev_fallback       (1'b0),
+      .ev_lane_fault     (1'b0),
+      .ev_win_drop       (ev_win_drop),
+      .ev_retrain_ok     (1'b0),
+      .ev_recal_refused  (1'b0),
+      .ev_lane_fallback  ({LANE_NUM{1'b0}}),
+      .ev_pi_fallback    ({PI_NUM{1'b0}})
   );
 
 endmodule
