@@ -535,6 +535,9 @@ module pmr_apb_regs (
   assign sticky_set[STK_PROTO] = ev_proto;
   assign sticky_set[STK_WL_FAIL] = ev_wl_fail;
   assign sticky_set[STK_EYE_FAIL] = ev_eye_fail;
+  // The sticky bits of the mission events have no source wired yet. Left
+  // undriven they take a random value in simulation and set themselves.
+  assign sticky_set[STICKY_W-1:STK_EYE_FAIL+1] = {(STICKY_W - STK_EYE_FAIL - 1) {1'b0}};
   assign sticky_clear = wr_sticky ? pwdata[STICKY_W-1:0] : {STICKY_W{1'b0}};
   assign sticky_d = (sticky_q & ~sticky_clear) | sticky_set;
   assign irq_en_d = wr_irq_en ? pwdata[STICKY_W-1:0] : irq_en_q;
