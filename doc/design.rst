@@ -520,8 +520,8 @@ Early drop, abort and init_done
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An early drop is detected at the first edge with ``maint_ack`` low. The
-window controller drops ``maint_req`` for one cycle and raises the restore
-request, the command port withdraws a waiting command in the same cycle
+window controller keeps ``maint_req`` high as the restore request, the
+command port withdraws a waiting command in the same cycle
 (``tp_withdraw``), and the move requests are cleared with an ``mv_abort``
 pulse to every stepper with a tracker move in progress. Until the stepper
 takes ``mv_abort``, the aborted walk resumes when the restore window opens

@@ -517,9 +517,12 @@ An early drop is an edge at which ``maint_ack`` is low while ``maint_req``
 is high and ``maint_ack`` was high at the edge before. From that edge the
 block sends no further command and starts no move of its own until the
 restore window is granted, and no strobe can rise because the window is
-closed. ``WIN_DROP`` is raised, ``maint_req`` is low for exactly one cycle
-and then rises again for the restore window. This rise counts as a rise for
-the interval.
+closed. ``WIN_DROP`` is raised and ``maint_req`` stays high: from the drop
+on it is the request of the restore window, and the controller grants it
+again by raising ``maint_ack``. So ``maint_req`` never falls between the
+dropped window and its restore window, and the controller has no cycle in
+which it may start traffic while a probe is out or a mode is entered. The
+interval goes on counting from the rise of the dropped window.
 
 A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
@@ -735,12 +738,14 @@ signed 8-bit value. Fields of a lane that is not armed keep their value.
 Window status
 ~~~~~~~~~~~~~
 
-``TRK_STATUS.WINDOWS`` counts the falls of ``maint_req`` after a grant,
-including dropped and restore windows, and is held at 0 while ``init_done``
-is low. ``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
+``TRK_STATUS.WINDOWS`` counts the windows that ended, by a fall of
+``maint_req`` after a grant or by an early drop, so a dropped window and its
+restore window count two. It is held at 0 while ``init_done`` is low.
+``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
 ``maint_req`` and ``maint_ack`` were both high within one window since
 ``init_done`` rose, saturating at 255, and is held at 0 while ``init_done``
-is low. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
+is low. A window runs from the rise of ``maint_req``, or from an early drop
+for a restore window, to the next fall or early drop. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
 last tracking window that reached step 3.
 
 Errors and recovery

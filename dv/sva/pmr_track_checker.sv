@@ -78,8 +78,8 @@ module pmr_track_checker (
   else $error("maint_req fell with a stepper moving, a strobe pending or the port busy");
 
   a_restore_request :
-  assert property (@(posedge clk) disable iff (!rst_n) drop |=> !maint_req ##1 (maint_req || !init_done))
-  else $error("an early drop was not followed by one low cycle and a restore request");
+  assert property (@(posedge clk) disable iff (!rst_n) drop |=> maint_req || !init_done)
+  else $error("maint_req fell after an early drop instead of asking for the restore window");
 
   // NOTHING AFTER AN EARLY DROP
   a_no_command_after_drop :

@@ -59,23 +59,17 @@ module pmr_window_ctrl (
   reg req_q;
   reg ack_q;
   reg restore_q;
-  reg restore_due_q;  // one low cycle before the restore request
   reg wait_low_q;  // window ended, grant not yet seen low
   reg [INTERVAL_W-1:0] count_q;
   wire [INTERVAL_W-1:0] interval;
   wire drop;
   wire close;
-  wire rise_normal;
-  wire rise_restore;
   wire rise;
 
   assign interval = (cfg_interval == {INTERVAL_W{1'b0}}) ? COUNT_ONE : cfg_interval;
   assign drop = req_q && ack_q && !maint_ack;
   assign close = req_q && ack_q && maint_ack && seq_close && close_ok;
-  assign rise_normal = track_en_now && !req_q && !restore_due_q && !wait_low_q && !maint_ack &&
-      (count_q >= interval);
-  assign rise_restore = init_done && restore_due_q;
-  assign rise = rise_normal || rise_restore;
+  assign rise = track_en_now && !req_q && !wait_low_q && !maint_ack && (count_q >= interval);
 
   // A rise at edge t is followed by the next one at edge t + interval, so
   // the count reads 1 after the rise and the interval just before the next.
@@ -91,30 +85,29 @@ module pmr_window_ctrl (
 
   // A request that is not granted when init_done falls is dropped. A
   // granted window is ended by the sequencer's abort and closes as usual.
+  // After an early drop the request stays up and asks for the restore
+  // window, so the controller never sees a gap in which it could start
+  // traffic with a probe out or a mode entered.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= 1'b0;
       ack_q <= 1'b0;
       restore_q <= 1'b0;
-      restore_due_q <= 1'b0;
       wait_low_q <= 1'b0;
     end else begin
       ack_q <= maint_ack;
       if (!init_done && !(req_q && ack_q)) begin
         req_q <= 1'b0;
         restore_q <= 1'b0;
-        restore_due_q <= 1'b0;
       end else if (drop) begin
-        req_q <= 1'b0;
-        restore_due_q <= init_done;
+        restore_q <= 1'b1;
       end else if (close) begin
         req_q <= 1'b0;
         restore_q <= 1'b0;
         wait_low_q <= 1'b1;
       end else if (rise) begin
         req_q <= 1'b1;
-        restore_q <= rise_restore;
-        restore_due_q <= 1'b0;
+        restore_q <= 1'b0;
       end
       if (wait_low_q && !maint_ack) begin
         wait_low_q <= 1'b0;
@@ -159,7 +152,7 @@ module pmr_window_ctrl (
       if (drop || close) begin
         windows_q <= windows_q + 1'b1;
       end
-      if (rise) begin
+      if (rise || drop) begin
         len_q <= {LEN_W{1'b0}};
       end else if (both_high) begin
         len_q <= len_next;
@@ -175,7 +168,7 @@ module pmr_window_ctrl (
   assign track_on = track_en_now;
   assign win_open = req_q && ack_q;
   assign win_live = req_q && ack_q && maint_ack;
-  assign win_restore = restore_q || restore_due_q;
+  assign win_restore = restore_q;
   assign win_drop = drop_pulse_q;
   assign win_end = end_pulse_q;
   assign win_withdraw = drop;
