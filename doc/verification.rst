@@ -176,8 +176,8 @@ Top-level tests
        two windows, retrained after the first, never two lanes in retrain
    * - ``fault_isolation``
      - a fault on one lane with the other eyes still (no working code of
-       another lane moves) and with them drifting (each within one step of
-       its drift)
+       another lane moves) and with them drifting (each working code within
+       one step of its eye center)
    * - ``fault_permanent``
      - a fault that never clears: one fallback, no retrain for 30 windows
        or after the fault is gone, until ``LANE_FALLBACK`` is cleared

@@ -40,7 +40,7 @@ struct TrainConfig {
   unsigned wl_votes_wide = 9;
   unsigned reads_wide = 8;
   // every run opens with MPR_EXIT and WL_EXIT
-  bool exit_commands = false;
+  bool exit_commands = true;
 };
 
 // STAGES AND RUNS

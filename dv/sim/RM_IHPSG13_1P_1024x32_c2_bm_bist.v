@@ -56,7 +56,6 @@ module RM_IHPSG13_1P_1024x32_c2_bm_bist (
   // drop it once the word has been written again.
   reg [COUNT_W-1:0] read_count[0:WORDS-1]  /*verilator public*/;
   reg [COUNT_W-1:0] write_count[0:WORDS-1]  /*verilator public*/;
-  reg [ADDR_W-1:0] last_read_addr  /*verilator public*/;
 
   // CONTENT AT POWER UP
   // The array starts unknown, so every word gets random data in simulation.
@@ -67,7 +66,6 @@ module RM_IHPSG13_1P_1024x32_c2_bm_bist (
       write_count[i] = 0;
     end
     A_DOUT = $random;
-    last_read_addr = 0;
   end
 
   // ACCESS
@@ -81,7 +79,6 @@ module RM_IHPSG13_1P_1024x32_c2_bm_bist (
       if (A_REN) begin
         A_DOUT <= mem[A_ADDR];
         read_count[A_ADDR] <= read_count[A_ADDR] + 1'b1;
-        last_read_addr <= A_ADDR;
       end
     end
   end

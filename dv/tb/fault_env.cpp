@@ -167,8 +167,8 @@ int FaultEnv::finish() {
     bench.info("worst detection latency %s: %u windows (limit %u)",
                item.first.c_str(), item.second, kDetectLimit);
   if (isolated_lanes)
-    bench.info("worst move of an isolated interpolator beyond its drift: "
-               "%.2f steps",
+    bench.info("worst distance of a drifting isolated lane from its eye "
+               "center: %.2f steps",
                worst_isolation);
   return train.finish();
 }
@@ -356,17 +356,26 @@ void FaultEnv::check_centered(int l, const char *when) {
 void FaultEnv::mark_isolation(unsigned fault_lanes) {
   isolated_lanes = ~fault_lanes & 0xFu;
   isolation_cycle = bench.clk_cycles;
-  for (int l = 0; l < dram::kLanes; l++) {
-    isolation_drift[l] = drift.moved[l];
+  for (int l = 0; l < dram::kLanes; l++)
     for (int k = 1; k < 3; k++) {
       int pi = lane_pi(l, k);
-      isolation_phase[pi] = phase_of_index(train, pi, working(pi));
+      isolation_index[pi] = working(pi);
     }
-  }
 }
 
-// Write DQS and CK/CA are never moved in mission. Read DQS and write DQ
-// follow their eyes by tracking alone.
+double FaultEnv::center_distance(int pi, int index) const {
+  int l = pi / 3;
+  const DramModel &dram = train.dram;
+  double center = pi % 3 == 2
+                      ? dram.lane[l].rd_center
+                      : dram.wr_center(l, train.bank.phase_steps(dram::kPiCkca));
+  return dram::diff(phase_of_index(train, pi, index), center);
+}
+
+// Write DQS and CK/CA are never moved in mission. With still eyes no working
+// code of read DQS or write DQ may move, and with drifting eyes each must
+// stay within a step of its eye center, which a tracker that follows the
+// drift keeps to about half a step.
 void FaultEnv::check_isolation(const char *when) {
   uint64_t now = bench.clk_cycles;
   for (int l = 0; l < dram::kLanes; l++) {
@@ -374,18 +383,22 @@ void FaultEnv::check_isolation(const char *when) {
     int wdqs = lane_pi(l, 0);
     if (unsigned n = codes.moves(wdqs, isolation_cycle, now))
       fail("%s: write DQS pi %d of lane %d moved %u times", when, wdqs, l, n);
-    double drifted = drift.moved[l] - isolation_drift[l];
     for (int k = 1; k < 3; k++) {
       int pi = lane_pi(l, k);
-      double moved = dram::diff(phase_of_index(train, pi, working(pi)),
-                                isolation_phase[pi]);
-      double beyond = std::fabs(moved - drifted);
-      worst_isolation = std::max(worst_isolation, beyond);
-      bool still = drift.rate[l] == 0.0;
-      if ((still && moved != 0.0) || beyond > kIsolationSteps)
-        fail("%s: pi %d of lane %d moved %.2f steps while its eye drifted "
-             "%.2f",
-             when, pi, l, moved, drifted);
+      int index = working(pi);
+      if (drift.rate[l] == 0.0) {
+        if (index != isolation_index[pi])
+          fail("%s: pi %d of lane %d on working index %d, %d before, with "
+               "its eye still",
+               when, pi, l, index, isolation_index[pi]);
+        continue;
+      }
+      double off = center_distance(pi, index);
+      worst_isolation = std::max(worst_isolation, std::fabs(off));
+      if (std::fabs(off) > kIsolationSteps)
+        fail("%s: pi %d of lane %d on index %d, %.2f steps from its "
+             "drifting eye center",
+             when, pi, l, index, off);
     }
   }
   if (unsigned n = codes.moves(dram::kPiCkca, isolation_cycle, now))

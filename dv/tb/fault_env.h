@@ -174,10 +174,8 @@ class FaultEnv {
   void check_centered(int l, const char *when);
 
   // ISOLATION
-  // Snapshot of the interpolators outside the lanes of a fault, so that
-  // check_isolation can tell whether they moved. With still eyes nothing
-  // may move; with drift each may move by no more than one step beyond
-  // its eye's drift.
+  // Snapshot of the working codes outside the lanes of a fault, so that
+  // check_isolation can tell whether they moved.
   void mark_isolation(unsigned fault_lanes);
   void check_isolation(const char *when);
 
@@ -188,9 +186,11 @@ class FaultEnv {
   std::vector<std::string> messages;
   unsigned isolated_lanes = 0;
   uint64_t isolation_cycle = 0;
-  double isolation_phase[PiBank::kPiNum] = {};
-  double isolation_drift[dram::kLanes] = {};
+  int isolation_index[PiBank::kPiNum] = {};
   double worst_isolation = 0.0;
+  // signed distance in steps from an index of read DQS or write DQ to the
+  // noise-free center of its eye
+  double center_distance(int pi, int index) const;
   unsigned windows_seen = 0;
 };
 

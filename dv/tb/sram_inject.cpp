@@ -1,5 +1,7 @@
 #include "sram_inject.h"
 
+#include <algorithm>
+
 #include "../../sw/pmr_regs.h"
 #include "Vpmr_top.h"
 #include "verilated.h"
@@ -22,17 +24,14 @@ SramInjector::SramInjector(Bench &bench) : bench(bench) {
     VerilatedVar *memory = item.second->varFind("mem");
     VerilatedVar *reads = item.second->varFind("read_count");
     VerilatedVar *writes = item.second->varFind("write_count");
-    VerilatedVar *last = item.second->varFind("last_read_addr");
     if (!is_array(memory, VLVT_UINT32) || !is_array(reads, VLVT_UINT16) ||
-        !is_array(writes, VLVT_UINT16) || !last ||
-        last->vltype() != VLVT_UINT16)
+        !is_array(writes, VLVT_UINT16))
       continue;
     const VerilatedRange &words = memory->unpackedRanges()[0];
     ascending = words.left() <= words.right();
     mem = static_cast<uint32_t *>(memory->datap());
     read_count = static_cast<uint16_t *>(reads->datap());
     write_count = static_cast<uint16_t *>(writes->datap());
-    last_read_addr = static_cast<uint16_t *>(last->datap());
     return;
   }
 }
@@ -49,7 +48,6 @@ uint16_t SramInjector::reads(int index) const {
 uint16_t SramInjector::writes(int index) const {
   return write_count[slot(index)];
 }
-int SramInjector::last_read() const { return *last_read_addr; }
 
 // FLIPS
 void SramInjector::flip(int index, int bit, unsigned read_budget) {
@@ -102,6 +100,24 @@ void SramInjector::clk_after_edge(Bench &) {
 }
 
 // ENTRY LOCATION
+namespace {
+
+// words read by one debug read of an entry; lookups running alongside can
+// add words of their own
+std::vector<int> words_read(Bench &bench, SramInjector &sram, int index,
+                            uint32_t *entry) {
+  std::vector<uint16_t> before(SramInjector::kWords);
+  for (int w = 0; w < SramInjector::kWords; w++) before[w] = sram.reads(w);
+  *entry = bench.apb_read(PMR_TBL_ENTRY(index));
+  std::vector<int> words;
+  for (int w = 0; w < SramInjector::kWords; w++)
+    if (sram.reads(w) != before[w]) words.push_back(w);
+  return words;
+}
+
+}  // namespace
+
+// The word is the one that every debug read of the entry reaches.
 EntrySpot locate_entry(Bench &bench, SramInjector &sram, int pi, int index) {
   EntrySpot spot;
   if (!sram.found()) {
@@ -109,23 +125,32 @@ EntrySpot locate_entry(Bench &bench, SramInjector &sram, int pi, int index) {
     return spot;
   }
   bench.apb_write(PMR_TBL_SEL, static_cast<uint32_t>(pi));
-  uint32_t clean = bench.apb_read(PMR_TBL_ENTRY(index));
+  uint32_t clean = 0;
+  std::vector<int> common = words_read(bench, sram, index, &clean);
+  for (int n = 0; n < 8 && common.size() > 1; n++) {
+    uint32_t again = 0;
+    std::vector<int> words = words_read(bench, sram, index, &again);
+    std::vector<int> kept;
+    for (int w : common)
+      if (std::find(words.begin(), words.end(), w) != words.end())
+        kept.push_back(w);
+    common = kept;
+  }
+  if (common.size() != 1) {
+    bench.error("debug reads of pi %d entry %d reach %zu common words", pi,
+                index, common.size());
+    return spot;
+  }
   if (clean & PMR_TBL_PARITY_ERR) {
     bench.error("pi %d entry %d shows a parity error before any flip", pi,
                 index);
     return spot;
   }
-  int word = sram.last_read();
+  int word = common[0];
   for (int bit = 0; bit < 32; bit++) {
     sram.flip(word, bit);
     uint32_t entry = bench.apb_read(PMR_TBL_ENTRY(index));
-    int again = sram.last_read();
     sram.restore();
-    if (again != word) {
-      bench.error("debug reads of pi %d entry %d reached words %d and %d", pi,
-                  index, word, again);
-      return spot;
-    }
     if (entry & PMR_TBL_PARITY_ERR) spot.mask |= 1u << bit;
   }
   spot.word = word;

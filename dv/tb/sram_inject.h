@@ -28,7 +28,6 @@ class SramInjector : public Agent {
   uint32_t word(int index) const;
   uint16_t reads(int index) const;
   uint16_t writes(int index) const;
-  int last_read() const;
 
   void clk_after_edge(Bench &bench) override;
 
@@ -46,7 +45,6 @@ class SramInjector : public Agent {
   uint32_t *mem = nullptr;
   uint16_t *read_count = nullptr;
   uint16_t *write_count = nullptr;
-  uint16_t *last_read_addr = nullptr;
   bool ascending = true;
   std::vector<Flip> flips;
   unsigned spent_count = 0;
@@ -62,7 +60,7 @@ struct EntrySpot {
   bool ok() const { return word >= 0 && mask != 0; }
 };
 
-// Finds an entry through TBL_SEL and TBL_ENTRY. It must run while no lookup
-// can reach the SRAM (no boot and no maintenance window), because each probe
-// bit is flipped for the length of one debug read.
+// Finds an entry through TBL_SEL and TBL_ENTRY. It should run while no
+// lookup reaches the SRAM (no boot and no maintenance window), because each
+// probe bit is flipped for the length of one debug read.
 EntrySpot locate_entry(Bench &bench, SramInjector &sram, int pi, int index);

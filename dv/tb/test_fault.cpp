@@ -1025,6 +1025,8 @@ PMR_TEST(wdog_gnt) {
   Bench &b = env.bench;
   env.train.dram.randomize(20, 36, 20, 36);
   uint64_t stall = 3ull * env.wdog[PMR_WDOG_PORT];
+  // the stalls run before the STATUS polls, which then start in the read eye
+  env.train.states_seen = false;
   b.power_on();
   env.configure();
   env.train.start_boot();
@@ -1492,3 +1494,4 @@ PMR_TEST(fault_resets) {
   }
   return env.finish();
 }
+

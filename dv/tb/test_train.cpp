@@ -459,6 +459,7 @@ PMR_TEST(train_rules) {
   cfg.retry_max = 1;
   cfg.rd_en = false;
   cfg.wr_en = false;
+  cfg.exit_commands = false;
   auto leveling = [&](CtrlModel &log, int points,
                       const std::function<bool(int, int)> &one) {
     if (cfg.exit_commands) {

@@ -101,7 +101,7 @@ BootFigures TrainEnv::wait_done() {
   if (!figures.done) {
     fail("boot did not reach DONE in %llu cycles",
          (unsigned long long)kBootTimeout);
-  } else if (!wl_seen || !end_seen) {
+  } else if (states_seen && (!wl_seen || !end_seen)) {
     fail("STATUS never showed WL or the end of WREYE");
   }
   return figures;

@@ -58,6 +58,7 @@ class TrainEnv {
   unsigned qmax_long = kQmaxLong;
   unsigned sample_log2 = kSampleLog2;
   unsigned retry_span = 4;  // RETRY_CFG.SPAN, which training does not use
+  bool states_seen = true;  // wait_done must see WL and the end of WREYE
   train_ref::LaneResult seen[dram::kLanes];  // results of the last boot
   std::vector<std::string> messages;
   std::function<void(uint32_t)> on_state;  // called with every STATUS.STATE
