@@ -118,9 +118,16 @@ Units
    * - ``pmr_lane_moves``
      - controller
      - move issue and tracking of the interpolators an engine trains
-   * - ``pmr_supervisor``
+   * - ``pmr_boot_seq``
      - controller
-     - boot order, ownership of steppers and the command port
+     - boot order, boot ownership, retries and fallbacks of boot steps
+   * - ``pmr_recovery``
+     - controller
+     - fault detection, retrain slices, tracking fallbacks, mission
+       ownership of steppers and the command port
+   * - ``pmr_watchdog``
+     - controller
+     - cycle budgets of the steps, the command port and the steppers
    * - ``pmr_apb_regs``
      - controller
      - APB slave, register map, sticky status, interrupt
@@ -283,16 +290,125 @@ time and the command port to one engine at a time, in boot order.
 Supervisor
 ----------
 
-The supervisor runs the boot states of the interface note. In TONE and CAL
-it gives every stepper to the calibration controller, in START to itself,
-in WL to the leveling engine and in RDEYE and WREYE to the eye trainer.
-``cal_abort`` follows ``tm_lost`` during TONE, CAL and FINE. In FINE it
-sets the valid flag of each interpolator whose table passed, when the short
-and the long tone checks passed and the tone was not lost. At the end of
-START and of each training state it waits until every stepper is settled
-and then pulses ``save_work`` and ``save_good`` for all 13. FINISH waits
-until every stepper is settled and the command port is idle before it
-raises ``init_done``.
+The supervisor is split in three units. ``pmr_boot_seq`` runs the boot
+states of the interface note with their retries and fallbacks.
+``pmr_recovery`` runs the mission side (fault detection, the retrain queue,
+retrain slices and tracking fallbacks), and is also where the owners, the
+supervisor's move port, the saves and the eye trainer controls of both
+sides meet. It passes those of the boot sequencer through until
+``bs_mission`` rises with ``init_done``, and its own after that.
+``pmr_watchdog`` holds the budget counters (``pmr_wdog_count``), six for
+the steps and one per stepper.
+
+Boot sequencer
+~~~~~~~~~~~~~~
+
+Each boot state runs a short sequence: hand the steppers over and start
+the unit, wait for it, wait until every stepper is settled and the port is
+idle, save the codes. In a boot every stepper has one owner at a time: the
+calibration controller in TONE and CAL, the sequencer itself in START and
+in fallback walks, the leveling engine in WL and the eye trainer in RDEYE
+and WREYE. ``cal_abort`` follows ``tm_lost`` during TONE, CAL and FINE, and
+also an expiry of watchdog 0 or 1. The abort is held until the calibration
+controller is idle.
+
+A calibration attempt keeps a mask of the interpolators being calibrated
+(``tw_mask``), all 13 at attempt 0 and the failed ones on a retry. The top
+level writes a builder result into the table only when its interpolator is
+in the mask, and takes the others without writing them. The builder itself
+is unchanged, so it still builds all 13 tables. The sample count of a
+retry is passed as ``cal_log2`` to the calibration controller, the builder
+and the tone monitor together. The valid flags and the ``FAIL_*`` bits are
+taken at the end of FINE for the masked interpolators only.
+
+After an aborted short window the tone monitor can still report a verdict
+on the cut window, up to about 300 cycles later. A retry of the tone check
+or the sweep therefore waits 511 cycles after any abort.
+
+A training state runs the engine on ``wl_lanes`` or ``eye_lanes``, all four
+at attempt 0 and the failed lanes on a retry, with ``wl_wide`` or
+``eye_wide`` set from attempt 1. When the run ends it saves the trained
+interpolators of the lanes that passed. After the last attempt it walks the
+trained interpolators of the failed lanes to their last-good codes with
+``MV_GOOD`` moves, raises the fallback events and records the lanes in
+``bs_failed_lanes``, which the mission reads when it starts. An engine that
+is aborted ends with its done pulse once its port has drained, and the
+sequencer counts every lane of that run as failed.
+
+A ``CTRL.BOOT`` in DONE goes to RECHECK, where the short window runs with
+the mission untouched. On a pass the sequencer clears the valid flags,
+drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
+``mission_idle`` (no retrain in progress, ``maint_req`` and ``win_open``
+low) and every stepper is settled. Only then does ``bs_mission`` fall and
+ownership return to the boot.
+
+Error supervisor
+~~~~~~~~~~~~~~~~
+
+``pmr_recovery`` keeps per lane the faulty, queued, fallen-back and
+tracking-fallback flags, the last center check, a streak bit and a count of
+windows since the first failed check, and a tracking attempt count. A
+report with ``trk_center_valid`` updates them for every lane. A lane is
+tracked (``rc_track_lanes``) when none of the flags is set and it is not the
+lane in retrain.
+
+One lane is served at a time by a small sequencer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - work
+   * - IDLE
+     - asks for a slot when a lane waits, and picks the lowest waiting lane
+       when the slot starts
+   * - WAIT
+     - asks for the next slot of the lane; with ``lane_settled`` only
+   * - RUN
+     - lane on the eye trainer, ``eye_start`` or ``eye_resume``, until
+       ``eye_pause`` or ``eye_done``
+   * - SETTLE
+     - waits for the lane and the port; on a passed run saves the trained
+       interpolator, on a failed or aborted one starts the walk
+   * - FALL
+     - ``MV_GOOD`` moves of the lane, and the fallback events after the
+       last attempt
+   * - END
+     - hands the slot back with ``win_slot_done`` and the lane to the
+       tracker
+
+In mission the interpolators of the lane being served belong to the eye
+trainer during RUN and SETTLE, to the supervisor during FALL, and to the
+tracker otherwise. Every other lane belongs to the tracker throughout, and
+CK/CA to the supervisor, which never moves it in mission. The command port
+belongs to the eye trainer while the lane does, and to the tracker
+otherwise. Both changes happen only with the interpolators settled and the
+port idle, which the slot guarantees at ``win_slot_go``.
+
+A slot that arrives with nothing to do is handed back in the next cycle, so
+the window can always close. A dropped window ends the slot with no
+``win_slot_done``. The eye run is aborted, and the lane's walk back to its
+last-good codes completes in the restore window or the next window.
+``bs_boot_start`` cancels the sequencer, which aborts a running or paused
+eye run and returns to IDLE without a walk.
+
+A tracking step is judged when a window ends, for the lanes tracked in
+that window and still tracked then. A tracker abort (``rc_trk_abort``) fails
+every lane tracked in the window. The abort follows an expiry of watchdog
+4, of watchdog 5 while the tracker owns the port, or of watchdog 6 on one
+of the tracker's steppers.
+
+Watchdogs
+~~~~~~~~~
+
+A counter counts the cycles in which its step is active and fires once
+when the count reaches the budget less one, so the expiry pulse comes in
+the cycle after the step has lasted its budget. It clears when the step
+ends or makes progress. The port watchdog is active while ``tp_idle`` is
+low and restarts at every grant and every retired read. A stepper watchdog
+is active while ``st_busy`` is high and restarts when a move is taken. Its
+expiry goes to the stepper as ``mv_abort`` (ORed with the owner's abort) and
+to the unit that owns the stepper.
 
 Mission and recovery contracts
 ------------------------------
@@ -331,7 +447,8 @@ wide. Lane vectors carry lane L in bit L.
      - tracker
      - supervisor, registers
      - pulse, ``maint_ack`` fell while ``maint_req`` was high; every
-       engine stops issuing moves and commands and drains the port
+       engine stops issuing moves and commands and drains the port; a slot
+       in progress ends with no ``win_slot_done``
    * - ``win_slot_req``
      - supervisor
      - tracker
@@ -340,7 +457,8 @@ wide. Lane vectors carry lane L in bit L.
      - tracker
      - supervisor
      - pulse, the slot starts; the port is idle and owned by the
-       supervisor until ``win_slot_done``
+       supervisor until ``win_slot_done``; a slot the supervisor has no
+       use for is handed back in the next cycle
    * - ``win_slot_done``
      - supervisor
      - tracker
@@ -375,7 +493,8 @@ wide. Lane vectors carry lane L in bit L.
      - leveling engine
      - lanes to level at the next ``wl_start``; widened run (full circle,
        ``RETRY_CFG.WL_VOTES``); pulse that ends a run early with no result
-       and no ``WL_FAIL``, after the port has drained
+       and no ``WL_FAIL``, after the port has drained, with a ``wl_done``
+       pulse; lanes outside ``wl_lanes`` keep their results
    * - ``eye_lanes``, ``eye_wide``, ``eye_abort``
      - supervisor
      - eye trainer
@@ -384,13 +503,25 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit), exits MPR mode, parks its lanes on their last-good codes and
-       pulses ``eye_pause``; ``eye_resume`` continues it in a later slot
+       limit, 8 in mission), exits MPR mode, parks its lanes on their
+       last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
+       it in a later slot; ``eye_abort`` is also taken while paused
    * - ``mv_abort``
-     - owner of the move port
+     - owner of the move port, or the stepper's watchdog
      - stepper
      - pulse, the move in progress ends after its launched steps have
        landed, with neither ``mv_done`` nor ``mv_err``
+   * - ``save_work``, ``save_good``
+     - boot sequencer, error supervisor, tracker
+     - stepper
+     - pulses, each unit for the interpolators it owns, ORed at the top
+       level
+   * - ``lane_tracked``, ``lane_faulty``, ``lane_retraining``,
+       ``lane_center_fail``, ``recov_state``, ``recov_lane``,
+       ``recov_attempt``, ``recov_detect``
+     - supervisor
+     - registers
+     - fields of ``LANE_STATE`` and ``RECOV_STATUS``
    * - ``lane_fallback``
      - registers
      - supervisor

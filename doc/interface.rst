@@ -579,7 +579,8 @@ counts as failed.
 
 On a tracker abort the tracker issues no further probe, lets its reads
 drain, returns its lanes to their working codes and ends the window with
-no slot. A command that waits for its grant is never withdrawn, because
+no slot. Apart from the withdrawal on an early drop of a window (section
+Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
 drained. The budget of watchdog 6 must cover the longest walk, 64 steps of
@@ -590,8 +591,8 @@ Retries
 
 A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
 run and each later attempt is a retry, which raises ``RETRY`` at its start.
-``RECOV_STATUS.ATTEMPT`` shows the attempt of the step in progress, and
-after it ends that of the last step. A retry runs only on what failed, and
+``RECOV_STATUS.ATTEMPT`` shows the attempt of the boot step or retrain step
+in progress, and after it ends that of the last one. A retry runs only on what failed, and
 every retry is widened as below.
 
 .. list-table::
@@ -637,8 +638,9 @@ and a lost tone are verdicts on the tone, not failures of a step. They are
 not retried and end calibration as in the Boot section.
 
 A lane's tracking attempt count returns to 0, and its probe span to
-``SPAN``, after a window in which the lane was tracked and its step did not
-fail.
+``SPAN``, after a window that reported its center checks and in which the
+lane was tracked and its step did not fail. The step of a lane is judged
+when the window ends, and only for a lane that is still tracked then.
 
 A retry runs within its boot state, and lanes outside it keep the results
 and codes of their last attempt. The boot time limits of the Boot section

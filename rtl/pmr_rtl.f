@@ -10,7 +10,10 @@ rtl/table/pmr_table.v
 rtl/step/pmr_stepper.v
 rtl/step/pmr_pi_out.v
 rtl/ctrl/pmr_move_mux.v
-rtl/ctrl/pmr_supervisor.v
+rtl/ctrl/pmr_wdog_count.v
+rtl/ctrl/pmr_watchdog.v
+rtl/ctrl/pmr_boot_seq.v
+rtl/ctrl/pmr_recovery.v
 rtl/ctrl/pmr_apb_regs.v
 rtl/train/pmr_train_port.v
 rtl/train/pmr_run_search.v

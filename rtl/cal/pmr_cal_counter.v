@@ -47,7 +47,7 @@ module pmr_cal_counter (
 
   // WIDTHS
   localparam RUN_W = SHORT_LOG2;  // sample and short window counter
-  localparam LONG_W = SAMPLE_LOG2_MAX + LONG_EXTRA_LOG2;
+  localparam LONG_W = SAMPLE_LOG2_WIDE + LONG_EXTRA_LOG2;
   localparam ACT_W = ACT_DIV_LOG2 + 1;
   localparam [RUN_W-1:0] SHORT_LAST = {RUN_W{1'b1}};
   localparam [RUN_W-1:0] TAIL_LAST = 1;  // two cycles from gate fall to ack

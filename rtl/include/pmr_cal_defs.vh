@@ -11,7 +11,11 @@ localparam LOG2_W = 4;
 localparam SAMPLE_LOG2_MIN = 4'd4;
 localparam SAMPLE_LOG2_MAX = 4'd14;
 localparam SAMPLE_LOG2_RST = 4'd14; // 16,384 samples per code
-localparam COUNT_W = 15;            // holds 2^14 inclusive
+// A widened retry doubles the sample count up to 2^SAMPLE_LOG2_WIDE. It
+// stays at 14 until the table builder takes counts of 2^15, because the
+// builder clamps its sample count to SAMPLE_LOG2_MAX.
+localparam SAMPLE_LOG2_WIDE = 4'd14;
+localparam COUNT_W = SAMPLE_LOG2_WIDE + 1;  // holds 2^SAMPLE_LOG2_WIDE inclusive
 
 // FREQUENCY WINDOWS
 localparam SHORT_LOG2 = 5'd16;      // 2^16 tone cycles

@@ -35,6 +35,7 @@ module pmr_top (
   `include "pmr_table_defs.vh"
   `include "pmr_trn_defs.vh"
   `include "pmr_reg_defs.vh"
+  `include "pmr_recov_defs.vh"
 
   input clk;
   input rst_n;
@@ -117,7 +118,7 @@ module pmr_top (
   wire [CODE_W-1:0] cfg_sweep_first;
   wire [7:0] cfg_sweep_count;
 
-  // SUPERVISOR
+  // BOOT SEQUENCER
   wire [STATUS_STATE_W-1:0] sv_state;
   wire sv_busy;
   wire sv_tone_ok;
@@ -126,13 +127,83 @@ module pmr_top (
   wire ev_tone_ratio;
   wire ev_tone_lost;
   wire ev_table_fail;
+  wire bs_ev_retry;
+  wire bs_ev_fallback;
+  wire [PI_NUM-1:0] bs_ev_pi_fallback;
+  wire [LANE_NUM-1:0] bs_ev_lane_fallback;
+  wire [RETRY_W-1:0] bs_attempt;
+  wire [RECOV_STATE_W-1:0] bs_recov_state;
+  wire [LANE_NUM-1:0] bs_failed_lanes;
+  wire bs_mission;
+  wire bs_boot_start;
+  wire mission_idle;
+  wire [PI_NUM*OWN_W-1:0] bs_own_sel;
+  wire [TP_SEL_W-1:0] bs_tp_sel;
+  wire [PI_NUM-1:0] bs_mv_valid;
+  wire [PI_NUM*MV_KIND_W-1:0] bs_mv_kind;
+  wire [PI_NUM*CODE_W-1:0] bs_mv_target;
+  wire [PI_NUM-1:0] bs_save;
+  wire bs_eye_start;
+  wire bs_eye_mode_wr;
+  wire [LANE_NUM-1:0] bs_eye_lanes;
+  wire bs_eye_wide;
+  wire bs_eye_abort;
+  wire [WDOG_WIN-1:0] bs_wd_run;
+  wire [LOG2_W-1:0] cal_log2;
+  wire [PI_NUM-1:0] tw_mask;
+  wire [PI_NUM-1:0] fail_mono;
+  wire [PI_NUM-1:0] fail_gap;
+  wire [PI_NUM-1:0] fail_span;
+
+  // ERROR SUPERVISOR
+  // Events, status and engine controls without a reader until the register
+  // file, the tracker and the engines take them.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PI_NUM*OWN_W-1:0] own_sel;
-  wire tp_sel_eye;
+  wire [TP_SEL_W-1:0] tp_sel;
+  wire [PI_NUM-1:0] sup_save;
+  wire ev_retry;
+  wire ev_fallback;
+  wire [PI_NUM-1:0] ev_pi_fallback;
+  wire [LANE_NUM-1:0] ev_lane_fallback;
+  wire ev_lane_fault;
+  wire ev_retrain_ok;
+  wire [LANE_NUM-1:0] lane_tracked;
+  wire [LANE_NUM-1:0] lane_faulty;
+  wire [LANE_NUM-1:0] lane_retraining;
+  wire [LANE_NUM-1:0] lane_center_fail;
+  wire [RECOV_STATE_W-1:0] recov_state;
+  wire [LANE_W-1:0] recov_lane;
+  wire [RETRY_W-1:0] recov_attempt;
+  wire [DETECT_W-1:0] recov_detect;
+  wire win_slot_req;
+  wire win_slot_done;
+  wire ev_recal_refused;
+  wire [LANE_NUM-1:0] rc_track_lanes;
+  wire [LANE_NUM-1:0] rc_wide_lanes;
+  wire rc_trk_abort;
+
+  // ENGINE CONTROL
   wire wl_start;
+  wire [LANE_NUM-1:0] wl_lanes;
+  wire wl_wide;
+  wire wl_abort;
   wire wl_done;
   wire eye_start;
+  wire eye_resume;
+  wire eye_abort;
   wire eye_mode_wr;
+  wire [LANE_NUM-1:0] eye_lanes;
+  wire eye_wide;
+  wire [SLICE_W-1:0] eye_slice;
   wire eye_done;
+
+  // WATCHDOGS
+  wire [WDOG_PORT-1:0] wd_run;
+  wire [WDOG_STEP-1:0] wd_expire;
+  wire [PI_NUM-1:0] wd_step_expire;
+  wire [WDOG_NUM-1:0] ev_wdog;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CALIBRATION
   wire cal_start_short;
@@ -175,6 +246,9 @@ module pmr_top (
   wire [PI_NUM-1:0] lb_fail_span;
   wire tw_valid;
   wire tw_ready;
+  wire tw_write;
+  wire table_tw_valid;
+  wire lb_tw_ready;
   wire [PI_W-1:0] tw_pi;
   wire [CODE_W-1:0] tw_index;
   wire [CODE_W-1:0] tw_code;
@@ -219,8 +293,6 @@ module pmr_top (
   wire [PI_NUM-1:0] mv_ready;
   wire [PI_NUM-1:0] mv_done;
   wire [PI_NUM-1:0] mv_err;
-  wire [PI_NUM-1:0] save_work;
-  wire [PI_NUM-1:0] save_good;
 
   // STEPPER STATUS
   wire [PI_NUM-1:0] step_req;
@@ -235,6 +307,8 @@ module pmr_top (
   wire [PI_NUM*CODE_W-1:0] st_good_index;
 
   // TRAINING
+  wire tp_sel_eye;
+  wire tp_sel_wl;
   wire tp_cmd_valid;
   wire [TRN_OP_W-1:0] tp_cmd_op;
   wire [TRN_PAT_W-1:0] tp_cmd_pat;
@@ -270,6 +344,35 @@ module pmr_top (
   wire [PI_W-1:0] eye_lk_pi;
   wire [CODE_W-1:0] eye_lk_index;
 
+  // STAND-INS
+  // The drift tracker, the register fields of recovery and the engine
+  // controls are wired in as those units arrive. Until then the mission
+  // side sees no window and the registers their reset values.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ctrl_retrain = 1'b0;
+  wire [LANE_NUM-1:0] ctrl_retrain_lanes = {LANE_NUM{1'b0}};
+  wire cfg_recover_en = 1'b1;
+  wire [RETRY_W-1:0] cfg_retry_max = RETRY_MAX_RST;
+  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog = {
+    WDOG_STEP_RST, WDOG_PORT_RST, WDOG_WIN_RST, WDOG_EYE_RST, WDOG_WL_RST, WDOG_TONE_RST, WDOG_CAL_RST
+  };
+  wire [LANE_NUM-1:0] lane_fallback = {LANE_NUM{1'b0}};
+  wire win_open = 1'b0;
+  wire win_drop = 1'b0;
+  wire win_slot_go = 1'b0;
+  wire trk_center_valid = 1'b0;
+  wire [LANE_NUM-1:0] trk_center_pass = {LANE_NUM{1'b1}};
+  wire trk_fail = 1'b0;
+  wire [LANE_NUM-1:0] trk_fail_lanes = {LANE_NUM{1'b0}};
+  wire trk_tp_cmd_valid = 1'b0;
+  wire [TRN_OP_W-1:0] trk_tp_cmd_op = {TRN_OP_W{1'b0}};
+  wire [TRN_PAT_W-1:0] trk_tp_cmd_pat = {TRN_PAT_W{1'b0}};
+  wire trk_tp_abort = 1'b1;
+  wire eye_pause = 1'b0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign maint_req = 1'b0;
+
   // TONE DOMAIN
   pmr_cal_counter u_cal_counter (
       .tone_clk     (tone_clk),
@@ -296,7 +399,7 @@ module pmr_top (
       .cal_abort      (cal_abort),
       .cal_busy       (cal_busy),
       .cal_done       (cal_done),
-      .cfg_log2       (cfg_log2),
+      .cfg_log2       (cal_log2),
       .cc_req         (cc_req),
       .cc_cmd         (cc_cmd),
       .cc_log2        (cc_log2),
@@ -324,7 +427,7 @@ module pmr_top (
       .cc_gate_long   (cc_gate_long),
       .cc_activity    (cc_activity),
       .tone_rst_n_sync(rst_tone_n),
-      .cfg_log2       (cfg_log2),
+      .cfg_log2       (cal_log2),
       .cfg_band_min   (cfg_band_min),
       .cfg_band_max   (cfg_band_max),
       .cfg_qmax       (cfg_qmax),
@@ -346,7 +449,7 @@ module pmr_top (
       .rst_n       (rst_ctl_n),
       .lb_start    (lb_start),
       .cfg_mono_tol(cfg_mono_tol),
-      .cfg_log2    (cfg_log2),
+      .cfg_log2    (cal_log2),
       .res_valid   (cal_res_valid),
       .res_ready   (cal_res_ready),
       .res_pi      (cal_res_pi),
@@ -355,7 +458,7 @@ module pmr_top (
       .res_early   (cal_res_early),
       .res_last    (cal_res_last),
       .tw_valid    (tw_valid),
-      .tw_ready    (tw_ready),
+      .tw_ready    (lb_tw_ready),
       .tw_pi       (tw_pi),
       .tw_index    (tw_index),
       .tw_code     (tw_code),
@@ -367,10 +470,16 @@ module pmr_top (
       .lb_fail_span(lb_fail_span)
   );
 
+  // Only the tables of the interpolators being calibrated are written. The
+  // writes of the others are taken and dropped.
+  assign tw_write = tw_mask[tw_pi];
+  assign table_tw_valid = tw_valid & tw_write;
+  assign lb_tw_ready = tw_ready | ~tw_write;
+
   pmr_table u_table (
       .clk       (clk),
       .rst_n     (rst_ctl_n),
-      .tw_valid  (tw_valid),
+      .tw_valid  (table_tw_valid),
       .tw_ready  (tw_ready),
       .tw_pi     (tw_pi),
       .tw_index  (tw_index),
@@ -440,8 +549,8 @@ module pmr_top (
           .mv_ready     (mv_ready[pi]),
           .mv_done      (mv_done[pi]),
           .mv_err       (mv_err[pi]),
-          .save_work    (save_work[pi]),
-          .save_good    (save_good[pi]),
+          .save_work    (sup_save[pi]),
+          .save_good    (sup_save[pi]),
           .lk_req       (lk_req[pi]),
           .lk_index     (lk_index[pi*CODE_W+:CODE_W]),
           .lk_ack       (lk_ack[pi]),
@@ -477,10 +586,13 @@ module pmr_top (
   endgenerate
 
   // COMMAND PORT OWNERSHIP
-  assign tp_cmd_valid = tp_sel_eye ? eye_tp_cmd_valid : wl_tp_cmd_valid;
-  assign tp_cmd_op = tp_sel_eye ? eye_tp_cmd_op : wl_tp_cmd_op;
-  assign tp_cmd_pat = tp_sel_eye ? eye_tp_cmd_pat : wl_tp_cmd_pat;
-  assign tp_abort = tp_sel_eye ? eye_tp_abort : wl_tp_abort;
+  assign tp_sel_eye = (tp_sel == TP_SEL_EYE);
+  assign tp_sel_wl = (tp_sel == TP_SEL_WL);
+
+  assign tp_cmd_valid = tp_sel_eye ? eye_tp_cmd_valid : tp_sel_wl ? wl_tp_cmd_valid : trk_tp_cmd_valid;
+  assign tp_cmd_op = tp_sel_eye ? eye_tp_cmd_op : tp_sel_wl ? wl_tp_cmd_op : trk_tp_cmd_op;
+  assign tp_cmd_pat = tp_sel_eye ? eye_tp_cmd_pat : tp_sel_wl ? wl_tp_cmd_pat : trk_tp_cmd_pat;
+  assign tp_abort = tp_sel_eye ? eye_tp_abort : tp_sel_wl ? wl_tp_abort : trk_tp_abort;
 
   pmr_train_port u_train_port (
       .clk         (clk),
@@ -529,7 +641,7 @@ module pmr_top (
       .tp_cmd_valid   (wl_tp_cmd_valid),
       .tp_cmd_op      (wl_tp_cmd_op),
       .tp_cmd_pat     (wl_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & ~tp_sel_eye),
+      .tp_cmd_ready   (tp_cmd_ready & tp_sel_wl),
       .tp_abort       (wl_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_fbk     (tp_res_fbk),
@@ -576,56 +688,191 @@ module pmr_top (
       .tp_idle        (tp_idle)
   );
 
-  // SEQUENCER
-  pmr_supervisor u_supervisor (
-      .clk            (clk),
-      .rst_n          (rst_ctl_n),
-      .ctrl_boot      (ctrl_boot),
-      .ctrl_wl_en     (ctrl_wl_en),
-      .ctrl_rdeye_en  (ctrl_rdeye_en),
-      .ctrl_wreye_en  (ctrl_wreye_en),
-      .cfg_start_code (cfg_start_code),
-      .sv_state       (sv_state),
-      .sv_busy        (sv_busy),
-      .sv_tone_ok     (sv_tone_ok),
-      .ev_boot_done   (ev_boot_done),
-      .ev_tone_band   (ev_tone_band),
-      .ev_tone_ratio  (ev_tone_ratio),
-      .ev_tone_lost   (ev_tone_lost),
-      .ev_table_fail  (ev_table_fail),
-      .init_done      (init_done),
-      .maint_req      (maint_req),
-      .own_sel        (own_sel),
-      .tp_sel_eye     (tp_sel_eye),
-      .cal_start_short(cal_start_short),
-      .cal_start_sweep(cal_start_sweep),
-      .cal_abort      (cal_abort),
-      .cal_busy       (cal_busy),
-      .cal_done       (cal_done),
-      .tm_short_done  (tm_short_done),
-      .tm_long_done   (tm_long_done),
-      .tm_band_ok     (tm_band_ok),
-      .tm_ratio_ok    (tm_ratio_ok),
-      .tm_lost        (tm_lost),
-      .lb_start       (lb_start),
-      .lb_done        (lb_done),
-      .lb_pass        (lb_pass),
-      .tv_clear       (tv_clear),
-      .tv_set         (tv_set),
-      .sup_mv_valid   (sup_mv_valid),
-      .sup_mv_kind    (sup_mv_kind),
-      .sup_mv_target  (sup_mv_target),
-      .sup_mv_ready   (sup_mv_ready),
-      .mv_done        (mv_done),
-      .st_settled     (st_settled),
-      .save_work      (save_work),
-      .save_good      (save_good),
-      .wl_start       (wl_start),
-      .wl_done        (wl_done),
-      .eye_start      (eye_start),
-      .eye_mode_wr    (eye_mode_wr),
-      .eye_done       (eye_done),
-      .tp_idle        (tp_idle)
+  // BOOT SEQUENCER
+  pmr_boot_seq u_boot_seq (
+      .clk                (clk),
+      .rst_n              (rst_ctl_n),
+      .ctrl_boot          (ctrl_boot),
+      .ctrl_wl_en         (ctrl_wl_en),
+      .ctrl_rdeye_en      (ctrl_rdeye_en),
+      .ctrl_wreye_en      (ctrl_wreye_en),
+      .cfg_start_code     (cfg_start_code),
+      .cfg_log2           (cfg_log2),
+      .cfg_retry_max      (cfg_retry_max),
+      .sv_state           (sv_state),
+      .sv_busy            (sv_busy),
+      .sv_tone_ok         (sv_tone_ok),
+      .ev_boot_done       (ev_boot_done),
+      .ev_tone_band       (ev_tone_band),
+      .ev_tone_ratio      (ev_tone_ratio),
+      .ev_tone_lost       (ev_tone_lost),
+      .ev_table_fail      (ev_table_fail),
+      .ev_recal_refused   (ev_recal_refused),
+      .bs_ev_retry        (bs_ev_retry),
+      .bs_ev_fallback     (bs_ev_fallback),
+      .bs_ev_pi_fallback  (bs_ev_pi_fallback),
+      .bs_ev_lane_fallback(bs_ev_lane_fallback),
+      .bs_attempt         (bs_attempt),
+      .bs_recov_state     (bs_recov_state),
+      .bs_failed_lanes    (bs_failed_lanes),
+      .init_done          (init_done),
+      .bs_mission         (bs_mission),
+      .bs_boot_start      (bs_boot_start),
+      .mission_idle       (mission_idle),
+      .bs_own_sel         (bs_own_sel),
+      .bs_tp_sel          (bs_tp_sel),
+      .cal_start_short    (cal_start_short),
+      .cal_start_sweep    (cal_start_sweep),
+      .cal_abort          (cal_abort),
+      .cal_log2           (cal_log2),
+      .cal_busy           (cal_busy),
+      .cal_done           (cal_done),
+      .tm_short_done      (tm_short_done),
+      .tm_long_done       (tm_long_done),
+      .tm_band_ok         (tm_band_ok),
+      .tm_ratio_ok        (tm_ratio_ok),
+      .tm_lost            (tm_lost),
+      .lb_start           (lb_start),
+      .lb_done            (lb_done),
+      .lb_pass            (lb_pass),
+      .lb_fail_mono       (lb_fail_mono),
+      .lb_fail_gap        (lb_fail_gap),
+      .lb_fail_span       (lb_fail_span),
+      .tw_mask            (tw_mask),
+      .tv_clear           (tv_clear),
+      .tv_set             (tv_set),
+      .fail_mono          (fail_mono),
+      .fail_gap           (fail_gap),
+      .fail_span          (fail_span),
+      .bs_mv_valid        (bs_mv_valid),
+      .bs_mv_kind         (bs_mv_kind),
+      .bs_mv_target       (bs_mv_target),
+      .sup_mv_ready       (sup_mv_ready),
+      .mv_done            (mv_done),
+      .st_settled         (st_settled),
+      .bs_save            (bs_save),
+      .wl_start           (wl_start),
+      .wl_lanes           (wl_lanes),
+      .wl_wide            (wl_wide),
+      .wl_abort           (wl_abort),
+      .wl_done            (wl_done),
+      .wl_ok              (wl_ok),
+      .bs_eye_start       (bs_eye_start),
+      .bs_eye_mode_wr     (bs_eye_mode_wr),
+      .bs_eye_lanes       (bs_eye_lanes),
+      .bs_eye_wide        (bs_eye_wide),
+      .bs_eye_abort       (bs_eye_abort),
+      .eye_done           (eye_done),
+      .rd_ok              (rd_ok),
+      .wr_ok              (wr_ok),
+      .tp_idle            (tp_idle),
+      .bs_wd_run          (bs_wd_run),
+      .wd_expire          (wd_expire),
+      .wd_step_expire     (wd_step_expire)
+  );
+
+  // ERROR SUPERVISOR
+  pmr_recovery u_recovery (
+      .clk                (clk),
+      .rst_n              (rst_ctl_n),
+      .ctrl_retrain       (ctrl_retrain),
+      .ctrl_retrain_lanes (ctrl_retrain_lanes),
+      .cfg_recover_en     (cfg_recover_en),
+      .cfg_retry_max      (cfg_retry_max),
+      .lane_fallback      (lane_fallback),
+      .sv_state           (sv_state),
+      .ev_retry           (ev_retry),
+      .ev_fallback        (ev_fallback),
+      .ev_pi_fallback     (ev_pi_fallback),
+      .ev_lane_fallback   (ev_lane_fallback),
+      .ev_lane_fault      (ev_lane_fault),
+      .ev_retrain_ok      (ev_retrain_ok),
+      .lane_tracked       (lane_tracked),
+      .lane_faulty        (lane_faulty),
+      .lane_retraining    (lane_retraining),
+      .lane_center_fail   (lane_center_fail),
+      .recov_state        (recov_state),
+      .recov_lane         (recov_lane),
+      .recov_attempt      (recov_attempt),
+      .recov_detect       (recov_detect),
+      .init_done          (init_done),
+      .bs_mission         (bs_mission),
+      .bs_boot_start      (bs_boot_start),
+      .mission_idle       (mission_idle),
+      .bs_own_sel         (bs_own_sel),
+      .bs_tp_sel          (bs_tp_sel),
+      .bs_mv_valid        (bs_mv_valid),
+      .bs_mv_kind         (bs_mv_kind),
+      .bs_mv_target       (bs_mv_target),
+      .bs_save            (bs_save),
+      .bs_eye_start       (bs_eye_start),
+      .bs_eye_mode_wr     (bs_eye_mode_wr),
+      .bs_eye_lanes       (bs_eye_lanes),
+      .bs_eye_wide        (bs_eye_wide),
+      .bs_eye_abort       (bs_eye_abort),
+      .bs_ev_retry        (bs_ev_retry),
+      .bs_ev_fallback     (bs_ev_fallback),
+      .bs_ev_pi_fallback  (bs_ev_pi_fallback),
+      .bs_ev_lane_fallback(bs_ev_lane_fallback),
+      .bs_attempt         (bs_attempt),
+      .bs_recov_state     (bs_recov_state),
+      .bs_failed_lanes    (bs_failed_lanes),
+      .bs_wd_run          (bs_wd_run),
+      .maint_req          (maint_req),
+      .win_open           (win_open),
+      .win_drop           (win_drop),
+      .win_slot_req       (win_slot_req),
+      .win_slot_go        (win_slot_go),
+      .win_slot_done      (win_slot_done),
+      .rc_track_lanes     (rc_track_lanes),
+      .rc_wide_lanes      (rc_wide_lanes),
+      .rc_trk_abort       (rc_trk_abort),
+      .trk_center_valid   (trk_center_valid),
+      .trk_center_pass    (trk_center_pass),
+      .trk_fail           (trk_fail),
+      .trk_fail_lanes     (trk_fail_lanes),
+      .own_sel            (own_sel),
+      .tp_sel             (tp_sel),
+      .sup_mv_valid       (sup_mv_valid),
+      .sup_mv_kind        (sup_mv_kind),
+      .sup_mv_target      (sup_mv_target),
+      .sup_mv_ready       (sup_mv_ready),
+      .mv_done            (mv_done),
+      .st_settled         (st_settled),
+      .sup_save           (sup_save),
+      .eye_start          (eye_start),
+      .eye_resume         (eye_resume),
+      .eye_abort          (eye_abort),
+      .eye_mode_wr        (eye_mode_wr),
+      .eye_lanes          (eye_lanes),
+      .eye_wide           (eye_wide),
+      .eye_slice          (eye_slice),
+      .eye_done           (eye_done),
+      .eye_pause          (eye_pause),
+      .rd_ok              (rd_ok),
+      .wr_ok              (wr_ok),
+      .tp_idle            (tp_idle),
+      .wd_run             (wd_run),
+      .wd_expire          (wd_expire),
+      .wd_step_expire     (wd_step_expire)
+  );
+
+  // WATCHDOGS
+  pmr_watchdog u_watchdog (
+      .clk           (clk),
+      .rst_n         (rst_ctl_n),
+      .cfg_wdog      (cfg_wdog),
+      .wd_run        (wd_run),
+      .trn_req       (trn_req),
+      .trn_gnt       (trn_gnt),
+      .tp_idle       (tp_idle),
+      .tp_res_valid  (tp_res_valid),
+      .mv_valid      (mv_valid),
+      .mv_ready      (mv_ready),
+      .st_busy       (st_busy),
+      .wd_expire     (wd_expire),
+      .wd_step_expire(wd_step_expire),
+      .ev_wdog       (ev_wdog)
   );
 
   // REGISTERS
@@ -671,9 +918,9 @@ module pmr_top (
       .tm_short_count (tm_short_count),
       .tm_long_count  (tm_long_count),
       .tv_valid       (tv_valid),
-      .lb_fail_mono   (lb_fail_mono),
-      .lb_fail_gap    (lb_fail_gap),
-      .lb_fail_span   (lb_fail_span),
+      .lb_fail_mono   (fail_mono),
+      .lb_fail_gap    (fail_gap),
+      .lb_fail_span   (fail_span),
       .st_raw         (st_raw),
       .st_index       (st_index),
       .st_residue     (st_residue),
