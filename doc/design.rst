@@ -335,12 +335,13 @@ trained interpolators of the failed lanes to their last-good codes with
 is aborted ends with its done pulse once its port has drained, and the
 sequencer counts every lane of that run as failed.
 
-A ``CTRL.BOOT`` in DONE goes to RECHECK, where the short window runs with
-the mission untouched. On a pass the sequencer clears the valid flags,
-drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
-``mission_idle`` (no retrain in progress, ``maint_req`` and ``win_open``
-low) and every stepper is settled. Only then does ``bs_mission`` fall and
-ownership return to the boot.
+A ``CTRL.BOOT`` in DONE with the tone present clears the valid flags, drops
+``init_done`` and pulses ``bs_boot_start`` at once, as any boot does. TONE
+then waits until ``mission_idle`` (no retrain in progress, ``maint_req`` and
+``win_open`` low) and every stepper is settled before it takes the
+steppers, and only then does ``bs_mission`` fall and ownership return to
+the boot. With ``tm_lost`` high the write is refused and only raises
+``RECAL_REFUSED``.
 
 Error supervisor
 ~~~~~~~~~~~~~~~~

@@ -53,7 +53,7 @@ First review
      - ``init_done`` rises only when every stepper is settled and the
        command port is idle.
      - window check of the interpolator monitor on every top-level test;
-       ``pmr_pi_checker``; ``pmr_supervisor_checker``
+       ``pmr_pi_checker``; ``pmr_boot_seq_checker``
    * - An asynchronous ``rst_n`` on an update lets the output stage take a
        partial code, or a code with no strobe.
      - high

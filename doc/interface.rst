@@ -308,9 +308,6 @@ shown in ``STATUS.STATE``.
    * - DONE
      - 9
      - ``init_done`` high
-   * - RECHECK
-     - 10
-     - tone check of a recalibration, with ``init_done`` still high
 
 At boot start every table is marked invalid. A tone that fails the short
 check skips CAL and FINE; a tone lost during TONE, CAL or FINE ends
@@ -330,8 +327,9 @@ calibration, as used for fast tests, needs a lower ``QMAX`` to give valid
 tables.
 
 A write of ``CTRL.BOOT`` while a boot is running (``STATUS.BUSY``) is
-ignored. A write in DONE is a recalibration, which passes through RECHECK
-first (section Errors and recovery).
+ignored. A write in DONE is a recalibration. It is refused while the tone
+is lost (section Errors and recovery), and otherwise drops ``init_done`` in
+the next cycle and starts a new boot.
 
 The calibration boot time, from the ``CTRL.BOOT`` write to the end of FINE,
 must not exceed 2,300,000 tone cycles at a sample count of 16,384. The time
@@ -788,11 +786,10 @@ counts as failed.
      - the sweep stops; the attempt fails for every interpolator being
        calibrated
    * - 1
-     - in TONE and RECHECK, from the short window request to its verdict;
-       in FINE, until the long verdict
-     - TONE, RECHECK: the short window is dropped and the tone check
-       fails. FINE: the attempt fails for every interpolator being
-       calibrated
+     - in TONE, from the short window request to its verdict; in FINE,
+       until the long verdict
+     - TONE: the short window is dropped and the tone check fails. FINE:
+       the attempt fails for every interpolator being calibrated
    * - 2
      - from the start of a leveling run to its end
      - the run stops; the attempt fails on every lane of the run
@@ -847,7 +844,7 @@ every retry is widened as below.
        calibrated on an expiry of watchdog 0 or 1
      - the failed interpolators
      - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
-   * - tone check (TONE, RECHECK)
+   * - tone check (TONE)
      - an expiry of watchdog 1
      - the short window
      - not widened
@@ -905,9 +902,6 @@ also marked in ``LANE_FALLBACK``.
      - every interpolator that failed (all 13 after the tone check)
      - the tables stay invalid, so START walks them to their start codes as
        raw codes; no lane is marked
-   * - tone check in RECHECK
-     - none
-     - the recalibration is refused (below)
    * - write leveling
      - write DQS and write DQ of the lane
      - the boot goes on; the later training states still train the lane
@@ -1036,8 +1030,8 @@ the tracking attempt counts. It does not clear ``LANE_FALLBACK`` or
 Requests during a boot, a retrain or a window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A boot in DONE is a recalibration, and runs a tone check before it gives up
-the current tables.
+A boot in DONE is a recalibration. It gives up the mission at once, so a
+retrain in progress is abandoned with no walk and no fallback.
 
 .. list-table::
    :header-rows: 1
@@ -1057,7 +1051,11 @@ the current tables.
      - refused: ``RECAL_REFUSED`` is raised and nothing else changes
    * - ``CTRL.BOOT``
      - DONE, tone present
-     - RECHECK (below)
+     - a boot starts: every table is marked invalid and ``init_done`` falls
+       in the next cycle; the retrain queue is emptied and a running or
+       paused eye run is stopped; the tracker ends a window in progress
+       (section Mission); TONE starts its short window once that window
+       has ended and every interpolator is settled
    * - ``CTRL.RETRAIN``
      - DONE
      - the lanes in ``RETRAIN_LANES`` that are not already queued or being
@@ -1067,22 +1065,9 @@ the current tables.
      - any other state
      - ignored
    * - both
-     - any
-     - ``CTRL.BOOT`` is acted on and ``CTRL.RETRAIN`` ignored
-
-In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
-short tone check with watchdog 1 and its retries while the mission goes on,
-with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
-
-* The check passes: ``TONE_OK`` is set, every table is marked invalid and
-  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
-  progress is stopped as on an expiry. The tracker ends a window in progress
-  by the abort rule. Once the window has ended and every interpolator is
-  settled, the boot goes on at CAL.
-* The band or ratio check fails, the tone is lost, or watchdog 1 expires in
-  the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
-  cause, and the block returns to DONE with its tables, codes, tracking and
-  recovery as they were.
+     - DONE
+     - the retrain is ignored when the boot starts, and acted on when the
+       boot is refused
 
 Lost tone and parity in mission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,8 +1075,9 @@ Lost tone and parity in mission
 A lost tone raises ``TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles of the
 last tone edge, and ``irq`` when enabled. In mission nothing else
 follows: no code moves, and tracking and retrains go on. A recalibration
-is refused while the tone is lost and accepted once the tone has returned
-and passed the check of RECHECK.
+is refused while ``STATUS.TONE_LOST`` is set and accepted once it has
+cleared. The boot it starts then runs the tone checks of the Boot
+section.
 
 A parity error on a lookup in mission fails its move, which leaves the code
 where it is, and raises ``PARITY`` and the interpolator's ``PARITY_PI``
@@ -1122,9 +1108,8 @@ Resets
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or
        FINE it ends calibration with ``TONE_LOST`` and goes on to START with
-       invalid tables. In RECHECK it refuses the recalibration. At any
-       other time it only shows in ``STATUS.TONE_LOST`` and the sticky
-       bit.
+       invalid tables. At any other time it shows in ``STATUS.TONE_LOST``
+       and the sticky bit, and refuses a recalibration.
 
 The tone is lost while its activity toggle (one edge every 8 tone cycles)
 has not changed for more than ``LOST_LIMIT`` cycles, or while the tone

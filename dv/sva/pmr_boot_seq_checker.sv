@@ -69,11 +69,10 @@ module pmr_boot_seq_checker (
 
   a_done_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> (sv_state == BOOT_DONE) || (sv_state == BOOT_RECHECK));
+      init_done |-> sv_state == BOOT_DONE);
 
   a_busy_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sv_busy && init_done |-> sv_state == BOOT_RECHECK);
+  assert property (@(posedge clk) disable iff (!rst_n) !(sv_busy && init_done));
 
   // OWNERSHIP
   a_owner_change_idle :
@@ -97,13 +96,8 @@ module pmr_boot_seq_checker (
 
   a_boot_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sv_state == BOOT_IDLE && ctrl_boot |=> tv_clear && sv_busy && !init_done &&
-      sv_state == BOOT_TONE);
-
-  a_recal_check :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sv_state == BOOT_DONE && ctrl_boot && !tm_lost |=> !tv_clear && init_done &&
-      sv_state == BOOT_RECHECK);
+      !sv_busy && ctrl_boot && !(sv_state == BOOT_DONE && tm_lost) |=>
+      tv_clear && sv_busy && !init_done && sv_state == BOOT_TONE);
 
   a_recal_refused_lost :
   assert property (@(posedge clk) disable iff (!rst_n)

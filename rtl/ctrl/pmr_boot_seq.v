@@ -425,44 +425,33 @@ module pmr_boot_seq (
       end else begin
         case (state_q)
           BOOT_IDLE, BOOT_DONE: begin
-            if (ctrl_boot && (state_q == BOOT_IDLE)) begin
+            if (ctrl_boot && (state_q == BOOT_DONE) && tm_lost) begin
+              ev_recal_refused_q <= 1'b1;
+            end else if (ctrl_boot) begin
               state_q        <= BOOT_TONE;
               seq_q          <= SEQ_HAND;
+              init_done_q    <= 1'b0;
               tone_ok_q      <= 1'b0;
               tv_clear_q     <= 1'b1;
               boot_start_q   <= 1'b1;
               attempt_q      <= {RETRY_W{1'b0}};
               failed_lanes_q <= {LANE_NUM{1'b0}};
-            end else if (ctrl_boot && tm_lost) begin
-              ev_recal_refused_q <= 1'b1;
-            end else if (ctrl_boot) begin
-              state_q   <= BOOT_RECHECK;
-              seq_q     <= SEQ_HAND;
-              tone_ok_q <= 1'b0;
-              attempt_q <= {RETRY_W{1'b0}};
             end
           end
 
-          BOOT_TONE, BOOT_RECHECK: begin
+          BOOT_TONE: begin
             if (seq_q == SEQ_HAND) begin
-              if ((state_q == BOOT_RECHECK) ? (~cal_busy & ~abort_q & quiet) : (hand_ok & quiet)) begin
-                if (state_q == BOOT_TONE) begin
-                  owner_q <= OWN_CAL;
-                end
+              if (hand_ok && quiet) begin
+                mission_q     <= 1'b0;
+                owner_q       <= OWN_CAL;
                 short_start_q <= 1'b1;
                 seq_q         <= SEQ_RUN;
               end
-            end else if ((state_q == BOOT_RECHECK) && tm_lost) begin
-              ev_recal_refused_q <= 1'b1;
-              state_q            <= BOOT_DONE;
             end else if (tone_expire) begin
               seq_q <= SEQ_HAND;
               if (retry_left) begin
                 attempt_q  <= attempt_q + 1'b1;
                 ev_retry_q <= 1'b1;
-              end else if (state_q == BOOT_RECHECK) begin
-                ev_recal_refused_q <= 1'b1;
-                state_q            <= BOOT_DONE;
               end else begin
                 ev_fallback_q    <= 1'b1;
                 ev_pi_fallback_q <= ALL_PIS;
@@ -475,27 +464,13 @@ module pmr_boot_seq (
               seq_q           <= SEQ_HAND;
               attempt_q       <= {RETRY_W{1'b0}};
               mask_q          <= ALL_PIS;
-              if (tm_band_ok && tm_ratio_ok) begin
-                state_q <= BOOT_CAL;
-                if (state_q == BOOT_RECHECK) begin
-                  init_done_q    <= 1'b0;
-                  tv_clear_q     <= 1'b1;
-                  boot_start_q   <= 1'b1;
-                  failed_lanes_q <= {LANE_NUM{1'b0}};
-                end
-              end else if (state_q == BOOT_RECHECK) begin
-                ev_recal_refused_q <= 1'b1;
-                state_q            <= BOOT_DONE;
-              end else begin
-                state_q <= BOOT_START;
-              end
+              state_q         <= (tm_band_ok & tm_ratio_ok) ? BOOT_CAL : BOOT_START;
             end
           end
 
           BOOT_CAL: begin
             if (seq_q == SEQ_HAND) begin
               if (sweep_go) begin
-                mission_q     <= 1'b0;
                 owner_q       <= OWN_CAL;
                 sweep_start_q <= 1'b1;
                 log2_q        <= (attempt_q == {RETRY_W{1'b0}}) ? cfg_log2 : wide_log2;
@@ -653,10 +628,8 @@ module pmr_boot_seq (
   // the next attempt waits for the tone monitor to go quiet.
   wire abort_req;
 
-  assign abort_req = lost_abort |
-      ((state_q == BOOT_CAL) & (seq_q == SEQ_RUN) & cal_expire) |
-      (((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN) &
-       (tone_expire | ((state_q == BOOT_RECHECK) & tm_lost)));
+  assign abort_req = lost_abort | ((state_q == BOOT_CAL) & (seq_q == SEQ_RUN) & cal_expire) |
+      ((state_q == BOOT_TONE) & (seq_q == SEQ_RUN) & tone_expire);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -812,8 +785,7 @@ module pmr_boot_seq (
   assign bs_wd_run = {
     in_train & (seq_q == SEQ_RUN) & (state_q != BOOT_WL),
     (state_q == BOOT_WL) & (seq_q == SEQ_RUN),
-    (((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN)) |
-        ((state_q == BOOT_FINE) & ~long_fin),
+    ((state_q == BOOT_TONE) & (seq_q == SEQ_RUN)) | ((state_q == BOOT_FINE) & ~long_fin),
     (state_q == BOOT_CAL) & (seq_q == SEQ_RUN)
   };
 

@@ -107,7 +107,6 @@ localparam BOOT_RDEYE = 5'd6;
 localparam BOOT_WREYE = 5'd7;
 localparam BOOT_FINISH = 5'd8;
 localparam BOOT_DONE = 5'd9;
-localparam BOOT_RECHECK = 5'd10;     // tone check of a recalibration in mission
 
 // RESET VALUES
 localparam SETTLE_RST = 8'd4;

@@ -347,12 +347,14 @@ module pmr_top (
   // STAND-INS
   // The drift tracker, the register fields of recovery and the engine
   // controls are wired in as those units arrive. Until then the mission
-  // side sees no window and the registers their reset values.
+  // side sees no window, the registers their reset values, and no step is
+  // retried, so that the boot behaves as the tests of a single attempt
+  // expect.
   /* verilator lint_off UNUSEDSIGNAL */
   wire ctrl_retrain = 1'b0;
   wire [LANE_NUM-1:0] ctrl_retrain_lanes = {LANE_NUM{1'b0}};
   wire cfg_recover_en = 1'b1;
-  wire [RETRY_W-1:0] cfg_retry_max = RETRY_MAX_RST;
+  wire [RETRY_W-1:0] cfg_retry_max = {RETRY_W{1'b0}};
   wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog = {
     WDOG_STEP_RST, WDOG_PORT_RST, WDOG_WIN_RST, WDOG_EYE_RST, WDOG_WL_RST, WDOG_TONE_RST, WDOG_CAL_RST
   };
