@@ -550,10 +550,13 @@ module pmr_recovery (
         slot_done_q <= 1'b1;
       end
 
-      // A dropped window ends the slot at once, with no slot_done
+      // A dropped window ends the slot at once, with no slot_done, and so
+      // does a boot, which ends the window.
       if (win_drop && slot_q) begin
         dropped_q <= 1'b1;
         slot_q    <= 1'b0;
+      end else if (!init_done) begin
+        slot_q <= 1'b0;
       end
 
       case (rseq_q)
@@ -678,12 +681,16 @@ module pmr_recovery (
     end
   end
 
-  // TRACKER ABORT
+  // TRACKER ABORT AND TRACKING RETRIES
+  reg trk_retry_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_abort_q <= 1'b0;
+      trk_retry_q <= 1'b0;
     end else begin
       trk_abort_q <= trk_expire;
+      trk_retry_q <= |(trk_failed & ~trk_exhausted);
     end
   end
 
@@ -726,7 +733,7 @@ module pmr_recovery (
   end
 
   // OUTPUTS
-  assign ev_retry = bs_ev_retry | ev_retry_q;
+  assign ev_retry = bs_ev_retry | ev_retry_q | trk_retry_q;
   assign ev_fallback = bs_ev_fallback | ev_fallback_q;
   assign ev_pi_fallback = bs_ev_pi_fallback | ev_pi_fallback_q;
   assign ev_lane_fallback = bs_ev_lane_fallback | ev_lane_fallback_q;

@@ -1,0 +1,678 @@
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vpmr_recovery.h"
+#include "verilated.h"
+
+namespace {
+
+// CONSTANTS OF THE INTERFACE NOTE
+const int kLanes = 4;
+const int kPis = 13;
+const int kPisPerLane = 3;
+const int kSlicePoints = 8;
+const int kFullCircle = 128;
+const int kStateDone = 9;
+const int kOwnSup = 0;
+const int kOwnEye = 3;
+const int kOwnTrk = 4;
+const int kTpSelEye = 1;
+const int kTpSelTrk = 2;
+const int kRecovIdle = 0;
+const int kWdogEye = 3;
+const int kWdogWin = 4;
+
+// BENCH TIMING, in cycles
+const int kInterval = 400;      // window to window
+const int kCenterAt = 12;       // center report after the window opens
+const int kSlotAt = 30;         // slot offered after the window opens
+const int kSliceCycles = 40;    // one slice of the eye model
+const int kAbortCycles = 5;     // eye model, abort to done
+const int kMoveCycles = 6;      // stepper model, taken move to done
+const int kMaxPrinted = 20;
+
+int lane_of(int pi) { return pi < 12 ? pi / kPisPerLane : -1; }
+int rdqs_pi(int lane) { return lane * kPisPerLane + 2; }
+int wdq_pi(int lane) { return lane * kPisPerLane + 1; }
+
+int ceil_div(int a, int b) { return (a + b - 1) / b; }
+
+// ERROR REPORT
+class Report {
+ public:
+  uint64_t now = 0;
+  int errors = 0;
+
+  void error(const char *fmt, ...) {
+    errors++;
+    if (errors > kMaxPrinted) return;
+    va_list args;
+    va_start(args, fmt);
+    std::fprintf(stdout, "  ERROR cycle %llu: ", static_cast<unsigned long long>(now));
+    std::vfprintf(stdout, fmt, args);
+    std::fprintf(stdout, "\n");
+    va_end(args);
+  }
+};
+
+// BENCH
+// Models of the tracker's window side, the eye trainer, the steppers and the
+// registers that the error supervisor talks to. Expected outcomes are
+// counted from the rules of the interface note, not read from the design.
+class Bench {
+ public:
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vpmr_recovery> dut;
+  Report report;
+  uint64_t cycle = 0;
+
+  // CONFIGURATION
+  int retry_max = 3;
+  int sweep_points = kFullCircle;  // points of a first attempt
+  bool recover_en = true;
+
+  // FAULTS
+  bool center_bad[kLanes] = {false, false, false, false};
+  bool rd_eye_bad[kLanes] = {false, false, false, false};
+  bool wr_eye_bad[kLanes] = {false, false, false, false};
+  int trk_fail_lane = -1;        // fails its tracking step in every window
+  bool drop_next_slot = false;
+  bool stall_next_slice = false;  // the eye model never ends the slice
+
+  // REGISTER MODEL
+  int lane_fallback = 0;
+
+  // WINDOW MODEL
+  bool window_enable = true;
+  int win_phase = -1;  // cycles since the window opened, -1 when closed
+  int win_count = 0;
+  bool slot_active = false;
+  int slots = 0;
+  int slot_done_count = 0;
+  int slot_drops = 0;
+  int slot_cancels = 0;
+
+  // EYE MODEL
+  bool eye_running = false;
+  bool eye_paused = false;
+  int eye_lanes = 0;
+  bool eye_wide = false;
+  bool eye_wr = false;
+  int eye_pos = 0;
+  int eye_timer = 0;
+  bool eye_aborting = false;
+  bool eye_stalled = false;
+  int rd_ok = 0;
+  int wr_ok = 0;
+
+  // STEPPER MODEL
+  int move_timer[kPis] = {};
+
+  // EVENT COUNTS
+  int lane_faults = 0;
+  int retries = 0;
+  int fallbacks = 0;
+  int retrain_oks = 0;
+  int pi_fallback = 0;
+  int lane_fallback_events = 0;
+  int eye_starts = 0;
+  int eye_resumes = 0;
+  int eye_aborts = 0;
+  int trk_aborts = 0;
+  int saves[kPis] = {};
+  int fault_window[kLanes] = {-1, -1, -1, -1};
+  int retrain_ok_window = -1;
+
+  Bench() : context(new VerilatedContext), dut(new Vpmr_recovery(context.get())) {}
+
+  void reset() {
+    dut->rst_n = 0;
+    drive_idle();
+    for (int i = 0; i < 4; i++) tick();
+    dut->rst_n = 1;
+    tick();
+  }
+
+  void drive_idle() {
+    dut->ctrl_retrain = 0;
+    dut->ctrl_retrain_lanes = 0;
+    dut->sv_state = kStateDone;
+    dut->init_done = 1;
+    dut->bs_mission = 1;
+    dut->bs_boot_start = 0;
+    dut->bs_own_sel = 0;
+    dut->bs_tp_sel = 0;
+    dut->bs_mv_valid = 0;
+    dut->bs_mv_kind = 0;
+    for (int word = 0; word < 3; word++) dut->bs_mv_target[word] = 0;
+    dut->bs_save = 0;
+    dut->bs_eye_start = 0;
+    dut->bs_eye_mode_wr = 0;
+    dut->bs_eye_lanes = 0;
+    dut->bs_eye_wide = 0;
+    dut->bs_eye_abort = 0;
+    dut->bs_ev_retry = 0;
+    dut->bs_ev_fallback = 0;
+    dut->bs_ev_pi_fallback = 0;
+    dut->bs_ev_lane_fallback = 0;
+    dut->bs_attempt = 0;
+    dut->bs_recov_state = 0;
+    dut->bs_failed_lanes = 0;
+    dut->bs_wd_run = 0;
+    dut->maint_req = 0;
+    dut->win_open = 0;
+    dut->win_drop = 0;
+    dut->win_slot_go = 0;
+    dut->trk_center_valid = 0;
+    dut->trk_center_pass = 0xF;
+    dut->trk_fail = 0;
+    dut->trk_fail_lanes = 0;
+    dut->sup_mv_ready = 0;
+    dut->mv_done = 0;
+    dut->st_settled = (1 << kPis) - 1;
+    dut->eye_done = 0;
+    dut->eye_pause = 0;
+    dut->rd_ok = 0;
+    dut->wr_ok = 0;
+    dut->tp_idle = 1;
+    dut->wd_expire = 0;
+    dut->wd_step_expire = 0;
+  }
+
+  int owner(int pi) const {
+    return static_cast<int>((dut->own_sel >> (3 * pi)) & 7);
+  }
+
+  // One cycle: inputs are set from the models, then the clock rises.
+  void tick() {
+    dut->clk = 0;
+    dut->eval();
+    dut->cfg_retry_max = retry_max;
+    dut->cfg_recover_en = recover_en;
+    dut->lane_fallback = lane_fallback;
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    cycle++;
+    report.now = cycle;
+  }
+
+  // Models react to the outputs of the last edge and drive the next one.
+  void step(bool wdog_eye = false, bool wdog_win = false) {
+    // pulses low by default
+    dut->win_drop = 0;
+    dut->win_slot_go = 0;
+    dut->trk_center_valid = 0;
+    dut->trk_fail = 0;
+    dut->mv_done = 0;
+    dut->eye_done = 0;
+    dut->eye_pause = 0;
+    dut->wd_expire = 0;
+    dut->bs_boot_start = 0;
+    dut->ctrl_retrain = 0;
+
+    observe();
+    window_model();
+    eye_model();
+    stepper_model();
+    if (wdog_eye) dut->wd_expire |= 1 << kWdogEye;
+    if (wdog_win) dut->wd_expire |= 1 << kWdogWin;
+    tick();
+  }
+
+  void observe() {
+    if (dut->ev_lane_fault) {
+      lane_faults++;
+      for (int l = 0; l < kLanes; l++)
+        if ((dut->lane_faulty >> l & 1) && fault_window[l] < 0) fault_window[l] = win_count;
+    }
+    if (dut->ev_retry) retries++;
+    if (dut->ev_fallback) fallbacks++;
+    if (dut->ev_retrain_ok) {
+      retrain_oks++;
+      retrain_ok_window = win_count;
+    }
+    pi_fallback |= dut->ev_pi_fallback;
+    if (dut->ev_lane_fallback) {
+      lane_fallback_events++;
+      lane_fallback |= dut->ev_lane_fallback;
+    }
+    if (dut->rc_trk_abort) trk_aborts++;
+    for (int pi = 0; pi < kPis; pi++)
+      if (dut->sup_save >> pi & 1) saves[pi]++;
+
+    // ISOLATION
+    // Only the lane in recovery may leave the tracker, CK/CA stays with
+    // the supervisor, and the port follows the eye trainer's ownership.
+    int lane = dut->recov_lane;
+    bool eye_owned = false;
+    for (int pi = 0; pi < kPis; pi++) {
+      int own = owner(pi);
+      if (pi == 12) {
+        if (own != kOwnSup) report.error("CK/CA owner %d", own);
+      } else if (lane_of(pi) != lane && own != kOwnTrk) {
+        report.error("interpolator %d of lane %d owned by %d during recovery of lane %d", pi,
+                     lane_of(pi), own, lane);
+      }
+      if (own == kOwnEye) eye_owned = true;
+      if ((dut->sup_mv_valid >> pi & 1) && lane_of(pi) != lane)
+        report.error("supervisor move of interpolator %d outside lane %d", pi, lane);
+    }
+    int want_tp = eye_owned ? kTpSelEye : kTpSelTrk;
+    if (dut->tp_sel != want_tp) report.error("tp_sel %d, expected %d", dut->tp_sel, want_tp);
+    if (dut->rc_track_lanes & dut->lane_faulty)
+      report.error("faulty lanes 0x%x tracked (0x%x)", dut->lane_faulty, dut->rc_track_lanes);
+  }
+
+  void window_model() {
+    // a boot ends the window at once, slot and all
+    if (!dut->init_done) {
+      if (slot_active) slot_cancels++;
+      slot_active = false;
+      if (win_phase >= 0) close_window();
+      return;
+    }
+    if (win_phase < 0) {
+      if (window_enable && cycle % kInterval == 0) {
+        win_phase = 0;
+        win_count++;
+        dut->maint_req = 1;
+        dut->win_open = 1;
+      }
+      return;
+    }
+    win_phase++;
+    if (win_phase == kCenterAt) {
+      dut->trk_center_valid = 1;
+      int pass = 0;
+      for (int l = 0; l < kLanes; l++)
+        if (!center_bad[l]) pass |= 1 << l;
+      dut->trk_center_pass = pass;
+      if (trk_fail_lane >= 0 && (dut->rc_track_lanes >> trk_fail_lane & 1)) {
+        dut->trk_fail = 1;
+        dut->trk_fail_lanes = 1 << trk_fail_lane;
+      }
+    }
+    if (win_phase == kSlotAt) {
+      if (dut->win_slot_req) {
+        dut->win_slot_go = 1;
+        slot_active = true;
+        slots++;
+      } else {
+        close_window();
+        return;
+      }
+    }
+    if (slot_active && dut->win_slot_done) {
+      slot_done_count++;
+      slot_active = false;
+      close_window();
+      return;
+    }
+    if (slot_active && drop_next_slot && win_phase == kSlotAt + 10) {
+      drop_next_slot = false;
+      dut->win_drop = 1;
+      slot_drops++;
+      slot_active = false;
+      close_window();
+    }
+  }
+
+  void close_window() {
+    win_phase = -1;
+    dut->maint_req = 0;
+    dut->win_open = 0;
+  }
+
+  void eye_model() {
+    if (dut->eye_abort && (eye_running || eye_paused)) {
+      eye_aborts++;
+      eye_aborting = true;
+      eye_stalled = false;
+      eye_running = true;
+      eye_paused = false;
+      eye_timer = kAbortCycles;
+    }
+    if (dut->eye_start) {
+      eye_starts++;
+      if (eye_running || eye_paused) report.error("eye_start while a run is open");
+      eye_running = true;
+      eye_paused = false;
+      eye_aborting = false;
+      eye_lanes = dut->eye_lanes;
+      eye_wide = dut->eye_wide;
+      eye_wr = dut->eye_mode_wr;
+      eye_pos = 0;
+      eye_timer = kSliceCycles;
+      eye_stalled = stall_next_slice;
+      stall_next_slice = false;
+      if (dut->eye_slice != kSlicePoints) report.error("eye_slice %d", dut->eye_slice);
+    }
+    if (dut->eye_resume) {
+      eye_resumes++;
+      if (!eye_paused) report.error("eye_resume with no paused run");
+      eye_running = true;
+      eye_paused = false;
+      eye_timer = kSliceCycles;
+      eye_stalled = stall_next_slice;
+      stall_next_slice = false;
+    }
+    if (!eye_running || eye_stalled) return;
+    if (--eye_timer > 0) return;
+    if (eye_aborting) {
+      eye_running = false;
+      eye_aborting = false;
+      dut->eye_done = 1;
+      return;
+    }
+    int total = eye_wide ? kFullCircle : sweep_points;
+    eye_pos += kSlicePoints;
+    if (eye_pos < total) {
+      eye_running = false;
+      eye_paused = true;
+      dut->eye_pause = 1;
+      return;
+    }
+    eye_running = false;
+    for (int l = 0; l < kLanes; l++) {
+      if (!(eye_lanes >> l & 1)) continue;
+      bool bad = eye_wr ? wr_eye_bad[l] : rd_eye_bad[l];
+      int &ok = eye_wr ? wr_ok : rd_ok;
+      ok = bad ? (ok & ~(1 << l)) : (ok | 1 << l);
+    }
+    dut->rd_ok = rd_ok;
+    dut->wr_ok = wr_ok;
+    dut->eye_done = 1;
+  }
+
+  void stepper_model() {
+    int ready = 0;
+    int settled = (1 << kPis) - 1;
+    for (int pi = 0; pi < kPis; pi++) {
+      if (move_timer[pi] > 0) {
+        if (--move_timer[pi] == 0) dut->mv_done |= 1 << pi;
+        settled &= ~(1 << pi);
+      } else if (dut->sup_mv_valid >> pi & 1) {
+        ready |= 1 << pi;
+      }
+    }
+    // a move is taken in the cycle its ready is seen
+    for (int pi = 0; pi < kPis; pi++)
+      if (ready >> pi & 1) move_timer[pi] = kMoveCycles;
+    dut->sup_mv_ready = ready;
+    dut->st_settled = settled;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  bool run_until(const std::function<bool()> &done, int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (done()) return true;
+      step();
+    }
+    return done();
+  }
+};
+
+// TESTS
+
+// A lane whose eye vanishes is flagged in the second window, retrained in
+// slices and tracked again; the other lanes stay tracked throughout.
+int test_detect_retrain(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x before any fault", b.dut->rc_track_lanes);
+
+  int fault_from = b.win_count + 1;
+  b.center_bad[lane] = true;
+  if (!b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval))
+    b.report.error("no LANE_FAULT within two windows");
+  if (b.fault_window[lane] != fault_from + 1)
+    b.report.error("fault in window %d, expected %d", b.fault_window[lane], fault_from + 1);
+  if (b.dut->recov_detect != 1) b.report.error("DETECT %d, expected 1", b.dut->recov_detect);
+  if (b.dut->rc_track_lanes != (0xF & ~(1 << lane)))
+    b.report.error("tracked 0x%x after the fault of lane %d", b.dut->rc_track_lanes, lane);
+
+  // the retrain repairs the eye
+  b.center_bad[lane] = false;
+  int slots_before = b.slots;
+  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
+  if (!b.run_until([&] { return b.retrain_oks > 0; }, (expect_slots + 4) * kInterval))
+    b.report.error("no RETRAIN_OK");
+  b.run(20);
+  int used = b.slots - slots_before;
+  if (used != expect_slots) b.report.error("retrain took %d slots, expected %d", used, expect_slots);
+  if (b.eye_starts != 2) b.report.error("%d eye runs, expected 2", b.eye_starts);
+  if (b.eye_resumes != expect_slots - 2)
+    b.report.error("%d resumes, expected %d", b.eye_resumes, expect_slots - 2);
+  if (b.dut->lane_faulty != 0) b.report.error("FAULTY 0x%x after the retrain", b.dut->lane_faulty);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x after the retrain", b.dut->rc_track_lanes);
+  if (b.slot_done_count != b.slots) b.report.error("%d slots, %d handed back", b.slots, b.slot_done_count);
+  for (int pi = 0; pi < kPis; pi++) {
+    int want = (pi == rdqs_pi(lane) || pi == wdq_pi(lane)) ? 1 : 0;
+    if (b.saves[pi] != want) b.report.error("interpolator %d saved %d times", pi, b.saves[pi]);
+  }
+  if (b.retries != 0 || b.fallbacks != 0) b.report.error("RETRY %d FALLBACK %d", b.retries, b.fallbacks);
+  if (b.dut->recov_state != kRecovIdle) b.report.error("RECOV_STATE %d at the end", b.dut->recov_state);
+  return b.report.errors;
+}
+
+// A read eye that never comes back is retried RETRY_MAX times, widened, and
+// the lane falls back; it is then neither tracked nor retrained again.
+int test_retrain_fallback(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.sweep_points = 24 + 8 * static_cast<int>(rng() % 4);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.rd_eye_bad[lane] = true;
+  int bound = ceil_div(b.sweep_points, kSlicePoints) + b.retry_max * (kFullCircle / kSlicePoints);
+  if (!b.run_until([&] { return b.fallbacks > 0; }, (bound + 6) * kInterval))
+    b.report.error("no FALLBACK");
+  b.run(3 * kInterval);
+  if (b.retries != b.retry_max) b.report.error("%d retries, expected %d", b.retries, b.retry_max);
+  if (b.slots > bound) b.report.error("%d slots, bound %d", b.slots, bound);
+  if (b.slots != bound) b.report.error("%d slots, expected exactly %d", b.slots, bound);
+  if (b.pi_fallback != (1 << rdqs_pi(lane)))
+    b.report.error("PI_FALLBACK 0x%x, expected 0x%x", b.pi_fallback, 1 << rdqs_pi(lane));
+  if (b.lane_fallback != (1 << lane)) b.report.error("LANE_FALLBACK 0x%x", b.lane_fallback);
+  if (b.dut->rc_track_lanes & (1 << lane)) b.report.error("fallen-back lane tracked");
+  if (b.retrain_oks != 0) b.report.error("RETRAIN_OK on a failed retrain");
+  if (b.eye_starts != 1 + b.retry_max) b.report.error("%d eye runs", b.eye_starts);
+  int slots_after = b.slots;
+  b.run(4 * kInterval);
+  if (b.slots != slots_after) b.report.error("a fallen-back lane was retrained again");
+
+  // clearing LANE_FALLBACK lets the faulty lane retrain, and a good eye ends it
+  b.rd_eye_bad[lane] = false;
+  b.center_bad[lane] = false;
+  b.lane_fallback = 0;
+  if (!b.run_until([&] { return b.retrain_oks > 0; }, 40 * kInterval))
+    b.report.error("no retrain after LANE_FALLBACK was cleared");
+  b.run(20);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  return b.report.errors;
+}
+
+// A second lane found faulty during a retrain is flagged within two windows
+// and retrained after the first.
+int test_second_fault(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int first = static_cast<int>(rng() % kLanes);
+  int second = (first + 1 + static_cast<int>(rng() % (kLanes - 1))) % kLanes;
+  b.run(kInterval + 50);
+  b.center_bad[first] = true;
+  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
+  b.center_bad[first] = false;
+  b.run(3 * kInterval);
+  int from = b.win_count + 1;
+  b.center_bad[second] = true;
+  if (!b.run_until([&] { return b.fault_window[second] >= 0; }, 4 * kInterval))
+    b.report.error("second fault not flagged");
+  if (b.fault_window[second] > from + 1)
+    b.report.error("second fault in window %d, expected by %d", b.fault_window[second], from + 1);
+  if (b.dut->recov_lane != first) b.report.error("RECOV_LANE %d during the first retrain", b.dut->recov_lane);
+  b.center_bad[second] = false;
+  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
+  b.run_until([&] { return b.retrain_oks == 2; }, (2 * expect_slots + 8) * kInterval);
+  if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
+  b.run(20);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  return b.report.errors;
+}
+
+// A tracking step that fails in every window is widened, then falls back
+// with a walk of read DQS and write DQ in one slot.
+int test_tracking_fallback(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.trk_fail_lane = lane;
+  bool widened = false;
+  for (int w = 0; w < b.retry_max + 3 && b.fallbacks == 0; w++) {
+    b.run(kInterval);
+    if (b.dut->rc_wide_lanes == (1 << lane)) widened = true;
+    if (b.dut->rc_wide_lanes & ~(1 << lane)) b.report.error("wide lanes 0x%x", b.dut->rc_wide_lanes);
+  }
+  b.run(2 * kInterval);
+  if (!widened) b.report.error("lane %d never widened", lane);
+  if (b.retries != b.retry_max) b.report.error("%d retries, expected %d", b.retries, b.retry_max);
+  if (b.fallbacks != 1) b.report.error("%d fallbacks", b.fallbacks);
+  int want = (1 << rdqs_pi(lane)) | (1 << wdq_pi(lane));
+  if (b.pi_fallback != want) b.report.error("PI_FALLBACK 0x%x, expected 0x%x", b.pi_fallback, want);
+  if (b.slots != 1) b.report.error("%d slots for the walk", b.slots);
+  if (b.eye_starts != 0) b.report.error("eye run on a tracking fallback");
+  if (b.dut->rc_track_lanes & (1 << lane)) b.report.error("fallen-back lane tracked");
+  return b.report.errors;
+}
+
+// A dropped window during a slot fails the attempt with no slot_done; an
+// eye watchdog expiry aborts the slice and fails the attempt too.
+int test_drop_and_expiry(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.slots > 0; }, 6 * kInterval);
+  b.center_bad[lane] = false;
+  b.drop_next_slot = true;
+  b.run(2 * kInterval);
+  if (b.retries != 1) b.report.error("%d retries after a dropped slot", b.retries);
+  if (b.eye_aborts != 1) b.report.error("%d aborts after a dropped slot", b.eye_aborts);
+  if (b.slot_drops != 1 || b.slot_done_count + b.slot_drops + (b.slot_active ? 1 : 0) != b.slots)
+    b.report.error("%d slots, %d handed back, %d dropped", b.slots, b.slot_done_count, b.slot_drops);
+
+  b.stall_next_slice = true;
+  b.run_until([&] { return b.eye_stalled && b.eye_running; }, 4 * kInterval);
+  b.step(true, false);
+  b.run(kInterval);
+  if (b.retries != 2) b.report.error("%d retries after an eye expiry", b.retries);
+  if (b.eye_aborts != 2) b.report.error("%d aborts after an eye expiry", b.eye_aborts);
+  b.run_until([&] { return b.retrain_oks > 0; }, 60 * kInterval);
+  if (b.retrain_oks != 1) b.report.error("no RETRAIN_OK after the retries");
+
+  // window watchdog
+  b.run_until([&] { return b.win_phase == 2; }, 2 * kInterval);
+  b.step(false, true);
+  b.run(kInterval / 2);
+  if (b.trk_aborts != 1) b.report.error("%d tracker aborts after a window expiry", b.trk_aborts);
+  return b.report.errors;
+}
+
+// A boot cancels a retrain, the queue empties and no walk or fallback follows.
+int test_boot_cancel(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.dut->ctrl_retrain = 0;
+  // software retrain of two lanes
+  int lanes = (1 << lane) | (1 << ((lane + 2) % kLanes));
+  b.dut->ctrl_retrain_lanes = lanes;
+  b.dut->ctrl_retrain = 1;
+  b.tick();
+  b.dut->ctrl_retrain = 0;
+  if ((b.dut->rc_track_lanes & lanes) != 0) b.report.error("queued lanes still tracked");
+  b.run_until([&] { return b.eye_resumes > 0 && b.eye_running; }, 8 * kInterval);
+  b.dut->init_done = 0;
+  b.dut->bs_boot_start = 1;
+  b.tick();
+  b.dut->bs_boot_start = 0;
+  b.run(2 * kInterval);
+  if (b.eye_aborts != 1) b.report.error("%d aborts on a boot", b.eye_aborts);
+  if (b.fallbacks != 0 || b.retries != 0) b.report.error("FALLBACK %d RETRY %d on a boot", b.fallbacks, b.retries);
+  if (b.dut->mission_idle != 1) b.report.error("mission not idle after a boot");
+  if (b.dut->rc_track_lanes != 0) b.report.error("lanes tracked with init_done low");
+  b.dut->init_done = 1;
+  b.run(3 * kInterval);
+  if (b.slot_cancels != 1 || b.slots != b.slot_done_count + b.slot_cancels)
+    b.report.error("slots %d, handed back %d, ended by the boot %d", b.slots, b.slot_done_count,
+                   b.slot_cancels);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x after the boot", b.dut->rc_track_lanes);
+  return b.report.errors;
+}
+
+struct TestCase {
+  const char *name;
+  int (*run)(uint64_t);
+};
+
+const TestCase kTests[] = {
+    {"detect_retrain", test_detect_retrain},   {"retrain_fallback", test_retrain_fallback},
+    {"second_fault", test_second_fault},       {"tracking_fallback", test_tracking_fallback},
+    {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  uint64_t base_seed = 1;
+  std::string only;
+  for (int arg = 1; arg < argc; arg++) {
+    std::string text = argv[arg];
+    if (text.rfind("--seed=", 0) == 0) base_seed = std::strtoull(text.c_str() + 7, nullptr, 0);
+    if (text.rfind("--test=", 0) == 0) only = text.substr(7);
+  }
+  Verilated::commandArgs(argc, argv);
+
+  int passed = 0;
+  int failed = 0;
+  uint64_t index = 0;
+  for (const TestCase &test : kTests) {
+    index++;
+    if (!only.empty() && only != test.name) continue;
+    uint64_t seed = base_seed * 1000 + index;
+    std::printf("%s (seed %llu)\n", test.name, static_cast<unsigned long long>(seed));
+    std::fflush(stdout);
+    int errors = test.run(seed);
+    std::printf("%s %s\n", errors == 0 ? "PASS" : "FAIL", test.name);
+    if (errors == 0) {
+      passed++;
+    } else {
+      failed++;
+    }
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
