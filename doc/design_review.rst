@@ -103,13 +103,15 @@ First review
    * - With tracking suspended during a retrain, a fault on another lane is
        found many windows late.
      - medium
-     - Every window runs the center check of every lane. Not built yet.
-     - none yet
+     - Every window runs the center check of every lane, and the error
+       supervisor watches every lane that is not faulty or in retrain.
+     - ``unit:recovery`` (``second_fault``)
    * - A lost tone that froze all codes would let drift break the one-step
        bound.
      - low
-     - A lost tone only blocks recalibration. Tracking is not built yet.
-     - none yet
+     - A lost tone only blocks recalibration. No code moves and tracking
+       goes on.
+     - none yet; the lost-tone fault test is in the test plan
 
 Second review
 -------------

@@ -140,6 +140,15 @@ errors, working and last-good codes, settle values, the window closing in a
 walk, ``rst_n`` at every offset of an update, ``por_n`` in a walk and a random
 soak, and that its own checks catch a forced bad step.
 
+``unit:recovery`` runs the error supervisor alone against models of the
+window side of the tracker, the eye trainer, the steppers and the
+``LANE_FALLBACK`` register. It checks the detection window and ``DETECT``,
+the number of slots and eye runs of a retrain against the slice rule, the
+retry and fallback counts and the fallback interpolators, that no
+interpolator of another lane leaves the tracker, a second fault during a
+retrain, a tracking fallback, a dropped window in a slot, expiries of the
+eye and window watchdogs, and a boot in the middle of a retrain.
+
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
 failing tables, random counts, sample counts and tolerances across their
