@@ -68,8 +68,7 @@ module pmr_boot_seq_checker (
   ));
 
   a_done_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> sv_state == BOOT_DONE);
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> sv_state == BOOT_DONE);
 
   a_busy_not_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(sv_busy && init_done));
@@ -83,8 +82,11 @@ module pmr_boot_seq_checker (
   ));
 
   a_mission_hand_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(bs_mission) |-> $past(mission_idle && (&st_settled) && !init_done));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      bs_mission
+  ) |-> $past(
+      mission_idle && (&st_settled) && !init_done
+  ));
 
   // CALIBRATION ABORT
   a_abort_held :
@@ -130,7 +132,9 @@ module pmr_boot_seq_checker (
 
   a_mask_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sv_state == BOOT_CAL && !cal_start_sweep |=> $stable(tw_mask) || sv_state != BOOT_CAL);
+      sv_state == BOOT_CAL && !cal_start_sweep |=> $stable(
+      tw_mask
+  ) || sv_state != BOOT_CAL);
 
   a_mask_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) cal_start_sweep |-> tw_mask != 0);

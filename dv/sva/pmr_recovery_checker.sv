@@ -102,8 +102,11 @@ module pmr_recovery_checker (
       end
 
       a_owner_change_settled :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          $changed(own_sel[pi*OWN_W+:OWN_W]) |-> $past(st_settled[pi] && !sup_mv_valid[pi]));
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          own_sel[pi*OWN_W+:OWN_W]
+      ) |-> $past(
+          st_settled[pi] && !sup_mv_valid[pi]
+      ));
     end
   endgenerate
 
@@ -116,8 +119,7 @@ module pmr_recovery_checker (
       bs_mission |-> (sup_mv_valid & ~recov_pis) == 0);
 
   a_saves_own_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bs_mission |-> (sup_save & ~recov_pis) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) bs_mission |-> (sup_save & ~recov_pis) == 0);
 
   a_eye_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,23 +140,27 @@ module pmr_recovery_checker (
   assert property (@(posedge clk) disable iff (!rst_n) win_slot_done |-> slot_open_q);
 
   a_slot_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      win_slot_done |-> $past(tp_idle) && (recov_pis & ~$past(st_settled)) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) win_slot_done |-> $past(
+      tp_idle
+  ) && (recov_pis & ~$past(
+      st_settled
+  )) == 0);
 
   a_slot_go_requested :
   assert property (@(posedge clk) disable iff (!rst_n) win_slot_go |-> $past(win_slot_req));
 
   a_run_starts_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bs_mission && (eye_start || eye_resume) |-> $past(win_slot_go));
+      bs_mission && (eye_start || eye_resume) |-> $past(
+      win_slot_go
+  ));
 
   a_resume_paused_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       bs_mission && eye_resume |-> run_open_q && !eye_start);
 
   a_pause_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bs_mission && eye_pause |-> run_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) bs_mission && eye_pause |-> run_open_q);
 
   // OUTCOMES
   a_one_outcome :

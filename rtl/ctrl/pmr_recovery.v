@@ -461,8 +461,8 @@ module pmr_recovery (
       hold_q     <= NO_LANES;
     end else begin
       mission_q <= in_mission;
-      faulty_q  <= (faulty_q | new_fault) & ~(retrain_ok_now ? lane_bit : NO_LANES);
-      queued_q  <= (queued_q | auto_queue | sw_queue) & ~(pick_retrain ? pick_bit : NO_LANES);
+      faulty_q <= (faulty_q | new_fault) & ~(retrain_ok_now ? lane_bit : NO_LANES);
+      queued_q <= (queued_q | auto_queue | sw_queue) & ~(pick_retrain ? pick_bit : NO_LANES);
       trk_fall_q <= (trk_fall_q | trk_exhausted) & ~(pick_fall ? pick_bit : NO_LANES);
       hold_q <= (hold_q | ev_lane_fallback_q) & ~lane_fallback;
       if (in_mission && !mission_q) begin
@@ -725,7 +725,7 @@ module pmr_recovery (
     case (rseq_q)
       RSEQ_IDLE: mission_state = (waiting != NO_LANES) ? RECOV_WAIT : RECOV_IDLE;
       RSEQ_FALL: mission_state = final_q ? RECOV_FALLBACK : (step_wr_q ? RECOV_WREYE : RECOV_RDEYE);
-      default:   mission_state = step_wr_q ? RECOV_WREYE : RECOV_RDEYE;
+      default: mission_state = step_wr_q ? RECOV_WREYE : RECOV_RDEYE;
     endcase
     if (fall_kind_q && (rseq_q != RSEQ_IDLE)) begin
       mission_state = RECOV_FALLBACK;
@@ -766,7 +766,8 @@ module pmr_recovery (
   assign eye_lanes = bs_mission ? lane_bit : bs_eye_lanes;
   assign eye_wide = bs_mission ? (attempt_q != {RETRY_W{1'b0}}) : bs_eye_wide;
   assign eye_slice = bs_mission ? SLICE_POINTS : {SLICE_W{1'b0}};
-  assign wd_run = {win_open & ~slot_seen_q, bs_wd_run[WDOG_EYE] | (rseq_q == RSEQ_RUN),
-                   bs_wd_run[WDOG_EYE-1:0]};
+  assign wd_run = {
+    win_open & ~slot_seen_q, bs_wd_run[WDOG_EYE] | (rseq_q == RSEQ_RUN), bs_wd_run[WDOG_EYE-1:0]
+  };
 
 endmodule

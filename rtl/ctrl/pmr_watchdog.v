@@ -42,7 +42,7 @@ module pmr_watchdog (
   wire [WDOG_STEP-1:0] active;
   wire [WDOG_STEP-1:0] restart;
 
-  assign active = {~tp_idle, wd_run};
+  assign active  = {~tp_idle, wd_run};
   assign restart = {(trn_req & trn_gnt) | (|tp_res_valid), {WDOG_PORT{1'b0}}};
 
   genvar wd;

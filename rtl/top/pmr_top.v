@@ -356,7 +356,13 @@ module pmr_top (
   wire cfg_recover_en = 1'b1;
   wire [RETRY_W-1:0] cfg_retry_max = {RETRY_W{1'b0}};
   wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog = {
-    WDOG_STEP_RST, WDOG_PORT_RST, WDOG_WIN_RST, WDOG_EYE_RST, WDOG_WL_RST, WDOG_TONE_RST, WDOG_CAL_RST
+    WDOG_STEP_RST,
+    WDOG_PORT_RST,
+    WDOG_WIN_RST,
+    WDOG_EYE_RST,
+    WDOG_WL_RST,
+    WDOG_TONE_RST,
+    WDOG_CAL_RST
   };
   wire [LANE_NUM-1:0] lane_fallback = {LANE_NUM{1'b0}};
   wire win_open = 1'b0;
