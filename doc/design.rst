@@ -130,7 +130,13 @@ Units
      - cycle budgets of the steps, the command port and the steppers
    * - ``pmr_apb_regs``
      - controller
-     - APB slave, register map, sticky status, interrupt
+     - APB slave, address decode, read multiplexer, table debug read
+   * - ``pmr_reg_config``
+     - controller
+     - read-write configuration registers and the boot hold
+   * - ``pmr_reg_status``
+     - controller
+     - sticky status, W1C registers, interrupt
 
 Calibration path
 ----------------
@@ -335,13 +341,12 @@ trained interpolators of the failed lanes to their last-good codes with
 is aborted ends with its done pulse once its port has drained, and the
 sequencer counts every lane of that run as failed.
 
-A ``CTRL.BOOT`` in DONE with the tone present clears the valid flags, drops
-``init_done`` and pulses ``bs_boot_start`` at once, as any boot does. TONE
-then waits until ``mission_idle`` (no retrain in progress, ``maint_req`` and
-``win_open`` low) and every stepper is settled before it takes the
-steppers, and only then does ``bs_mission`` fall and ownership return to
-the boot. With ``tm_lost`` high the write is refused and only raises
-``RECAL_REFUSED``.
+A ``CTRL.BOOT`` in DONE goes to RECHECK, where the short window runs with
+the mission untouched. On a pass the sequencer clears the valid flags,
+drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
+``mission_idle`` (no retrain in progress, ``maint_req`` and ``win_open``
+low) and every stepper is settled. Only then does ``bs_mission`` fall and
+ownership return to the boot.
 
 Error supervisor
 ~~~~~~~~~~~~~~~~
@@ -410,6 +415,36 @@ low and restarts at every grant and every retired read. A stepper watchdog
 is active while ``st_busy`` is high and restarts when a move is taken. Its
 expiry goes to the stepper as ``mv_abort`` (ORed with the owner's abort) and
 to the unit that owns the stepper.
+
+Register file
+-------------
+
+``pmr_apb_regs`` is the APB slave. It decodes the word address, answers
+every access in its first access cycle except a ``TBL_ENTRY`` read, and
+registers the read data and ``pslverr`` in the setup cycle. A ``TBL_ENTRY``
+read takes the debug port of the table and waits for its acknowledge.
+``pmr_reg_config`` holds the read-write configuration and gives the
+read-back of its own registers, and ``pmr_reg_status`` holds the sticky
+and W1C registers and ``irq``.
+
+The engines sample the boot configuration at different points of a boot.
+The calibration controller takes ``SAMPLE_LOG2`` when the sweep starts,
+the tone monitor takes ``QMAX`` at each check and uses ``RATIO_LIMIT`` and
+the band throughout it, and the builder reads ``SAMPLE_LOG2`` and
+``MONO_TOL`` with every result. A write during a boot would therefore split
+one boot between two settings. We keep a copy of the boot fields (the
+``CTRL`` enables, CAL_CFG, BAND_MIN, BAND_MAX, RATIO_QMAX, RATIO_LIMIT,
+START_CODE, TRN_CFG, TRN_LAT and SWEEP, 224 flops) that follows the
+registers while ``sv_busy`` is low and holds while it is high, and the
+engines see the copy during a boot. Because ``sv_busy`` rises in the cycle
+after ``ctrl_boot``, the copy includes the enables written with ``BOOT``.
+The boot sequencer must keep that timing.
+
+``irq`` is a flop fed with the next values of STICKY and IRQ_EN, so it
+matches ``STICKY & IRQ_EN`` in every cycle. WDOG_STATUS, LANE_FALLBACK and
+PI_FALLBACK reach it only through the summary bits WDOG and FALLBACK,
+which every event of theirs also sets. This keeps one enable per cause
+and one register for software to poll.
 
 Mission and recovery contracts
 ------------------------------
@@ -528,6 +563,72 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - level, ``LANE_FALLBACK``; such a lane is not retrained
        automatically
+   * - ``pi_fallback``
+     - registers
+     - supervisor
+     - level, ``PI_FALLBACK``
+   * - ``sv_busy``
+     - boot sequencer
+     - registers
+     - level, ``STATUS.BUSY`` (a boot, RECHECK included); rises in the
+       cycle after a ``ctrl_boot`` that starts a boot or RECHECK, and holds
+       the boot configuration while high
+   * - ``ctrl_retrain``, ``ctrl_retrain_lanes``
+     - registers
+     - supervisor
+     - pulse, a ``CTRL`` write with ``RETRAIN``, in the cycle after the
+       write whatever is running; the lanes of ``RETRAIN_LANES``, valid
+       with the pulse and held until the next one
+   * - ``cfg_track_en``, ``cfg_recover_en``, ``cfg_span``,
+       ``cfg_trk_reads``, ``cfg_edge_set``, ``cfg_hyst``, ``cfg_acc``,
+       ``cfg_interval``
+     - registers
+     - tracker, supervisor
+     - levels, the TRK_CFG and TRK_INTERVAL fields; the tracker samples
+       them at each rise of ``maint_req`` (``cfg_interval`` also when
+       tracking becomes enabled), and acts on ``cfg_track_en`` and
+       ``cfg_recover_en`` in every cycle; ``cfg_trk_reads`` is never 0
+   * - ``cfg_retry_max``, ``cfg_retry_votes``, ``cfg_retry_reads``,
+       ``cfg_retry_span``
+     - registers
+     - supervisor, tracker
+     - levels, the RETRY_CFG fields, sampled when a retry starts
+       (``cfg_retry_span`` with the other tracker fields);
+       ``cfg_retry_reads`` is never 0
+   * - ``cfg_wdog``
+     - registers
+     - watchdogs
+     - levels, the budget of watchdog n at bits ``n*WDOG_W``, loaded when
+       the watchdog starts
+   * - ``lane_tracked``, ``lane_faulty``, ``lane_retraining``
+     - supervisor
+     - registers
+     - levels, the fields of LANE_STATE
+   * - ``lane_center_fail``
+     - tracker
+     - registers
+     - level, center check failed in the last window
+   * - ``recov_state``, ``recov_lane``, ``recov_attempt``,
+       ``recov_detect``
+     - supervisor
+     - registers
+     - levels, the fields of RECOV_STATUS
+   * - ``trk_windows``, ``trk_win_len_max``, ``trk_edge``
+     - tracker
+     - registers
+     - levels, TRK_STATUS and TRK_EDGE, lane L of ``trk_edge`` at bits
+       ``32*L``
+   * - ``ev_retry``, ``ev_fallback``, ``ev_lane_fault``,
+       ``ev_win_drop``, ``ev_retrain_ok``, ``ev_recal_refused``
+     - supervisor, tracker
+     - registers
+     - pulses that set the sticky bits of the same name
+   * - ``ev_wdog``, ``ev_lane_fallback``, ``ev_pi_fallback``
+     - watchdogs, supervisor
+     - registers
+     - pulses per watchdog, lane or interpolator that set the bits of
+       WDOG_STATUS, LANE_FALLBACK and PI_FALLBACK, and with them
+       ``STICKY.WDOG`` or ``STICKY.FALLBACK``
    * - ``ev_*``
      - units
      - registers

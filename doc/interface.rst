@@ -308,6 +308,9 @@ shown in ``STATUS.STATE``.
    * - DONE
      - 9
      - ``init_done`` high
+   * - RECHECK
+     - 10
+     - tone check of a recalibration, with ``init_done`` still high
 
 At boot start every table is marked invalid. A tone that fails the short
 check skips CAL and FINE; a tone lost during TONE, CAL or FINE ends
@@ -327,9 +330,8 @@ calibration, as used for fast tests, needs a lower ``QMAX`` to give valid
 tables.
 
 A write of ``CTRL.BOOT`` while a boot is running (``STATUS.BUSY``) is
-ignored. A write in DONE is a recalibration. It is refused while the tone
-is lost (section Errors and recovery), and otherwise drops ``init_done`` in
-the next cycle and starts a new boot.
+ignored. A write in DONE is a recalibration, which passes through RECHECK
+first (section Errors and recovery).
 
 The calibration boot time, from the ``CTRL.BOOT`` write to the end of FINE,
 must not exceed 2,300,000 tone cycles at a sample count of 16,384. The time
@@ -786,10 +788,11 @@ counts as failed.
      - the sweep stops; the attempt fails for every interpolator being
        calibrated
    * - 1
-     - in TONE, from the short window request to its verdict; in FINE,
-       until the long verdict
-     - TONE: the short window is dropped and the tone check fails. FINE:
-       the attempt fails for every interpolator being calibrated
+     - in TONE and RECHECK, from the short window request to its verdict;
+       in FINE, until the long verdict
+     - TONE, RECHECK: the short window is dropped and the tone check
+       fails. FINE: the attempt fails for every interpolator being
+       calibrated
    * - 2
      - from the start of a leveling run to its end
      - the run stops; the attempt fails on every lane of the run
@@ -844,7 +847,7 @@ every retry is widened as below.
        calibrated on an expiry of watchdog 0 or 1
      - the failed interpolators
      - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
-   * - tone check (TONE)
+   * - tone check (TONE, RECHECK)
      - an expiry of watchdog 1
      - the short window
      - not widened
@@ -902,6 +905,9 @@ also marked in ``LANE_FALLBACK``.
      - every interpolator that failed (all 13 after the tone check)
      - the tables stay invalid, so START walks them to their start codes as
        raw codes; no lane is marked
+   * - tone check in RECHECK
+     - none
+     - the recalibration is refused (below)
    * - write leveling
      - write DQS and write DQ of the lane
      - the boot goes on; the later training states still train the lane
@@ -1030,8 +1036,8 @@ the tracking attempt counts. It does not clear ``LANE_FALLBACK`` or
 Requests during a boot, a retrain or a window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A boot in DONE is a recalibration. It gives up the mission at once, so a
-retrain in progress is abandoned with no walk and no fallback.
+A boot in DONE is a recalibration, and runs a tone check before it gives up
+the current tables.
 
 .. list-table::
    :header-rows: 1
@@ -1051,11 +1057,7 @@ retrain in progress is abandoned with no walk and no fallback.
      - refused: ``RECAL_REFUSED`` is raised and nothing else changes
    * - ``CTRL.BOOT``
      - DONE, tone present
-     - a boot starts: every table is marked invalid and ``init_done`` falls
-       in the next cycle; the retrain queue is emptied and a running or
-       paused eye run is stopped; the tracker ends a window in progress
-       (section Mission); TONE starts its short window once that window
-       has ended and every interpolator is settled
+     - RECHECK (below)
    * - ``CTRL.RETRAIN``
      - DONE
      - the lanes in ``RETRAIN_LANES`` that are not already queued or being
@@ -1065,9 +1067,22 @@ retrain in progress is abandoned with no walk and no fallback.
      - any other state
      - ignored
    * - both
-     - DONE
-     - the retrain is ignored when the boot starts, and acted on when the
-       boot is refused
+     - any
+     - ``CTRL.BOOT`` is acted on and ``CTRL.RETRAIN`` ignored
+
+In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
+short tone check with watchdog 1 and its retries while the mission goes on,
+with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
+
+* The check passes: ``TONE_OK`` is set, every table is marked invalid and
+  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
+  progress is stopped as on an expiry. The tracker ends a window in progress
+  by the abort rule. Once the window has ended and every interpolator is
+  settled, the boot goes on at CAL.
+* The band or ratio check fails, the tone is lost, or watchdog 1 expires in
+  the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
+  cause, and the block returns to DONE with its tables, codes, tracking and
+  recovery as they were.
 
 Lost tone and parity in mission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1075,9 +1090,8 @@ Lost tone and parity in mission
 A lost tone raises ``TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles of the
 last tone edge, and ``irq`` when enabled. In mission nothing else
 follows: no code moves, and tracking and retrains go on. A recalibration
-is refused while ``STATUS.TONE_LOST`` is set and accepted once it has
-cleared. The boot it starts then runs the tone checks of the Boot
-section.
+is refused while the tone is lost and accepted once the tone has returned
+and passed the check of RECHECK.
 
 A parity error on a lookup in mission fails its move, which leaves the code
 where it is, and raises ``PARITY`` and the interpolator's ``PARITY_PI``
@@ -1108,8 +1122,9 @@ Resets
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or
        FINE it ends calibration with ``TONE_LOST`` and goes on to START with
-       invalid tables. At any other time it shows in ``STATUS.TONE_LOST``
-       and the sticky bit, and refuses a recalibration.
+       invalid tables. In RECHECK it refuses the recalibration. At any
+       other time it only shows in ``STATUS.TONE_LOST`` and the sticky
+       bit.
 
 The tone is lost while its activity toggle (one edge every 8 tone cycles)
 has not changed for more than ``LOST_LIMIT`` cycles, or while the tone
@@ -1420,26 +1435,28 @@ the write. When the engines see it depends on the field.
    * - ``CTRL.WL_EN``, ``RDEYE_EN``, ``WREYE_EN``, CAL_CFG, BAND_MIN,
        BAND_MAX, RATIO_QMAX, RATIO_LIMIT, START_CODE0 to 3, TRN_CFG,
        TRN_LAT, SWEEP
-     - in the next cycle while ``STATUS.BUSY`` is low. A boot uses the
-       values that these fields held when it started, and a write during a
-       boot takes effect when ``STATUS.BUSY`` falls.
+     - in the next cycle while ``STATUS.BUSY`` is low. While it is high (a
+       boot, RECHECK included) the engines use the values that these fields
+       held when it rose, and a write takes effect when it falls.
    * - TRN_CFG, SWEEP in mission
-     - at the start of the next leveling or eye run, which samples them
+     - as above, and then at the start of the next leveling or eye run,
+       which samples them
    * - TRN_LAT in mission
-     - in the next cycle, also for reads in flight, so it is written only
-       while ``TRACK_EN`` is clear and no retrain runs
+     - as above, and then at once, also for reads in flight, so it is
+       written only while ``TRACK_EN`` is clear and no retrain runs
    * - SETTLE
      - at the next update of each interpolator, which loads it
    * - LOST_LIMIT, IRQ_EN
      - in the next cycle
    * - TBL_SEL
      - at the next ``TBL_ENTRY`` read
-   * - ``TRK_CFG.TRACK_EN``
-     - checked before each window request. Clearing it raises no further
-       request, and a window already requested or open runs to its end.
-   * - ``TRK_CFG.RECOVER_EN``
-     - checked when a lane becomes faulty
-   * - TRK_CFG (other fields), TRK_INTERVAL, ``RETRY_CFG.SPAN``
+   * - ``TRK_CFG.TRACK_EN``, ``TRK_CFG.RECOVER_EN``
+     - in the next cycle, by the rules of the sections Window protocol and
+       Retrain in mission
+   * - TRK_INTERVAL
+     - sampled when tracking becomes enabled and at each rise of
+       ``maint_req``, for the time to the next rise
+   * - TRK_CFG (other fields), ``RETRY_CFG.SPAN``
      - at the next rise of ``maint_req``, at which the tracker samples them
    * - RETRY_CFG (other fields)
      - at the start of the next retry

@@ -14,6 +14,8 @@ rtl/ctrl/pmr_wdog_count.v
 rtl/ctrl/pmr_watchdog.v
 rtl/ctrl/pmr_boot_seq.v
 rtl/ctrl/pmr_recovery.v
+rtl/ctrl/pmr_reg_config.v
+rtl/ctrl/pmr_reg_status.v
 rtl/ctrl/pmr_apb_regs.v
 rtl/train/pmr_train_port.v
 rtl/train/pmr_run_search.v

@@ -117,6 +117,8 @@ void TrainEnv::configure() {
                                PMR_WR_LAT(ctrl.cfg.wr_lat));
   b.apb_write(PMR_SWEEP, PMR_SWEEP_FIRST(cfg.sweep.first) |
                              PMR_SWEEP_COUNT(cfg.sweep.count));
+  // the reference models one run per state; retries have tests of their own
+  b.apb_write(PMR_RETRY_CFG, PMR_RETRY_CFG_RESET & ~PMR_RETRY_MAX_MASK);
   for (int word = 0; word < 4; word++) {
     uint32_t value = 0;
     for (int n = 4 * word; n < 4 * word + 4 && n < PiBank::kPiNum; n++)
@@ -146,7 +148,8 @@ BootFigures TrainEnv::wait_done() {
     uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
     if (state != PMR_BOOT_DONE && state != PMR_BOOT_IDLE) running = true;
     if (on_state && running) on_state(state);
-    if (!cal_seen && state >= PMR_BOOT_START && state != PMR_BOOT_DONE) {
+    if (!cal_seen && state >= PMR_BOOT_START && state != PMR_BOOT_DONE &&
+        state != PMR_BOOT_RECHECK) {
       cal_seen = true;
       figures.cal_tone_cycles = bench.tone_cycles - boot_tone;
     }
@@ -154,7 +157,7 @@ BootFigures TrainEnv::wait_done() {
       wl_seen = true;
       wl_start = bench.clk_cycles;
     }
-    if (wl_seen && !end_seen && state > PMR_BOOT_WREYE) {
+    if (wl_seen && !end_seen && state > PMR_BOOT_WREYE && state != PMR_BOOT_RECHECK) {
       end_seen = true;
       figures.train_cycles = bench.clk_cycles - wl_start;
     }
@@ -662,7 +665,9 @@ PMR_TEST(wl_no_edge) {
     CodeSnapshot wdqs[dram::kLanes], wdq[dram::kLanes];
     uint32_t lane_rd[dram::kLanes], lane_wr[dram::kLanes];
     env.on_state = [&](uint32_t state) {
-      if (taken || state <= PMR_BOOT_WL || state == PMR_BOOT_DONE) return;
+      if (taken || state <= PMR_BOOT_WL || state == PMR_BOOT_DONE ||
+          state == PMR_BOOT_RECHECK)
+        return;
       taken = true;
       state_seen = state;
       for (int l = 0; l < dram::kLanes; l++) {

@@ -193,6 +193,9 @@ module pmr_boot_seq (
   // REGISTERS
   reg [STATUS_STATE_W-1:0] state_q;
   reg [SEQ_W-1:0] seq_q;
+  reg wl_en_q;  // training enables of the boot, taken at its start
+  reg rdeye_en_q;
+  reg wreye_en_q;
   reg [OWN_W-1:0] owner_q;
   reg [TP_SEL_W-1:0] tp_sel_q;
   reg eye_mode_wr_q;
@@ -310,27 +313,27 @@ module pmr_boot_seq (
   always @* begin
     case (state_q)
       BOOT_START: begin
-        if (ctrl_wl_en) begin
+        if (wl_en_q) begin
           next_train = BOOT_WL;
-        end else if (ctrl_rdeye_en) begin
+        end else if (rdeye_en_q) begin
           next_train = BOOT_RDEYE;
-        end else if (ctrl_wreye_en) begin
+        end else if (wreye_en_q) begin
           next_train = BOOT_WREYE;
         end else begin
           next_train = BOOT_FINISH;
         end
       end
       BOOT_WL: begin
-        if (ctrl_rdeye_en) begin
+        if (rdeye_en_q) begin
           next_train = BOOT_RDEYE;
-        end else if (ctrl_wreye_en) begin
+        end else if (wreye_en_q) begin
           next_train = BOOT_WREYE;
         end else begin
           next_train = BOOT_FINISH;
         end
       end
       BOOT_RDEYE: begin
-        if (ctrl_wreye_en) begin
+        if (wreye_en_q) begin
           next_train = BOOT_WREYE;
         end else begin
           next_train = BOOT_FINISH;
@@ -425,33 +428,44 @@ module pmr_boot_seq (
       end else begin
         case (state_q)
           BOOT_IDLE, BOOT_DONE: begin
-            if (ctrl_boot && (state_q == BOOT_DONE) && tm_lost) begin
-              ev_recal_refused_q <= 1'b1;
-            end else if (ctrl_boot) begin
+            if (ctrl_boot && (state_q == BOOT_IDLE)) begin
               state_q        <= BOOT_TONE;
               seq_q          <= SEQ_HAND;
-              init_done_q    <= 1'b0;
               tone_ok_q      <= 1'b0;
               tv_clear_q     <= 1'b1;
               boot_start_q   <= 1'b1;
               attempt_q      <= {RETRY_W{1'b0}};
               failed_lanes_q <= {LANE_NUM{1'b0}};
+            end else if (ctrl_boot && tm_lost) begin
+              ev_recal_refused_q <= 1'b1;
+            end else if (ctrl_boot) begin
+              state_q   <= BOOT_RECHECK;
+              seq_q     <= SEQ_HAND;
+              tone_ok_q <= 1'b0;
+              attempt_q <= {RETRY_W{1'b0}};
             end
           end
 
-          BOOT_TONE: begin
+          BOOT_TONE, BOOT_RECHECK: begin
             if (seq_q == SEQ_HAND) begin
-              if (hand_ok && quiet) begin
-                mission_q     <= 1'b0;
-                owner_q       <= OWN_CAL;
+              if ((state_q == BOOT_RECHECK) ? (~cal_busy & ~abort_q & quiet) : (hand_ok & quiet)) begin
+                if (state_q == BOOT_TONE) begin
+                  owner_q <= OWN_CAL;
+                end
                 short_start_q <= 1'b1;
                 seq_q         <= SEQ_RUN;
               end
+            end else if ((state_q == BOOT_RECHECK) && tm_lost) begin
+              ev_recal_refused_q <= 1'b1;
+              state_q            <= BOOT_DONE;
             end else if (tone_expire) begin
               seq_q <= SEQ_HAND;
               if (retry_left) begin
                 attempt_q  <= attempt_q + 1'b1;
                 ev_retry_q <= 1'b1;
+              end else if (state_q == BOOT_RECHECK) begin
+                ev_recal_refused_q <= 1'b1;
+                state_q            <= BOOT_DONE;
               end else begin
                 ev_fallback_q    <= 1'b1;
                 ev_pi_fallback_q <= ALL_PIS;
@@ -464,13 +478,27 @@ module pmr_boot_seq (
               seq_q           <= SEQ_HAND;
               attempt_q       <= {RETRY_W{1'b0}};
               mask_q          <= ALL_PIS;
-              state_q         <= (tm_band_ok & tm_ratio_ok) ? BOOT_CAL : BOOT_START;
+              if (tm_band_ok && tm_ratio_ok) begin
+                state_q <= BOOT_CAL;
+                if (state_q == BOOT_RECHECK) begin
+                  init_done_q    <= 1'b0;
+                  tv_clear_q     <= 1'b1;
+                  boot_start_q   <= 1'b1;
+                  failed_lanes_q <= {LANE_NUM{1'b0}};
+                end
+              end else if (state_q == BOOT_RECHECK) begin
+                ev_recal_refused_q <= 1'b1;
+                state_q            <= BOOT_DONE;
+              end else begin
+                state_q <= BOOT_START;
+              end
             end
           end
 
           BOOT_CAL: begin
             if (seq_q == SEQ_HAND) begin
               if (sweep_go) begin
+                mission_q     <= 1'b0;
                 owner_q       <= OWN_CAL;
                 sweep_start_q <= 1'b1;
                 log2_q        <= (attempt_q == {RETRY_W{1'b0}}) ? cfg_log2 : wide_log2;
@@ -623,13 +651,34 @@ module pmr_boot_seq (
     end
   end
 
+  // TRAINING ENABLES
+  // A boot keeps the enables it started with, so a CTRL write during the
+  // boot cannot skip a state that is still to come.
+  wire boot_accept;
+
+  assign boot_accept = ctrl_boot & ((state_q == BOOT_IDLE) | ((state_q == BOOT_DONE) & ~tm_lost));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wl_en_q    <= 1'b1;
+      rdeye_en_q <= 1'b1;
+      wreye_en_q <= 1'b1;
+    end else if (boot_accept) begin
+      wl_en_q    <= ctrl_wl_en;
+      rdeye_en_q <= ctrl_rdeye_en;
+      wreye_en_q <= ctrl_wreye_en;
+    end
+  end
+
   // CALIBRATION ABORT
   // The abort is held until the calibration controller has gone idle, and
   // the next attempt waits for the tone monitor to go quiet.
   wire abort_req;
 
-  assign abort_req = lost_abort | ((state_q == BOOT_CAL) & (seq_q == SEQ_RUN) & cal_expire) |
-      ((state_q == BOOT_TONE) & (seq_q == SEQ_RUN) & tone_expire);
+  assign abort_req = lost_abort |
+      ((state_q == BOOT_CAL) & (seq_q == SEQ_RUN) & cal_expire) |
+      (((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN) &
+       (tone_expire | ((state_q == BOOT_RECHECK) & tm_lost)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -785,7 +834,8 @@ module pmr_boot_seq (
   assign bs_wd_run = {
     in_train & (seq_q == SEQ_RUN) & (state_q != BOOT_WL),
     (state_q == BOOT_WL) & (seq_q == SEQ_RUN),
-    ((state_q == BOOT_TONE) & (seq_q == SEQ_RUN)) | ((state_q == BOOT_FINE) & ~long_fin),
+    (((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN)) |
+        ((state_q == BOOT_FINE) & ~long_fin),
     (state_q == BOOT_CAL) & (seq_q == SEQ_RUN)
   };
 

@@ -3,6 +3,7 @@
 module pmr_recovery (
     clk,
     rst_n,
+    ctrl_boot,
     ctrl_retrain,
     ctrl_retrain_lanes,
     cfg_recover_en,
@@ -92,6 +93,7 @@ module pmr_recovery (
   input clk;
   input rst_n;
   // REGISTERS
+  input ctrl_boot;  // pulse
   input ctrl_retrain;  // pulse
   input [LANE_NUM-1:0] ctrl_retrain_lanes;
   input cfg_recover_en;
@@ -421,7 +423,7 @@ module pmr_recovery (
 
   assign auto_queue = (in_mission & cfg_recover_en) ?
       (faulty_q & ~lane_fallback & ~hold_q & ~queued_q & ~trk_fall_q & ~active_lanes) : NO_LANES;
-  assign sw_queue = (in_mission && ctrl_retrain && (sv_state == BOOT_DONE)) ?
+  assign sw_queue = (in_mission && ctrl_retrain && !ctrl_boot && (sv_state == BOOT_DONE)) ?
       (ctrl_retrain_lanes & ~queued_q & ~active_lanes) : NO_LANES;
   assign waiting = queued_q | trk_fall_q;
   assign retrain_ok_now = ev_retrain_ok_q;

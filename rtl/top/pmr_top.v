@@ -117,6 +117,27 @@ module pmr_top (
   wire [LAT_W-1:0] cfg_wr_lat;
   wire [CODE_W-1:0] cfg_sweep_first;
   wire [7:0] cfg_sweep_count;
+  wire ctrl_retrain;
+  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
+  wire cfg_recover_en;
+  wire [RETRY_MAX_W-1:0] cfg_retry_max;
+  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
+  wire [LANE_NUM-1:0] lane_fallback;
+
+  // REGISTER FIELDS OF THE TRACKER AND THE ENGINES
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_track_en;
+  wire [TRK_FIELD_W-1:0] cfg_span;
+  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
+  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
+  wire [TRK_HYST_W-1:0] cfg_hyst;
+  wire [TRK_FIELD_W-1:0] cfg_acc;
+  wire [TRK_INTERVAL_W-1:0] cfg_interval;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
+  wire [PI_NUM-1:0] pi_fallback;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BOOT SEQUENCER
   wire [STATUS_STATE_W-1:0] sv_state;
@@ -351,20 +372,6 @@ module pmr_top (
   // retried, so that the boot behaves as the tests of a single attempt
   // expect.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire ctrl_retrain = 1'b0;
-  wire [LANE_NUM-1:0] ctrl_retrain_lanes = {LANE_NUM{1'b0}};
-  wire cfg_recover_en = 1'b1;
-  wire [RETRY_W-1:0] cfg_retry_max = {RETRY_W{1'b0}};
-  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog = {
-    WDOG_STEP_RST,
-    WDOG_PORT_RST,
-    WDOG_WIN_RST,
-    WDOG_EYE_RST,
-    WDOG_WL_RST,
-    WDOG_TONE_RST,
-    WDOG_CAL_RST
-  };
-  wire [LANE_NUM-1:0] lane_fallback = {LANE_NUM{1'b0}};
   wire win_open = 1'b0;
   wire win_drop = 1'b0;
   wire win_slot_go = 1'b0;
@@ -783,6 +790,7 @@ module pmr_top (
   pmr_recovery u_recovery (
       .clk                (clk),
       .rst_n              (rst_ctl_n),
+      .ctrl_boot          (ctrl_boot),
       .ctrl_retrain       (ctrl_retrain),
       .ctrl_retrain_lanes (ctrl_retrain_lanes),
       .cfg_recover_en     (cfg_recover_en),
@@ -885,84 +893,122 @@ module pmr_top (
 
   // REGISTERS
   pmr_apb_regs u_apb_regs (
-      .clk            (clk),
-      .rst_n          (rst_ctl_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .ctrl_boot      (ctrl_boot),
-      .ctrl_wl_en     (ctrl_wl_en),
-      .ctrl_rdeye_en  (ctrl_rdeye_en),
-      .ctrl_wreye_en  (ctrl_wreye_en),
-      .cfg_settle     (cfg_settle),
-      .cfg_log2       (cfg_log2),
-      .cfg_mono_tol   (cfg_mono_tol),
-      .cfg_band_min   (cfg_band_min),
-      .cfg_band_max   (cfg_band_max),
-      .cfg_qmax       (cfg_qmax),
-      .cfg_qmax_short (cfg_qmax_short),
-      .cfg_limit      (cfg_limit),
-      .cfg_lost_limit (cfg_lost_limit),
-      .cfg_start_code (cfg_start_code),
-      .cfg_wl_votes   (cfg_wl_votes),
-      .cfg_wl_confirm (cfg_wl_confirm),
-      .cfg_reads      (cfg_reads),
-      .cfg_lat_min    (cfg_lat_min),
-      .cfg_lat_max    (cfg_lat_max),
-      .cfg_wr_lat     (cfg_wr_lat),
-      .cfg_sweep_first(cfg_sweep_first),
-      .cfg_sweep_count(cfg_sweep_count),
-      .sv_state       (sv_state),
-      .sv_busy        (sv_busy),
-      .sv_tone_ok     (sv_tone_ok),
-      .init_done      (init_done),
-      .tm_lost        (tm_lost),
-      .tm_short_count (tm_short_count),
-      .tm_long_count  (tm_long_count),
-      .tv_valid       (tv_valid),
-      .lb_fail_mono   (fail_mono),
-      .lb_fail_gap    (fail_gap),
-      .lb_fail_span   (fail_span),
-      .st_raw         (st_raw),
-      .st_index       (st_index),
-      .st_residue     (st_residue),
-      .st_busy        (st_busy),
-      .st_settled     (st_settled),
-      .st_work_index  (st_work_index),
-      .st_good_index  (st_good_index),
-      .wl_edge        (wl_edge),
-      .wl_ok          (wl_ok),
-      .rd_left        (rd_left),
-      .rd_right       (rd_right),
-      .rd_center      (rd_center),
-      .rd_ok          (rd_ok),
-      .wr_left        (wr_left),
-      .wr_right       (wr_right),
-      .wr_center      (wr_center),
-      .wr_ok          (wr_ok),
-      .tp_res_valid   (tp_res_valid),
-      .tp_res_bits    (tp_res_bits),
-      .ev_boot_done   (ev_boot_done),
-      .ev_tone_band   (ev_tone_band),
-      .ev_tone_ratio  (ev_tone_ratio),
-      .ev_tone_lost   (ev_tone_lost),
-      .ev_table_fail  (ev_table_fail),
-      .ev_parity      (mv_err),
-      .ev_proto       (tp_proto),
-      .ev_wl_fail     (ev_wl_fail),
-      .ev_eye_fail    (ev_eye_fail),
-      .dbg_req        (dbg_req),
-      .dbg_pi         (dbg_pi),
-      .dbg_index      (dbg_index),
-      .dbg_ack        (dbg_ack),
-      .dbg_entry      (dbg_entry),
-      .dbg_perr       (dbg_perr)
+      .clk               (clk),
+      .rst_n             (rst_ctl_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .ctrl_boot         (ctrl_boot),
+      .ctrl_wl_en        (ctrl_wl_en),
+      .ctrl_rdeye_en     (ctrl_rdeye_en),
+      .ctrl_wreye_en     (ctrl_wreye_en),
+      .cfg_settle        (cfg_settle),
+      .cfg_log2          (cfg_log2),
+      .cfg_mono_tol      (cfg_mono_tol),
+      .cfg_band_min      (cfg_band_min),
+      .cfg_band_max      (cfg_band_max),
+      .cfg_qmax          (cfg_qmax),
+      .cfg_qmax_short    (cfg_qmax_short),
+      .cfg_limit         (cfg_limit),
+      .cfg_lost_limit    (cfg_lost_limit),
+      .cfg_start_code    (cfg_start_code),
+      .cfg_wl_votes      (cfg_wl_votes),
+      .cfg_wl_confirm    (cfg_wl_confirm),
+      .cfg_reads         (cfg_reads),
+      .cfg_lat_min       (cfg_lat_min),
+      .cfg_lat_max       (cfg_lat_max),
+      .cfg_wr_lat        (cfg_wr_lat),
+      .cfg_sweep_first   (cfg_sweep_first),
+      .cfg_sweep_count   (cfg_sweep_count),
+      .sv_state          (sv_state),
+      .sv_busy           (sv_busy),
+      .sv_tone_ok        (sv_tone_ok),
+      .init_done         (init_done),
+      .tm_lost           (tm_lost),
+      .tm_short_count    (tm_short_count),
+      .tm_long_count     (tm_long_count),
+      .tv_valid          (tv_valid),
+      .lb_fail_mono      (fail_mono),
+      .lb_fail_gap       (fail_gap),
+      .lb_fail_span      (fail_span),
+      .st_raw            (st_raw),
+      .st_index          (st_index),
+      .st_residue        (st_residue),
+      .st_busy           (st_busy),
+      .st_settled        (st_settled),
+      .st_work_index     (st_work_index),
+      .st_good_index     (st_good_index),
+      .wl_edge           (wl_edge),
+      .wl_ok             (wl_ok),
+      .rd_left           (rd_left),
+      .rd_right          (rd_right),
+      .rd_center         (rd_center),
+      .rd_ok             (rd_ok),
+      .wr_left           (wr_left),
+      .wr_right          (wr_right),
+      .wr_center         (wr_center),
+      .wr_ok             (wr_ok),
+      .tp_res_valid      (tp_res_valid),
+      .tp_res_bits       (tp_res_bits),
+      .ev_boot_done      (ev_boot_done),
+      .ev_tone_band      (ev_tone_band),
+      .ev_tone_ratio     (ev_tone_ratio),
+      .ev_tone_lost      (ev_tone_lost),
+      .ev_table_fail     (ev_table_fail),
+      .ev_parity         (mv_err),
+      .ev_proto          (tp_proto),
+      .ev_wl_fail        (ev_wl_fail),
+      .ev_eye_fail       (ev_eye_fail),
+      .dbg_req           (dbg_req),
+      .dbg_pi            (dbg_pi),
+      .dbg_index         (dbg_index),
+      .dbg_ack           (dbg_ack),
+      .dbg_entry         (dbg_entry),
+      .dbg_perr          (dbg_perr),
+      // NEW REGISTER PORTS
+      .ctrl_retrain      (ctrl_retrain),
+      .ctrl_retrain_lanes(ctrl_retrain_lanes),
+      .cfg_track_en      (cfg_track_en),
+      .cfg_recover_en    (cfg_recover_en),
+      .cfg_span          (cfg_span),
+      .cfg_trk_reads     (cfg_trk_reads),
+      .cfg_edge_set      (cfg_edge_set),
+      .cfg_hyst          (cfg_hyst),
+      .cfg_acc           (cfg_acc),
+      .cfg_interval      (cfg_interval),
+      .cfg_retry_max     (cfg_retry_max),
+      .cfg_retry_votes   (cfg_retry_votes),
+      .cfg_retry_reads   (cfg_retry_reads),
+      .cfg_retry_span    (cfg_retry_span),
+      .cfg_wdog          (cfg_wdog),
+      .lane_fallback     (lane_fallback),
+      .pi_fallback       (pi_fallback),
+      .lane_tracked      (lane_tracked),
+      .lane_faulty       (lane_faulty),
+      .lane_retraining   (lane_retraining),
+      .lane_center_fail  (lane_center_fail),
+      .recov_state       (recov_state),
+      .recov_lane        (recov_lane),
+      .recov_attempt     (recov_attempt),
+      .recov_detect      (recov_detect),
+      .trk_windows       ({TRK_STATUS_WINDOWS_W{1'b0}}),
+      .trk_win_len_max   ({TRK_STATUS_LEN_W{1'b0}}),
+      .trk_edge          ({(LANE_NUM * TRK_EDGE_NUM * TRK_EDGE_EST_W) {1'b0}}),
+      .ev_wdog           (ev_wdog),
+      .ev_retry          (ev_retry),
+      .ev_fallback       (ev_fallback),
+      .ev_lane_fault     (ev_lane_fault),
+      .ev_win_drop       (win_drop),
+      .ev_retrain_ok     (ev_retrain_ok),
+      .ev_recal_refused  (ev_recal_refused),
+      .ev_lane_fallback  (ev_lane_fallback),
+      .ev_pi_fallback    (ev_pi_fallback)
   );
 
 endmodule

@@ -141,6 +141,7 @@ class Bench {
   }
 
   void drive_idle() {
+    dut->ctrl_boot = 0;
     dut->ctrl_retrain = 0;
     dut->ctrl_retrain_lanes = 0;
     dut->sv_state = kStateDone;
