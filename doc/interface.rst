@@ -932,15 +932,18 @@ being retrained or fallen back. ``LANE_STATE.CENTER_FAIL`` shows the last
 report. A lane whose center check fails in two reports in a row becomes
 faulty: ``LANE_STATE.FAULTY`` is set and ``LANE_FAULT`` is raised. A
 restore window does not break a row. The rule applies to every lane that is
-neither faulty nor queued for a retrain nor being retrained. A lane stays
-faulty until a retrain of it passes or a new boot starts.
+neither faulty nor queued for a retrain nor being retrained, but every
+report counts for the row whatever the lane was doing. A lane whose last
+report during its retrain failed therefore becomes faulty at once when the
+first report after the retrain fails too. A lane stays faulty until a
+retrain of it passes or a new boot starts.
 
 A fault that fails the center check is therefore flagged in the second
 window with a center check after the fault appears, which covers a stuck
 sampler bit and a vanished eye. ``RECOV_STATUS.DETECT`` counts the windows
-opened after the window of the first failed check, up to and including the
-window of ``LANE_FAULT``. It is 1 when no restore window comes between, and
-saturates at 255.
+opened after the window of the first failed check of the row, up to and
+including the window of ``LANE_FAULT``. It is 1 for a lane that was watched
+through the row with no restore window between, and saturates at 255.
 
 Retrain in mission
 ~~~~~~~~~~~~~~~~~~

@@ -208,7 +208,7 @@ module pmr_recovery (
   reg [LANE_NUM-1:0] failed_q;  // fallen back, not tracked
   reg [LANE_NUM-1:0] hold_q;  // fell back, LANE_FALLBACK not seen yet
   reg [LANE_NUM-1:0] center_fail_q;
-  reg [LANE_NUM-1:0] streak_q;  // last center check failed while watched
+  reg [LANE_NUM-1:0] streak_q;  // last center check failed
   reg [LANE_NUM*DETECT_W-1:0] gap_q;  // windows since the first failed check
   reg [DETECT_W-1:0] detect_q;
   reg [LANE_NUM*RETRY_W-1:0] trk_count_q;  // tracking attempt per lane
@@ -291,8 +291,9 @@ module pmr_recovery (
       (|(wd_step_expire & trk_pis)));
 
   // FAULT DETECTION
-  // A lane is watched while it is neither faulty nor waiting for or in a
-  // retrain. Two failed reports in a row make it faulty; a restore window
+  // Every report counts for the row of its lane, whatever the lane is doing.
+  // A lane that is watched, neither faulty nor waiting for or in a retrain,
+  // becomes faulty on the second failed report of a row. A restore window
   // reports nothing and so does not break a row.
   wire [LANE_NUM-1:0] watched;
   wire [LANE_NUM-1:0] center_fail;
@@ -333,13 +334,11 @@ module pmr_recovery (
       detect_q        <= new_detect;
       if (in_mission && trk_center_valid) begin
         center_fail_q <= center_fail;
-        streak_q      <= watched & center_fail & ~streak_q;
-      end else begin
-        streak_q <= streak_q & watched;
+        streak_q      <= center_fail;
       end
 
       for (lane = 0; lane < LANE_NUM; lane = lane + 1) begin
-        if (in_mission && trk_center_valid && watched[lane] && center_fail[lane] && !streak_q[lane]) begin
+        if (in_mission && trk_center_valid && center_fail[lane] && !streak_q[lane]) begin
           gap_q[lane*DETECT_W+:DETECT_W] <= {DETECT_W{1'b0}};
         end else if (win_rise && streak_q[lane] &&
                      (gap_q[lane*DETECT_W+:DETECT_W] != DETECT_MAX)) begin
