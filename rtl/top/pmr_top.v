@@ -37,6 +37,8 @@ module pmr_top (
   `include "pmr_reg_defs.vh"
   `include "pmr_recov_defs.vh"
 
+  localparam PI_SLOTS = 1 << PI_W;
+
   input clk;
   input rst_n;
   input por_n;
@@ -267,6 +269,7 @@ module pmr_top (
   wire [PI_NUM-1:0] lb_fail_span;
   wire tw_valid;
   wire tw_ready;
+  wire [PI_SLOTS-1:0] tw_mask_all;
   wire tw_write;
   wire table_tw_valid;
   wire lb_tw_ready;
@@ -486,8 +489,10 @@ module pmr_top (
   );
 
   // Only the tables of the interpolators being calibrated are written. The
-  // writes of the others are taken and dropped.
-  assign tw_write = tw_mask[tw_pi];
+  // writes of the others are taken and dropped. The mask is padded to every
+  // value of tw_pi, so that the select is defined past interpolator 12.
+  assign tw_mask_all = {{(PI_SLOTS - PI_NUM) {1'b0}}, tw_mask};
+  assign tw_write = tw_mask_all[tw_pi];
   assign table_tw_valid = tw_valid & tw_write;
   assign lb_tw_ready = tw_ready | ~tw_write;
 
