@@ -18,9 +18,9 @@ in parallel. The RTL is Verilog-2005.
                                         +------+------+   | pmr_table     |
                                                | verdicts | SRAM, parity, |
   APB  +--------------+   +----------------+   |          | valid flags   |
- <---->| pmr_apb_regs |<->| pmr_supervisor |<--+          +------^--------+
-  irq  +--------------+   | boot order,    |                     | lookups
-                          | ownership      |   +-----------------+------+
+ <---->| pmr_apb_regs |<->| pmr_boot_seq,  |<--+          +------^--------+
+  irq  +--------------+   | pmr_recovery,  |                     | lookups
+                          | pmr_watchdog   |   +-----------------+------+
                           +---+--------+---+   | pmr_stepper x13        |
                               |        |       | gray walk, settle,     |
  trn_req/cmd/gnt  +-----------v--+  +--v----+  | working and last-good  |
@@ -53,12 +53,19 @@ in parallel. The RTL is Verilog-2005.
 - Write leveling with majority votes and a circular edge search confirmed by
   a run of ones; read and write eye training with the eye center computed in
   measured phase from the table residues; both work across the code wrap.
-- Boot sequencer, APB register file with sticky status and one interrupt, C
-  register header in `sw/pmr_regs.h`.
+- Boot sequencer with a watchdog on every step, retries widened each time
+  (twice the samples, full-circle sweeps, more votes and reads) and
+  fallback to last-good codes; the tables that passed are kept when the
+  others are calibrated again.
+- Error supervisor for mission: center-check fault detection within two
+  windows, lane retrain in window-sized slices while the other lanes keep
+  tracking, tracking retries and fallback, recalibration refused while the
+  tone is lost.
+- APB register file with sticky status and one interrupt, C register header
+  in `sw/pmr_regs.h`.
 
-Drift tracking in maintenance windows, watchdogs, retries, fallback to
-last-good codes and fault detection in mission are not built yet (see the
-known issues).
+Drift tracking in maintenance windows is not built yet, so the mission side
+of the error supervisor has no windows to work in (see the known issues).
 
 ## Documents
 
@@ -115,10 +122,17 @@ The tools behind each target are listed in `tools/README.rst`.
   point to the nearest raw phase, within 0.09 step, and most misses are
   models whose floor is above 0.5 step or whose table repeats a code. A
   7-bit raw code cannot do better on these models.
-- Drift tracking, the maintenance-window protocol, watchdogs, retries,
-  fallback to last-good codes and fault detection are not built.
-  `maint_req` stays low, and the drift and fault recovery targets are not
-  measured.
+- Drift tracking and the maintenance-window protocol are not built.
+  `maint_req` stays low, so fault detection and retrains in mission are
+  checked only in the error supervisor's unit testbench, and the drift and
+  fault recovery targets are not measured at the top level.
+- The engines do not take the lane sets, widening, aborts and slices of
+  the error supervisor yet, and the steppers have no move abort, so every
+  retry of leveling or an eye runs on all lanes with the first settings,
+  and a stepper watchdog expiry does not stop its walk.
+- A widened calibration retry doubles the sample count only up to 16,384
+  (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
+  14. At the reset value a retry therefore uses the same sample count.
 - At reset settings the ratio check rejects 23.8 % of tones across 70 to
   84 MHz (`tone_sweep`), because the limit at high orders is widened by the
   count uncertainty. A rejected tone leaves the tables invalid, so that boot runs
