@@ -249,28 +249,234 @@ index and residue). A lookup that returns a parity error pulses ``mv_err``
 instead of walking, and the code stays. Every other move ends with
 ``mv_done`` when the walk is over and the settle time of its last update has
 expired, which is also when ``st_settled`` rises. A move to the current code
-ends at once.
+ends at once. ``save_work`` copies the current raw code, index and residue
+into the working code. ``save_good`` copies the working code, as updated by
+a ``save_work`` in the same cycle, into the last-good code. Both start at
+raw code 0, index 0, residue 0.
 
-The walk goes the shorter way. For each step the stepper sets ``step_dir``,
-pulses ``step_req``, waits until ``out_code`` has changed and
-``out_pending`` is low (the strobe has gone out), and then counts
-``cfg_settle`` cycles. ``save_work`` copies the current raw code, index and
-residue into the working code. ``save_good`` copies the working code, as
-updated by a ``save_work`` in the same cycle, into the last-good code. Both
-start at raw code 0, index 0, residue 0.
+A move takes ``cfg_settle`` when it is accepted and keeps it to its end,
+because each step is launched before the strobe of the step ahead of it.
+While the stepper is idle, ``st_settled`` uses the current ``cfg_settle``.
 
-The output stage takes the synchronized step request, sets its code to the
-next gray code in ``step_dir`` and sets pending. While pending and with the
-window open in that cycle it raises ``pi_update`` for one cycle and clears
-pending at the same edge. Three cycles pass from ``step_req`` to the code
-change and at least one more to the strobe. With the window open, one step
-of a walk takes ``cfg_settle`` + 6 cycles from strobe to strobe.
+Walk
+~~~~
 
-After ``rst_n`` the stepper leaves the output stage alone for three cycles,
-because a step request cut by the reset can still change the code. It then
-takes the stage's code as its raw code and index, with residue 0, and
-starts its first update only once no strobe is pending and a full settle
-time has passed.
+The walk goes the shorter way. For each step the stepper sets ``step_dir``
+and pulses ``step_req``. The output stage takes the request through its
+two-flop synchronizer, sets its code to the next gray code in ``step_dir``
+and sets pending at the same edge. While pending, and with the window open
+in that cycle, it raises ``pi_update`` for one cycle and clears pending at
+the same edge. The stepper reads the stage's code and pending flag back.
+
+A step launched in cycle L (the cycle in which the stepper decides it)
+shows as follows, with the window open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stepper
+     - output stage
+   * - L+1
+     - ``step_req`` high
+     -
+   * - L+2
+     -
+     - request in the first synchronizer flop
+   * - L+3
+     -
+     - request in the second flop, taken or dropped at the end of the cycle
+   * - L+4
+     - sees the new code and pending
+     - new code, pending
+   * - L+5
+     - sees pending fall
+     - ``pi_update`` high
+
+A code change in cycle c after a strobe in cycle s needs c >= s + SETTLE + 1
+(SETTLE full cycles between them) and c >= s + 2, because the code must not
+change as the strobe falls. A walk can therefore advance one code every
+P = max(SETTLE, 1) + 2 cycles. The stepper keeps this pace by launching
+the next step before the strobe of the current one, under three rules. Let
+c be the cycle in which the current step's code change shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - launch in cycle
+     - condition
+     - next change
+   * - quiet
+     - s + SETTLE - 3 or later, after the strobe s; s itself when SETTLE
+       <= 3
+     - no request in flight, no strobe pending
+     - s + SETTLE + 1 or later
+   * - in sync
+     - c - 1
+     - SETTLE <= 1, the current step in the second flop, no strobe
+       pending, two or more codes to go
+     - c + 3
+   * - at landing
+     - c
+     - SETTLE = 2, the code change seen in this cycle
+     - c + 4
+
+The quiet rule also starts every walk. Requests are at least three cycles
+apart, so at most one is in flight when another is launched.
+
+The output stage drops a request that reaches its second flop while a
+strobe is pending, in the cycle of a strobe, or in the cycle after a strobe
+that the window held back. The stepper sees the drop as a landing cycle with
+no code change and walks on from the stage's code, so a dropped request
+costs time but never a code.
+
+Timing argument
+~~~~~~~~~~~~~~~
+
+*One bit per change.* The stage computes the next code from its own code
+register, one step up or down, in gray code. ``step_dir`` changes only at a
+launch with nothing in flight. An in-sync or at-landing launch writes the
+same direction again, because the target is the same and the raw code has
+moved towards it. Every request therefore lands with the direction it was
+launched with.
+
+*One strobe per change.* The code change and pending are set at one edge
+by the one synchronized request. Pending is cleared only by the strobe, and
+the stage takes no request while pending or while the strobe is high, so a
+second change can never come before the strobe of the first.
+
+*Settle after a strobe.* A quiet launch is made after the strobe has been
+seen, so its change is at s + SETTLE + 1 or later. The other two rules
+launch before the strobe of the current step. If that strobe comes on time
+(s = c + 1), the in-sync step changes the code at c + 3 = s + 2 and the
+at-landing step at c + 4 = s + 3, which meets SETTLE 1 and 2. If the window
+holds the strobe back (s >= c + 2), the early request is dropped. If the
+current step is itself dropped, the early one lands alone, later than the
+rule needs.
+
+* An in-sync request reaches the second flop in c + 2. The strobe is
+  pending then if s > c + 2 and is high if s = c + 2.
+* An at-landing request reaches the second flop in c + 3. The strobe is
+  pending then if s > c + 3, is high if s = c + 3, and went out held in the
+  cycle before if s = c + 2.
+
+Whatever the stepper sends, the drops alone keep at least one cycle
+between a strobe and the next code change, and two after a held strobe.
+
+*Strobe only in a window.* The stage raises ``pi_update`` only if it saw
+the window open in the cycle before, as the interface note defines it.
+Nothing in the stepper can raise it.
+
+*Window closed with steps in flight.* When ``maint_ack`` falls, the step
+that lands keeps its strobe pending and the code stays. At most one further
+request is on its way (in sync or at landing), and the stage drops it. The
+stepper launches nothing while a strobe is pending: the quiet and in-sync
+rules need pending low and the at-landing rule needs a code change. When
+the window reopens the strobe goes out first, and the next step is a quiet
+launch counted from that strobe. So a closed window costs one dropped
+request per held strobe and never an extra code change.
+
+*rst_n at any offset.* The stage is reset by ``por_n`` only, so ``rst_n``
+leaves its code, pending flag, strobe and drop flags alone.
+
+* A request already in the synchronizer lands with the timing it was
+  launched with. With SETTLE <= 1 two requests can be on their way, one in
+  the second flop and one just launched, spaced as the rules above.
+* A ``step_req`` pulse cut by ``rst_n`` reaches the first flop only, which
+  resolves to a step or to none. The code and pending both follow the
+  second flop, so the stage takes a whole step or nothing, and a cut
+  request lands no later than the third cycle after the one in which
+  ``rst_n`` asserted.
+* ``step_dir`` has no reset. Its input changes only at a launch with
+  nothing in flight, so a reset at that edge can disturb only the request
+  launched there, which the stage uses two cycles later, after the flop
+  has settled to either direction. Either is a one-bit change to a
+  neighbouring code with its own strobe.
+* After ``rst_n`` the stepper counts three cycles from its reset release
+  before it raises ``mv_ready`` and treats the stage's code as final. Its
+  reset comes through ``pmr_reset_sync``, which holds it for two edges
+  after ``rst_n`` is released, so the count ends at least two cycles after
+  the last cycle in which a cut request can land. Until then the index
+  follows the raw code, with residue 0. The settle time restarts in the
+  first cycle after that with no strobe pending, and ``st_settled`` and the
+  first launch wait for it.
+
+After any ``rst_n`` the code bus therefore holds a code the interpolator
+has taken, or a neighbouring code with its one strobe still to come, which
+goes out once the window is open.
+
+Walk rate
+~~~~~~~~~
+
+With the window open, a walk advances one code every SETTLE + 2 cycles, or
+every 3 cycles at SETTLE 0 (6 cycles at the reset value of 4). A walk of n
+codes that starts settled takes n times that period plus 6 cycles from the
+acceptance of the move to ``mv_done`` (plus 5 at SETTLE 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - SETTLE
+     - cycles per code
+     - 64 codes, acceptance to ``mv_done``
+   * - 0
+     - 3
+     - 197
+   * - 1
+     - 3
+     - 198
+   * - 2
+     - 4
+     - 262
+   * - 4
+     - 6
+     - 390
+   * - 8
+     - 10
+     - 646
+
+At SETTLE 0 the walk rate is 3 cycles and not 2, because the interface note
+keeps the code constant until the strobe has fallen.
+
+Abort
+~~~~~
+
+``mv_abort`` is a one-cycle pulse from the owner of the move port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``mv_abort``
+     - in
+     - pulse, ends the move in progress with neither ``mv_done`` nor
+       ``mv_err``
+
+A stepper that is idle ignores it, including in the cycle in which it
+accepts a move. A stepper that is busy (``st_busy``) takes it in any cycle,
+also in the cycle in which its walk would end or its lookup is
+acknowledged. From that cycle on it launches no step. A lookup in progress
+keeps ``lk_req`` up until its acknowledge, whose result is dropped. The
+stepper goes idle in the cycle after the first cycle in which all of these
+hold.
+
+* No lookup is outstanding.
+* No request is in flight, that is the last request launched has reached
+  the cycle in which its code change shows or its drop is seen.
+* The stepper is settled (no strobe pending and SETTLE cycles passed after
+  the last strobe), or a strobe has been pending for two cycles in a row,
+  which means the window is holding it.
+
+While the abort runs, the index follows the raw code with residue 0, so the
+stepper ends with index equal to the raw code and residue 0, as after a
+reset. If it ends with a strobe pending it is idle with ``mv_ready`` high
+and ``st_settled`` low. The strobe goes out when the window opens, and a
+move accepted in the meantime makes its first step only after that strobe
+and its settle time, from the code the stage holds. This lets a watchdog
+end a walk whose window never opens.
 
 Training path
 -------------
@@ -287,11 +493,93 @@ pattern write counts as in flight for ``WR_LAT`` cycles after it is taken.
 write burst is still to leave. ``tp_abort`` stops the port from taking new
 commands while reads drain.
 
-The engines run the four lanes in parallel. At a point they move the
+The engines run the lanes of a run in parallel. At a point they move the
 interpolators of every lane in training, wait until all of them are
 settled, send the point's commands, and end the point only when
 ``tp_idle`` is high. The supervisor gives every stepper to one owner at a
 time and the command port to one engine at a time, in boot order.
+
+Run sequence
+~~~~~~~~~~~~
+
+Both engines are built on ``pmr_sweep_seq``, which holds the point
+sequence, and ``pmr_lane_moves``, which issues and tracks the moves. A run
+goes through these steps:
+
+#. MPR_EXIT and WL_EXIT, then the opening command when the sweep is
+   bracketed (WL_ENTER, or MPR_ENTER for the read eye).
+#. A wait for ``tp_idle``, so that no strobe meets the opening command.
+#. Per point: the moves, the settle wait, the commands and the drain. Only
+   results that arrive while the commands of a point are out or draining are
+   counted, because the port's result pulses reach every engine.
+#. The closing command, the run search over the recorded points and, in
+   the eye trainer, the eight residue lookups and the center sum.
+#. The final moves, then the results of the lanes in the run and the done
+   pulse.
+
+The lane set, the widening and the slice length are taken at
+``wl_start`` or ``eye_start``. A widened run takes 128 points from
+``SWEEP_FIRST`` and the retry vote or read count (``cfg_retry_votes``,
+``cfg_retry_reads``). The interpolator masks of a lane set come from the
+lane-major numbering by the constant function ``lane_pi_mask``.
+
+Abort
+~~~~~
+
+``wl_abort`` and ``eye_abort`` are taken in every state but idle. In the
+abort cycle the engine clears its move requests, and a command it offers is
+withdrawn in the next cycle with ``tp_abort`` high. A move that a stepper
+takes in the abort cycle is still counted, so the move abort pulse
+(``wl_mv_abort``, ``eye_mv_abort``) goes out one cycle later, to every
+interpolator whose move has been taken and has not ended. From then on a
+move counts as ended at ``mv_done``, ``mv_err`` or ``mv_ready``, because an
+aborted stepper returns to idle without either pulse and may still have a
+strobe pending. A residue lookup already requested is held until its
+acknowledge. The run ends with the done pulse once ``tp_idle`` is high and
+no move is pending. An abort in the cycle that the final moves end takes
+precedence, so the run still ends without results.
+
+Pause and resume
+~~~~~~~~~~~~~~~~
+
+``eye_slice`` counts the points of a slice. When the drain of the last
+point of a slice ends and points remain, the sweep position advances as
+usual, the read eye sends MPR_EXIT, and once the port is idle the swept
+interpolators of the run get raw moves to their last-good codes (``MV_GOOD``).
+``eye_pause`` is pulsed when they have settled. ``eye_resume`` reloads the
+slice length and goes back to the two exit commands, so that every slice
+opens as a run does, and from there to the moves of the next point. The
+per-lane point records of ``pmr_run_search`` are written once per sweep
+position and kept across a pause, so the search at the end sees the whole
+sweep.
+
+The write eye moves write DQ only, at the points, at a pause and at the
+end. Read DQS therefore stays on its last-good code, which the supervisor
+sets to the new read center when the read eye of the retrain passes, and
+nothing is moved back with ``MV_WORK`` at a pause.
+
+Checks
+~~~~~~
+
+The bound engine checker watches both engines:
+
+* the first two commands of a run and of every slice are MPR_EXIT and
+  WL_EXIT, and no move is requested before both are taken;
+* WL_PULSE is sent only in leveling mode and MPR_READ only in MPR mode;
+* no move request or move abort reaches an interpolator outside the lanes
+  of the run;
+* after an abort no command or move is requested, and the done pulse comes
+  with the port idle, every moved stepper idle, no failure pulse and the
+  results unchanged;
+* at a pause the port is idle, MPR mode has been left, and every
+  interpolator moved in the run took a last-good move last and is settled,
+  and nothing is requested until the resume.
+
+The top-level tests reach only boot runs. The engine unit testbench
+(``dv/unit/engines``) runs both engines on the real command port with
+models of the steppers, the table port and the DRAM, and checks lane sets,
+widened runs, slices and an abort at every cycle offset of a short run
+against its own model of the command streams and decision rules.
 
 Supervisor
 ----------
@@ -459,6 +747,11 @@ three owners (``tp_sel``: leveling, eye trainer, tracker). Within a window
 the tracker owns the port first. When its own work is done and its lanes
 are back on their working codes, it gives the rest of the window to the
 error supervisor as a slot, and closes the window once the slot is done.
+The tracker keeps its interpolators and the port while ``maint_req`` is
+high, also after ``init_done`` falls, so that its abort path can return
+them. Until the error supervisor drives ``own_sel`` and ``tp_sel``,
+``pmr_top`` gives every stepper and the port to the tracker while
+``init_done`` or ``maint_req`` is high.
 
 The signals between these units are fixed below. Pulses are one cycle
 wide. Lane vectors carry lane L in bit L.
@@ -633,13 +926,268 @@ wide. Lane vectors carry lane L in bit L.
      - units
      - registers
      - pulses that set the sticky bits of the interface note, one per bit
+   * - ``tp_withdraw``
+     - tracker
+     - command port
+     - level, ``maint_ack`` fell early; a command still waiting for its
+       grant is dropped and no new one is taken
+   * - ``tp_res_match``
+     - command port
+     - tracker
+     - with ``tp_res_valid``, per lane, DQ bits of the burst equal to the
+       expected pattern (0 to 64); 0 for an expired read or a leveling
+       pulse
+   * - ``tp_mpr_open``, ``tp_wl_open``
+     - command port
+     - tracker
+     - level, an MPR_ENTER (WL_ENTER) was taken with no exit taken after it
+   * - ``trk_parity_pi``
+     - tracker
+     - registers
+     - pulse per interpolator, a parity error on a tracker lookup; ORed
+       with ``mv_err`` into ``PARITY`` and ``PARITY_PI``
 
 Drift tracking
 --------------
 
-Drift tracking is not built in this release and ``maint_req`` stays low.
-The rules below bind the tracker when it is built, because they came out of
-the review of the plan.
+The tracker keeps the read DQS and write DQ of every tracked lane on the
+center of its eye while the eyes drift. What it does in a window, and every
+rule that decides a move, is in the interface note, section Mission. This
+section covers how the units do it and what it costs.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``pmr_drift_tracker``
+     - unit top, settings as they act, wiring
+   * - ``pmr_window_ctrl``
+     - interval count, ``maint_req``, early drop and restore request,
+       withdrawal, window count and longest window
+   * - ``pmr_track_seq``
+     - steps of tracking, restore and abort windows, commands, move
+       batches, saves, center verdicts
+   * - ``pmr_track_fetch``
+     - table lookups of the next window's plan on its own requester
+       (``LK_TRACK``)
+   * - ``pmr_track_lane`` (x4)
+     - edge estimates, probe points, window estimate, history and
+       accumulation, move decision, ``TRK_EDGE`` fields
+   * - ``pmr_track_moves``
+     - move requests to the 13 steppers, per-owner ``mv_abort``
+   * - ``pmr_track_ram`` (x4)
+     - 32 x 16 history register file of one lane (4 edges x 8 slots)
+   * - ``pmr_match_count`` (x4)
+     - matching bits of a burst in the command port, an adder tree
+
+Between windows
+~~~~~~~~~~~~~~~
+
+Once a window has ended, the lanes first fold its window estimates into
+their histories and update their estimates. This is serial per lane, one
+history slot per cycle, with one multiply by the reciprocal of the slot
+count, about 50 cycles for the four edges. The sequencer then arms or
+disarms lanes, latches the plan (rotation, probe bases, spans, working
+indices) and starts the fetch.
+
+The fetch looks up, lane by lane, the working entry of each tracked
+interpolator, waits one cycle for the lanes to compute their centers and
+directions, then looks up the four neighbours in that direction and every
+probe point. The count of lookups is fixed by the plan, never by what the
+table holds, so no lookup waits on the result of another beyond the
+direction. A lane needs at most 26 entries, 12 at reset settings in a window
+with a write edge, and the table grants one lookup of a requester every
+three cycles, so a fetch takes about 150 cycles at reset. Decisions are
+registered when the last entry is in. A window granted before this is done
+waits for it.
+
+Probe points are walked with raw moves to the raw codes fetched here, so the
+walk needs no lookup and a parity error is known before the window. The
+stepper's index is therefore wrong while it sits on a probe point, which
+the interface note states for ``CODE``. The return is ``MV_WORK``, which
+restores index and residue.
+
+In the window
+~~~~~~~~~~~~~
+
+The window runs the steps of the interface note. Every step issues one
+batch of moves to all the interpolators it concerns and ends when the
+batch has ended, every stepper is settled and the command port is idle.
+Moves and commands are handed over only while ``maint_ack`` is high in the
+same cycle, so an early drop stops both at once. The results of a burst are
+summed per lane as they arrive (``tp_res_match``). When the point's reads
+have retired, each lane turns its sum into the chance-corrected count and
+adds one trapezoid to its running sum, two cycles later, so the window
+estimate of an edge is ready a few cycles after its last point.
+
+We overlap the walks of the read DQS and the write DQ, and take each probe
+point on the way out. A write probe's read-back needs the read DQS on its
+working code, and read probes need the good pattern of the center check in
+the DRAM, so the write probes can only run once the read DQS is back. Both
+interpolators walk out together, the read probes follow, the read DQS walks
+back, then the write probes run and the write DQ walks back.
+
+Rotation is fixed: every window probes one read edge, alternating left and
+right, and every second window one write edge, alternating too. This is the
+least probing that meets the rule of every read edge at least every second
+window and every write edge at least every fourth. Six edge probes are due
+in four windows, so half the windows must carry two edges.
+
+Early drop, abort and init_done
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An early drop is detected at the first edge with ``maint_ack`` low. The
+window controller drops ``maint_req`` for one cycle and raises the restore
+request, the command port withdraws a waiting command in the same cycle
+(``tp_withdraw``), and the move requests are cleared with an ``mv_abort``
+pulse to every stepper with a tracker move in progress. Until the stepper
+takes ``mv_abort``, the aborted walk resumes when the restore window opens
+and the return waits for it. The port tracks MPR and leveling mode from the
+commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``), which tells the
+restore window which exit to send.
+
+A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
+granted window take the abort path: no more commands, the reads drain, the
+tracker's interpolators return to their working codes and the window
+closes. The stepper owners and the command port stay with the tracker while
+``maint_req`` is high, so that return can finish after ``init_done`` falls.
+
+Window length
+~~~~~~~~~~~~~
+
+We derive the length from the rise of ``maint_ack`` to the fall of
+``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 2, ``TRK_READS`` 1,
+``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
+working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
+probability 0.7 per cycle and read latencies spread evenly over 4 to 32
+cycles (the controller model). With the left edge at W - 20 the probe base
+is W - 20, so the read DQS walks 18 codes to its innermost point, 3 codes
+between points and 21 codes back.
+
+Every batch of moves costs 5 cycles on top of its walk (hand-over, the done
+pulse and the end of the step), and every burst 1 cycle to hand the command
+over, 1.4 cycles of grant on average, the latency, and 4 cycles until the
+port is idle and the next step starts. A read that follows a write waits
+for the write burst, 9 cycles after the write is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles, mean
+     - cycles, shortest
+   * - grant seen, step 1 with no move
+     - 4
+     - 4
+   * - center check, write then read
+     - 26
+     - 16
+   * - save, walk out 18 codes
+     - 114
+     - 114
+   * - four read probes, one code between them
+     - 134
+     - 74
+   * - walk back 21 codes, empty write return, close
+     - 135
+     - 135
+   * - **window with a read edge**
+     - **413**
+     - **343**
+   * - four write probes, one code between them
+     - 140
+     - 90
+   * - write DQ walk back, 21 codes
+     - 131
+     - 131
+   * - **window with a read and a write edge**
+     - **682**
+     - **562**
+
+The 300-cycle budget cannot be met at reset settings with a 40-step eye.
+The walks alone take 42 codes (252 cycles) for any read edge, and a window
+that also probes a write edge needs 24 codes more, because its probes must
+wait for the read DQS to come home and its return cannot overlap anything.
+The rotation rules force a write edge into every second window. The
+schedule above is the best we found, about 410 and 680 cycles. A span of 1
+saves 2 codes of walk and 2 reads per edge and still leaves a window with a
+read edge above 300 cycles.
+
+We measure it in ``track_window_budget`` with ``SETTLE`` 0, which gives the
+present stepper (one code every ``SETTLE + 6`` cycles) the pace of 6 cycles
+per code. Over 24 windows (seed 1) the lengths run from 484 to 1,012 cycles,
+median 756. They exceed the derivation because the windows with a write
+edge outlast the gap to the next request, so the next window is granted
+before its preparation (about 300 cycles of accumulation and lookups) has
+finished and waits for it inside the window. At ``SETTLE`` 4 the present
+stepper gives about 700 and 1,400 cycles. ``TRK_STATUS.WIN_LEN_MAX``
+saturates at 255 and so reads 255 for every window at reset settings.
+
+Drift budget
+~~~~~~~~~~~~
+
+The target is a read DQS within one step of its eye center. We budget it
+for a drift of 0.05 step per window (one step per 20,000 cycles with a
+window every 1,000), in steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - steps
+     - reason
+   * - half the local raw gap
+     - 0.5, up to 1.5
+     - the code can only sit on a raw code, 0.5 for an even interpolator
+       and up to 1.5 next to a three-step gap; no estimate can do better
+   * - lag of the estimates
+     - 0.075 (read), 0.1 (write)
+     - the mean age of the history within ``ACC`` = 4 windows, an edge
+       probed every second (read) or fourth (write) window, both edges of
+       a center
+   * - decision delay
+     - 0.05
+     - a decision uses the estimates of the window before
+   * - edge-estimate error
+     - up to 0.5 on the center
+     - with a sharp edge every probe point passes or fails outright, so
+       an edge is found only to the middle of the two points that straddle
+       it; rms jitter of 0.3 step or more makes the fractions at those
+       points partial and brings this under 0.1
+   * - hysteresis
+     - 0.06
+     - ``HYST`` = 32 units
+
+For an even interpolator the raw gap and the estimate error are not
+independent. The estimated center then steps by half steps, the code
+settles on the raw code below it, and the code can trail the true center by
+up to one step before the next step of the estimate. Adding lag, delay and
+hysteresis, the worst distance is about 1.2 steps for a sharp eye whose
+width is a whole number of steps, and about 0.8 step once jitter smears the
+edges over a third of a step. The smoke test measures up to 1.2 steps on such
+eyes (80 windows, four lanes). The target is therefore met only with smeared edges, and the drift
+test decides it.
+
+The estimator also assumes that a failing bit matches by chance. A burst
+that fails on one to three bits out of 64 counts as 95 % matching, and a
+window of such points reads as wholly passing, which walks the estimate
+outward. The tests run the DRAM model with random data in failing bursts.
+
+Resources
+~~~~~~~~~
+
+The four history register files hold 2,048 bits. Each lane also keeps 16
+probe entries of code and residue (240 flops), four estimates and its
+decision state, and has two multipliers, 10 x 17 bits for the trapezoid and
+20 x 18 bits for the mean. The match counters add four 64-bit adder trees
+in the command port, one register stage after the sample registers.
+
+Rules kept from the review
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Estimates are made in measured phase (grid point plus residue). Where the
   neighbouring index holds the same raw code as the working index, the
@@ -647,11 +1195,5 @@ the review of the plan.
   holds a different raw code, and still moves the working index by at most
   one per window. Otherwise a run of repeated codes would hold the working
   code for good.
-* A window must fit its interval. At reset settings one update costs about
-  eight cycles (two synchronizer cycles, the code and strobe cycles and a
-  settle of four), so a probe excursion of 26 codes out and back costs over
-  400 cycles per edge. The tracker must therefore overlap the read DQS and
-  write DQ excursions, take one or two reads per probe point and accumulate
-  pass fractions over windows, and keep all four edges in every window.
-  The window length at reset settings will be stated here and measured by
-  the drift test.
+* Returns and fallbacks are raw moves to saved codes, so a parity error can
+  fail a tracking step but never strand a probe.

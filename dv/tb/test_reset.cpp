@@ -82,6 +82,14 @@ PMR_TEST(reset_walk_cut) {
   bench.power_on();
   bench.set_tone_rst_n(false);
   for (int offset = 0; offset < offsets; offset++) {
+    // a recalibration is refused while the tone is lost, so every walk to
+    // be cut starts from a boot out of reset
+    if (bench.top->init_done) {
+      bench.set_rst_n(false);
+      bench.run_clk(3);
+      bench.set_rst_n(true);
+      bench.run_clk(6);
+    }
     for (int pi = 0; pi < PiBank::kPiNum; pi++)
       env.start_index[pi] = offset % 2 ? 28 : 100;
     env.configure(kWalkSettle);

@@ -35,6 +35,7 @@ module pmr_top (
   `include "pmr_table_defs.vh"
   `include "pmr_trn_defs.vh"
   `include "pmr_reg_defs.vh"
+  `include "pmr_trk_defs.vh"
   `include "pmr_recov_defs.vh"
 
   localparam PI_SLOTS = 1 << PI_W;
@@ -119,27 +120,6 @@ module pmr_top (
   wire [LAT_W-1:0] cfg_wr_lat;
   wire [CODE_W-1:0] cfg_sweep_first;
   wire [7:0] cfg_sweep_count;
-  wire ctrl_retrain;
-  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
-  wire cfg_recover_en;
-  wire [RETRY_MAX_W-1:0] cfg_retry_max;
-  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
-  wire [LANE_NUM-1:0] lane_fallback;
-
-  // REGISTER FIELDS OF THE TRACKER AND THE ENGINES
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire cfg_track_en;
-  wire [TRK_FIELD_W-1:0] cfg_span;
-  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
-  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
-  wire [TRK_HYST_W-1:0] cfg_hyst;
-  wire [TRK_FIELD_W-1:0] cfg_acc;
-  wire [TRK_INTERVAL_W-1:0] cfg_interval;
-  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
-  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
-  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
-  wire [PI_NUM-1:0] pi_fallback;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // BOOT SEQUENCER
   wire [STATUS_STATE_W-1:0] sv_state;
@@ -179,9 +159,6 @@ module pmr_top (
   wire [PI_NUM-1:0] fail_span;
 
   // ERROR SUPERVISOR
-  // Events, status and engine controls without a reader until the register
-  // file, the tracker and the engines take them.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PI_NUM*OWN_W-1:0] own_sel;
   wire [TP_SEL_W-1:0] tp_sel;
   wire [PI_NUM-1:0] sup_save;
@@ -219,14 +196,16 @@ module pmr_top (
   wire [LANE_NUM-1:0] eye_lanes;
   wire eye_wide;
   wire [SLICE_W-1:0] eye_slice;
+  wire eye_pause;
   wire eye_done;
+  wire [PI_NUM-1:0] wl_mv_abort;
+  wire [PI_NUM-1:0] eye_mv_abort;
 
   // WATCHDOGS
   wire [WDOG_PORT-1:0] wd_run;
   wire [WDOG_STEP-1:0] wd_expire;
   wire [PI_NUM-1:0] wd_step_expire;
   wire [WDOG_NUM-1:0] ev_wdog;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CALIBRATION
   wire cal_start_short;
@@ -315,8 +294,11 @@ module pmr_top (
   wire [PI_NUM*MV_KIND_W-1:0] mv_kind;
   wire [PI_NUM*CODE_W-1:0] mv_target;
   wire [PI_NUM-1:0] mv_ready;
+  wire [PI_NUM-1:0] mv_abort;
   wire [PI_NUM-1:0] mv_done;
   wire [PI_NUM-1:0] mv_err;
+  wire [PI_NUM-1:0] save_work;
+  wire [PI_NUM-1:0] save_good;
 
   // STEPPER STATUS
   wire [PI_NUM-1:0] step_req;
@@ -331,8 +313,6 @@ module pmr_top (
   wire [PI_NUM*CODE_W-1:0] st_good_index;
 
   // TRAINING
-  wire tp_sel_eye;
-  wire tp_sel_wl;
   wire tp_cmd_valid;
   wire [TRN_OP_W-1:0] tp_cmd_op;
   wire [TRN_PAT_W-1:0] tp_cmd_pat;
@@ -368,28 +348,155 @@ module pmr_top (
   wire [PI_W-1:0] eye_lk_pi;
   wire [CODE_W-1:0] eye_lk_index;
 
-  // STAND-INS
-  // The drift tracker, the register fields of recovery and the engine
-  // controls are wired in as those units arrive. Until then the mission
-  // side sees no window, the registers their reset values, and no step is
-  // retried, so that the boot behaves as the tests of a single attempt
-  // expect.
+  // MISSION REGISTER FIELDS
+  wire ctrl_retrain;
+  wire [LANE_NUM-1:0] ctrl_retrain_lanes;
+  wire cfg_track_en;
+  wire cfg_recover_en;
+  wire [TRK_FIELD_W-1:0] cfg_span;
+  wire [TRK_FIELD_W-1:0] cfg_trk_reads;
+  wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
+  wire [TRK_HYST_W-1:0] cfg_hyst;
+  wire [TRK_FIELD_W-1:0] cfg_acc;
+  wire [TRK_INTERVAL_W-1:0] cfg_interval;
+  wire [RETRY_MAX_W-1:0] cfg_retry_max;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_reads;
+  wire [RETRY_FIELD_W-1:0] cfg_retry_span;
+  wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
+  wire [LANE_NUM-1:0] lane_fallback;
+  // PI_FALLBACK as a level. No unit acts on a fallen-back interpolator
+  // beyond its lane, so the level has no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire win_open = 1'b0;
-  wire win_drop = 1'b0;
-  wire win_slot_go = 1'b0;
-  wire trk_center_valid = 1'b0;
-  wire [LANE_NUM-1:0] trk_center_pass = {LANE_NUM{1'b1}};
-  wire trk_fail = 1'b0;
-  wire [LANE_NUM-1:0] trk_fail_lanes = {LANE_NUM{1'b0}};
-  wire trk_tp_cmd_valid = 1'b0;
-  wire [TRN_OP_W-1:0] trk_tp_cmd_op = {TRN_OP_W{1'b0}};
-  wire [TRN_PAT_W-1:0] trk_tp_cmd_pat = {TRN_PAT_W{1'b0}};
-  wire trk_tp_abort = 1'b1;
-  wire eye_pause = 1'b0;
+  wire [PI_NUM-1:0] pi_fallback;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign maint_req = 1'b0;
+  // DRIFT TRACKER
+  wire [PI_NUM-1:0] trk_mv_valid;
+  wire [PI_NUM*MV_KIND_W-1:0] trk_mv_kind;
+  wire [PI_NUM*CODE_W-1:0] trk_mv_target;
+  wire [PI_NUM-1:0] trk_mv_ready;
+  wire [PI_NUM-1:0] trk_mv_abort;
+  wire [PI_NUM-1:0] trk_save_work;
+  wire [PI_NUM-1:0] trk_save_good;
+  wire [PI_NUM-1:0] trk_parity_pi;
+  wire tp_withdraw;
+  wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
+  wire tp_mpr_open;
+  wire tp_wl_open;
+  wire wl_tp_cmd_ready;
+  wire eye_tp_cmd_ready;
+  wire trk_tp_cmd_valid;
+  wire [TRN_OP_W-1:0] trk_tp_cmd_op;
+  wire [TRN_PAT_W-1:0] trk_tp_cmd_pat;
+  wire trk_tp_cmd_ready;
+  wire trk_tp_abort;
+  wire trk_lk_req;
+  wire [PI_W-1:0] trk_lk_pi;
+  wire [CODE_W-1:0] trk_lk_index;
+  wire win_open;
+  wire ev_win_drop;
+  wire win_slot_go;
+  wire [15:0] trk_windows;
+  wire [7:0] trk_win_len_max;
+  wire [LANE_NUM*TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
+  wire trk_center_valid;
+  wire [LANE_NUM-1:0] trk_center_pass;
+  wire trk_fail;
+  wire [LANE_NUM-1:0] trk_fail_lanes;
+
+  // COMMAND PORT OWNERSHIP
+  assign tp_cmd_valid = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_valid :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_valid : wl_tp_cmd_valid;
+  assign tp_cmd_op = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_op :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_op : wl_tp_cmd_op;
+  assign tp_cmd_pat = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_pat :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_pat : wl_tp_cmd_pat;
+  assign tp_abort = (tp_sel == TP_SEL_TRK) ? trk_tp_abort :
+      (tp_sel == TP_SEL_EYE) ? eye_tp_abort : wl_tp_abort;
+  assign wl_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_WL);
+  assign eye_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_EYE);
+  assign trk_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_TRK);
+
+  // SAVES
+  // The supervisor saves working and last-good codes together, the tracker
+  // each on its own.
+  assign save_work = sup_save | trk_save_work;
+  assign save_good = sup_save | trk_save_good;
+
+  assign lk_req[LK_TRACK] = trk_lk_req;
+  assign lk_index[LK_TRACK*CODE_W+:CODE_W] = trk_lk_index;
+  assign lk_pi[LK_TRACK*PI_W+:PI_W] = trk_lk_pi;
+
+  pmr_drift_tracker u_drift_tracker (
+      .clk             (clk),
+      .rst_n           (rst_ctl_n),
+      .cfg_track_en    (cfg_track_en),
+      .cfg_span        (cfg_span),
+      .cfg_trk_reads   (cfg_trk_reads),
+      .cfg_edge_set    (cfg_edge_set),
+      .cfg_hyst        (cfg_hyst),
+      .cfg_acc         (cfg_acc),
+      .cfg_interval    (cfg_interval),
+      .cfg_retry_span  (cfg_retry_span),
+      .init_done       (init_done),
+      .maint_req       (maint_req),
+      .maint_ack       (maint_ack),
+      .win_open        (win_open),
+      .win_drop        (ev_win_drop),
+      .rc_track_lanes  (rc_track_lanes),
+      .rc_wide_lanes   (rc_wide_lanes),
+      .rc_trk_abort    (rc_trk_abort),
+      .win_slot_req    (win_slot_req),
+      .win_slot_go     (win_slot_go),
+      .win_slot_done   (win_slot_done),
+      .own_sel         (own_sel),
+      .rd_ok           (rd_ok),
+      .rd_left         (rd_left),
+      .rd_right        (rd_right),
+      .wr_ok           (wr_ok),
+      .wr_left         (wr_left),
+      .wr_right        (wr_right),
+      .st_work_index   (st_work_index),
+      .st_settled      (st_settled),
+      .out_pending     (out_pending),
+      .trk_mv_valid    (trk_mv_valid),
+      .trk_mv_kind     (trk_mv_kind),
+      .trk_mv_target   (trk_mv_target),
+      .trk_mv_ready    (trk_mv_ready),
+      .mv_done         (mv_done),
+      .mv_err          (mv_err),
+      .trk_mv_abort    (trk_mv_abort),
+      .save_work       (trk_save_work),
+      .save_good       (trk_save_good),
+      .lk_req          (trk_lk_req),
+      .lk_pi           (trk_lk_pi),
+      .lk_index        (trk_lk_index),
+      .lk_ack          (lk_ack[LK_TRACK]),
+      .lk_code         (lk_code),
+      .lk_residue      (lk_residue),
+      .lk_perr         (lk_perr),
+      .tp_cmd_valid    (trk_tp_cmd_valid),
+      .tp_cmd_op       (trk_tp_cmd_op),
+      .tp_cmd_pat      (trk_tp_cmd_pat),
+      .tp_cmd_ready    (trk_tp_cmd_ready),
+      .tp_abort        (trk_tp_abort),
+      .tp_withdraw     (tp_withdraw),
+      .tp_res_valid    (tp_res_valid),
+      .tp_res_pass     (tp_res_pass),
+      .tp_res_match    (tp_res_match),
+      .tp_idle         (tp_idle),
+      .tp_mpr_open     (tp_mpr_open),
+      .tp_wl_open      (tp_wl_open),
+      .trk_windows     (trk_windows),
+      .trk_win_len_max (trk_win_len_max),
+      .trk_edge        (trk_edge),
+      .trk_center_valid(trk_center_valid),
+      .trk_center_pass (trk_center_pass),
+      .trk_fail        (trk_fail),
+      .trk_fail_lanes  (trk_fail_lanes),
+      .trk_parity_pi   (trk_parity_pi)
+  );
 
   // TONE DOMAIN
   pmr_cal_counter u_cal_counter (
@@ -529,28 +636,39 @@ module pmr_top (
   assign lk_pi[LK_ENGINE*PI_W+:PI_W] = eye_lk_pi;
 
   // MOVE PORT OWNERSHIP
+  // A stepper watchdog expiry aborts the move whoever owns the stepper.
   pmr_move_mux u_move_mux (
       .own_sel      (own_sel),
       .sup_mv_valid (sup_mv_valid),
       .sup_mv_kind  (sup_mv_kind),
       .sup_mv_target(sup_mv_target),
       .sup_mv_ready (sup_mv_ready),
+      .sup_mv_abort (wd_step_expire),
       .cal_mv_valid (cal_mv_valid),
       .cal_mv_kind  (cal_mv_kind),
       .cal_mv_target(cal_mv_target),
       .cal_mv_ready (cal_mv_ready),
+      .cal_mv_abort (wd_step_expire),
       .wl_mv_valid  (wl_mv_valid),
       .wl_mv_kind   (wl_mv_kind),
       .wl_mv_target (wl_mv_target),
       .wl_mv_ready  (wl_mv_ready),
+      .wl_mv_abort  (wl_mv_abort | wd_step_expire),
       .eye_mv_valid (eye_mv_valid),
       .eye_mv_kind  (eye_mv_kind),
       .eye_mv_target(eye_mv_target),
       .eye_mv_ready (eye_mv_ready),
+      .eye_mv_abort (eye_mv_abort | wd_step_expire),
+      .trk_mv_valid (trk_mv_valid),
+      .trk_mv_kind  (trk_mv_kind),
+      .trk_mv_target(trk_mv_target),
+      .trk_mv_ready (trk_mv_ready),
+      .trk_mv_abort (trk_mv_abort | wd_step_expire),
       .mv_valid     (mv_valid),
       .mv_kind      (mv_kind),
       .mv_target    (mv_target),
-      .mv_ready     (mv_ready)
+      .mv_ready     (mv_ready),
+      .mv_abort     (mv_abort)
   );
 
   // STEPPERS AND OUTPUT STAGES
@@ -569,8 +687,9 @@ module pmr_top (
           .mv_ready     (mv_ready[pi]),
           .mv_done      (mv_done[pi]),
           .mv_err       (mv_err[pi]),
-          .save_work    (sup_save[pi]),
-          .save_good    (sup_save[pi]),
+          .mv_abort     (mv_abort[pi]),
+          .save_work    (save_work[pi]),
+          .save_good    (save_good[pi]),
           .lk_req       (lk_req[pi]),
           .lk_index     (lk_index[pi*CODE_W+:CODE_W]),
           .lk_ack       (lk_ack[pi]),
@@ -605,15 +724,7 @@ module pmr_top (
     end
   endgenerate
 
-  // COMMAND PORT OWNERSHIP
-  assign tp_sel_eye = (tp_sel == TP_SEL_EYE);
-  assign tp_sel_wl = (tp_sel == TP_SEL_WL);
-
-  assign tp_cmd_valid = tp_sel_eye ? eye_tp_cmd_valid : tp_sel_wl ? wl_tp_cmd_valid : trk_tp_cmd_valid;
-  assign tp_cmd_op = tp_sel_eye ? eye_tp_cmd_op : tp_sel_wl ? wl_tp_cmd_op : trk_tp_cmd_op;
-  assign tp_cmd_pat = tp_sel_eye ? eye_tp_cmd_pat : tp_sel_wl ? wl_tp_cmd_pat : trk_tp_cmd_pat;
-  assign tp_abort = tp_sel_eye ? eye_tp_abort : tp_sel_wl ? wl_tp_abort : trk_tp_abort;
-
+  // COMMAND PORT
   pmr_train_port u_train_port (
       .clk         (clk),
       .rst_n       (rst_ctl_n),
@@ -631,13 +742,19 @@ module pmr_top (
       .tp_cmd_pat  (tp_cmd_pat),
       .tp_cmd_ready(tp_cmd_ready),
       .tp_abort    (tp_abort),
+      .tp_withdraw (tp_withdraw),
       .tp_res_valid(tp_res_valid),
       .tp_res_pass (tp_res_pass),
       .tp_res_fbk  (tp_res_fbk),
       .tp_res_bits (tp_res_bits),
+      .tp_res_match(tp_res_match),
       .tp_idle     (tp_idle),
+      .tp_mpr_open (tp_mpr_open),
+      .tp_wl_open  (tp_wl_open),
       .tp_proto    (tp_proto)
   );
+
+  // TRAINING ENGINES
 
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
@@ -646,7 +763,11 @@ module pmr_top (
       .cfg_confirm    (cfg_wl_confirm),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
+      .cfg_retry_votes(cfg_retry_votes),
       .wl_start       (wl_start),
+      .wl_lanes       (wl_lanes),
+      .wl_wide        (wl_wide),
+      .wl_abort       (wl_abort),
       .wl_done        (wl_done),
       .wl_ok          (wl_ok),
       .wl_edge        (wl_edge),
@@ -654,6 +775,7 @@ module pmr_top (
       .wl_mv_valid    (wl_mv_valid),
       .wl_mv_kind     (wl_mv_kind),
       .wl_mv_target   (wl_mv_target),
+      .wl_mv_abort    (wl_mv_abort),
       .wl_mv_ready    (wl_mv_ready),
       .mv_done        (mv_done),
       .mv_err         (mv_err),
@@ -661,7 +783,7 @@ module pmr_top (
       .tp_cmd_valid   (wl_tp_cmd_valid),
       .tp_cmd_op      (wl_tp_cmd_op),
       .tp_cmd_pat     (wl_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & tp_sel_wl),
+      .tp_cmd_ready   (wl_tp_cmd_ready),
       .tp_abort       (wl_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_fbk     (tp_res_fbk),
@@ -674,8 +796,15 @@ module pmr_top (
       .cfg_reads      (cfg_reads),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
+      .cfg_retry_reads(cfg_retry_reads),
       .eye_start      (eye_start),
       .eye_mode_wr    (eye_mode_wr),
+      .eye_lanes      (eye_lanes),
+      .eye_wide       (eye_wide),
+      .eye_slice      (eye_slice),
+      .eye_resume     (eye_resume),
+      .eye_abort      (eye_abort),
+      .eye_pause      (eye_pause),
       .eye_done       (eye_done),
       .rd_ok          (rd_ok),
       .rd_left        (rd_left),
@@ -689,6 +818,7 @@ module pmr_top (
       .eye_mv_valid   (eye_mv_valid),
       .eye_mv_kind    (eye_mv_kind),
       .eye_mv_target  (eye_mv_target),
+      .eye_mv_abort   (eye_mv_abort),
       .eye_mv_ready   (eye_mv_ready),
       .mv_done        (mv_done),
       .mv_err         (mv_err),
@@ -701,7 +831,7 @@ module pmr_top (
       .tp_cmd_valid   (eye_tp_cmd_valid),
       .tp_cmd_op      (eye_tp_cmd_op),
       .tp_cmd_pat     (eye_tp_cmd_pat),
-      .tp_cmd_ready   (tp_cmd_ready & tp_sel_eye),
+      .tp_cmd_ready   (eye_tp_cmd_ready),
       .tp_abort       (eye_tp_abort),
       .tp_res_valid   (tp_res_valid),
       .tp_res_pass    (tp_res_pass),
@@ -841,7 +971,7 @@ module pmr_top (
       .bs_wd_run          (bs_wd_run),
       .maint_req          (maint_req),
       .win_open           (win_open),
-      .win_drop           (win_drop),
+      .win_drop           (ev_win_drop),
       .win_slot_req       (win_slot_req),
       .win_slot_go        (win_slot_go),
       .win_slot_done      (win_slot_done),
@@ -966,7 +1096,7 @@ module pmr_top (
       .ev_tone_ratio     (ev_tone_ratio),
       .ev_tone_lost      (ev_tone_lost),
       .ev_table_fail     (ev_table_fail),
-      .ev_parity         (mv_err),
+      .ev_parity         (mv_err | trk_parity_pi),
       .ev_proto          (tp_proto),
       .ev_wl_fail        (ev_wl_fail),
       .ev_eye_fail       (ev_eye_fail),
@@ -976,7 +1106,6 @@ module pmr_top (
       .dbg_ack           (dbg_ack),
       .dbg_entry         (dbg_entry),
       .dbg_perr          (dbg_perr),
-      // NEW REGISTER PORTS
       .ctrl_retrain      (ctrl_retrain),
       .ctrl_retrain_lanes(ctrl_retrain_lanes),
       .cfg_track_en      (cfg_track_en),
@@ -1002,14 +1131,14 @@ module pmr_top (
       .recov_lane        (recov_lane),
       .recov_attempt     (recov_attempt),
       .recov_detect      (recov_detect),
-      .trk_windows       ({TRK_STATUS_WINDOWS_W{1'b0}}),
-      .trk_win_len_max   ({TRK_STATUS_LEN_W{1'b0}}),
-      .trk_edge          ({(LANE_NUM * TRK_EDGE_NUM * TRK_EDGE_EST_W) {1'b0}}),
+      .trk_windows       (trk_windows),
+      .trk_win_len_max   (trk_win_len_max),
+      .trk_edge          (trk_edge),
       .ev_wdog           (ev_wdog),
       .ev_retry          (ev_retry),
       .ev_fallback       (ev_fallback),
       .ev_lane_fault     (ev_lane_fault),
-      .ev_win_drop       (win_drop),
+      .ev_win_drop       (ev_win_drop),
       .ev_retrain_ok     (ev_retrain_ok),
       .ev_recal_refused  (ev_recal_refused),
       .ev_lane_fallback  (ev_lane_fallback),
