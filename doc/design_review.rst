@@ -53,7 +53,7 @@ First review
      - ``init_done`` rises only when every stepper is settled and the
        command port is idle.
      - window check of the interpolator monitor on every top-level test;
-       ``pmr_pi_checker``; ``pmr_supervisor_checker``
+       ``pmr_pi_checker``; ``pmr_boot_seq_checker``
    * - An asynchronous ``rst_n`` on an update lets the output stage take a
        partial code, or a code with no strobe.
      - high
@@ -103,13 +103,15 @@ First review
    * - With tracking suspended during a retrain, a fault on another lane is
        found many windows late.
      - medium
-     - Every window runs the center check of every lane. Not built yet.
-     - none yet
+     - Every window runs the center check of every lane, and the error
+       supervisor watches every lane that is not faulty or in retrain.
+     - ``unit:recovery`` (``second_fault``)
    * - A lost tone that froze all codes would let drift break the one-step
        bound.
      - low
-     - A lost tone only blocks recalibration. Tracking is not built yet.
-     - none yet
+     - A lost tone only blocks recalibration. No code moves and tracking
+       goes on.
+     - none yet; the lost-tone fault test is in the test plan
 
 Second review
 -------------

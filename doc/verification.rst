@@ -342,6 +342,15 @@ a forced bad step. Its model of the output stage and of the stepper's
 timing rules predicts every code change, strobe, ``mv_done``, end of an
 abort and ``st_settled`` to the cycle.
 
+``unit:recovery`` runs the error supervisor alone against models of the
+window side of the tracker, the eye trainer, the steppers and the
+``LANE_FALLBACK`` register. It checks the detection window and ``DETECT``,
+the number of slots and eye runs of a retrain against the slice rule, the
+retry and fallback counts and the fallback interpolators, that no
+interpolator of another lane leaves the tracker, a second fault during a
+retrain, a tracking fallback, a dropped window in a slot, expiries of the
+eye and window watchdogs, and a boot in the middle of a retrain.
+
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
 failing tables, random counts, sample counts and tolerances across their

@@ -80,7 +80,8 @@ BootFigures TrainEnv::wait_done() {
     uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
     if (state != PMR_BOOT_DONE && state != PMR_BOOT_IDLE) running = true;
     if (on_state && running) on_state(state);
-    if (!cal_seen && state >= PMR_BOOT_START && state != PMR_BOOT_DONE) {
+    if (!cal_seen && state >= PMR_BOOT_START && state != PMR_BOOT_DONE &&
+        state != PMR_BOOT_RECHECK) {
       cal_seen = true;
       figures.cal_tone_cycles = bench.tone_cycles - boot_tone;
     }
@@ -88,7 +89,7 @@ BootFigures TrainEnv::wait_done() {
       wl_seen = true;
       wl_start = bench.clk_cycles;
     }
-    if (wl_seen && !end_seen && state > PMR_BOOT_WREYE) {
+    if (wl_seen && !end_seen && state > PMR_BOOT_WREYE && state != PMR_BOOT_RECHECK) {
       end_seen = true;
       figures.train_cycles = bench.clk_cycles - wl_start;
     }

@@ -36,6 +36,9 @@ module pmr_top (
   `include "pmr_trn_defs.vh"
   `include "pmr_reg_defs.vh"
   `include "pmr_trk_defs.vh"
+  `include "pmr_recov_defs.vh"
+
+  localparam PI_SLOTS = 1 << PI_W;
 
   input clk;
   input rst_n;
@@ -118,7 +121,7 @@ module pmr_top (
   wire [CODE_W-1:0] cfg_sweep_first;
   wire [7:0] cfg_sweep_count;
 
-  // SUPERVISOR
+  // BOOT SEQUENCER
   wire [STATUS_STATE_W-1:0] sv_state;
   wire sv_busy;
   wire sv_tone_ok;
@@ -127,13 +130,82 @@ module pmr_top (
   wire ev_tone_ratio;
   wire ev_tone_lost;
   wire ev_table_fail;
+  wire bs_ev_retry;
+  wire bs_ev_fallback;
+  wire [PI_NUM-1:0] bs_ev_pi_fallback;
+  wire [LANE_NUM-1:0] bs_ev_lane_fallback;
+  wire [RETRY_W-1:0] bs_attempt;
+  wire [RECOV_STATE_W-1:0] bs_recov_state;
+  wire [LANE_NUM-1:0] bs_failed_lanes;
+  wire bs_mission;
+  wire bs_boot_start;
+  wire mission_idle;
+  wire [PI_NUM*OWN_W-1:0] bs_own_sel;
+  wire [TP_SEL_W-1:0] bs_tp_sel;
+  wire [PI_NUM-1:0] bs_mv_valid;
+  wire [PI_NUM*MV_KIND_W-1:0] bs_mv_kind;
+  wire [PI_NUM*CODE_W-1:0] bs_mv_target;
+  wire [PI_NUM-1:0] bs_save;
+  wire bs_eye_start;
+  wire bs_eye_mode_wr;
+  wire [LANE_NUM-1:0] bs_eye_lanes;
+  wire bs_eye_wide;
+  wire bs_eye_abort;
+  wire [WDOG_WIN-1:0] bs_wd_run;
+  wire [LOG2_W-1:0] cal_log2;
+  wire [PI_NUM-1:0] tw_mask;
+  wire [PI_NUM-1:0] fail_mono;
+  wire [PI_NUM-1:0] fail_gap;
+  wire [PI_NUM-1:0] fail_span;
+
+  // ERROR SUPERVISOR
   wire [PI_NUM*OWN_W-1:0] own_sel;
-  wire tp_sel_eye;
+  wire [TP_SEL_W-1:0] tp_sel;
+  wire [PI_NUM-1:0] sup_save;
+  wire ev_retry;
+  wire ev_fallback;
+  wire [PI_NUM-1:0] ev_pi_fallback;
+  wire [LANE_NUM-1:0] ev_lane_fallback;
+  wire ev_lane_fault;
+  wire ev_retrain_ok;
+  wire [LANE_NUM-1:0] lane_tracked;
+  wire [LANE_NUM-1:0] lane_faulty;
+  wire [LANE_NUM-1:0] lane_retraining;
+  wire [LANE_NUM-1:0] lane_center_fail;
+  wire [RECOV_STATE_W-1:0] recov_state;
+  wire [LANE_W-1:0] recov_lane;
+  wire [RETRY_W-1:0] recov_attempt;
+  wire [DETECT_W-1:0] recov_detect;
+  wire win_slot_req;
+  wire win_slot_done;
+  wire ev_recal_refused;
+  wire [LANE_NUM-1:0] rc_track_lanes;
+  wire [LANE_NUM-1:0] rc_wide_lanes;
+  wire rc_trk_abort;
+
+  // ENGINE CONTROL
   wire wl_start;
+  wire [LANE_NUM-1:0] wl_lanes;
+  wire wl_wide;
+  wire wl_abort;
   wire wl_done;
   wire eye_start;
+  wire eye_resume;
+  wire eye_abort;
   wire eye_mode_wr;
+  wire [LANE_NUM-1:0] eye_lanes;
+  wire eye_wide;
+  wire [SLICE_W-1:0] eye_slice;
+  wire eye_pause;
   wire eye_done;
+  wire [PI_NUM-1:0] wl_mv_abort;
+  wire [PI_NUM-1:0] eye_mv_abort;
+
+  // WATCHDOGS
+  wire [WDOG_PORT-1:0] wd_run;
+  wire [WDOG_STEP-1:0] wd_expire;
+  wire [PI_NUM-1:0] wd_step_expire;
+  wire [WDOG_NUM-1:0] ev_wdog;
 
   // CALIBRATION
   wire cal_start_short;
@@ -176,6 +248,10 @@ module pmr_top (
   wire [PI_NUM-1:0] lb_fail_span;
   wire tw_valid;
   wire tw_ready;
+  wire [PI_SLOTS-1:0] tw_mask_all;
+  wire tw_write;
+  wire table_tw_valid;
+  wire lb_tw_ready;
   wire [PI_W-1:0] tw_pi;
   wire [CODE_W-1:0] tw_index;
   wire [CODE_W-1:0] tw_code;
@@ -218,6 +294,7 @@ module pmr_top (
   wire [PI_NUM*MV_KIND_W-1:0] mv_kind;
   wire [PI_NUM*CODE_W-1:0] mv_target;
   wire [PI_NUM-1:0] mv_ready;
+  wire [PI_NUM-1:0] mv_abort;
   wire [PI_NUM-1:0] mv_done;
   wire [PI_NUM-1:0] mv_err;
   wire [PI_NUM-1:0] save_work;
@@ -272,8 +349,6 @@ module pmr_top (
   wire [CODE_W-1:0] eye_lk_index;
 
   // MISSION REGISTER FIELDS
-  // The mission units that read these are not in this tree yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire ctrl_retrain;
   wire [LANE_NUM-1:0] ctrl_retrain_lanes;
   wire cfg_track_en;
@@ -290,6 +365,9 @@ module pmr_top (
   wire [RETRY_FIELD_W-1:0] cfg_retry_span;
   wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
   wire [LANE_NUM-1:0] lane_fallback;
+  // PI_FALLBACK as a level. No unit acts on a fallen-back interpolator
+  // beyond its lane, so the level has no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PI_NUM-1:0] pi_fallback;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -299,13 +377,9 @@ module pmr_top (
   wire [PI_NUM*CODE_W-1:0] trk_mv_target;
   wire [PI_NUM-1:0] trk_mv_ready;
   wire [PI_NUM-1:0] trk_mv_abort;
-  wire [PI_NUM-1:0] sup_save_work;
-  wire [PI_NUM-1:0] sup_save_good;
   wire [PI_NUM-1:0] trk_save_work;
   wire [PI_NUM-1:0] trk_save_good;
   wire [PI_NUM-1:0] trk_parity_pi;
-  wire [PI_NUM*OWN_W-1:0] own_sel_mux;
-  wire [TP_SEL_W-1:0] tp_sel;
   wire tp_withdraw;
   wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
   wire tp_mpr_open;
@@ -320,10 +394,6 @@ module pmr_top (
   wire trk_lk_req;
   wire [PI_W-1:0] trk_lk_pi;
   wire [CODE_W-1:0] trk_lk_index;
-  // Status and contract outputs whose readers land with the register file
-  // and the error supervisor.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PI_NUM-1:0] mv_abort;
   wire win_open;
   wire ev_win_drop;
   wire win_slot_go;
@@ -334,21 +404,8 @@ module pmr_top (
   wire [LANE_NUM-1:0] trk_center_pass;
   wire trk_fail;
   wire [LANE_NUM-1:0] trk_fail_lanes;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // RECOVERY INPUTS
-  wire [LANE_NUM-1:0] rc_track_lanes = {LANE_NUM{1'b1}};
-  wire [LANE_NUM-1:0] rc_wide_lanes = {LANE_NUM{1'b0}};
-  wire rc_trk_abort = 1'b0;
-  wire win_slot_req = 1'b0;
-  wire win_slot_done = 1'b0;
-
-  // Stepper owners and the command port go to the tracker once the boot
-  // is done, and stay with it until a window open when init_done falls has
-  // ended, until the error supervisor sets them per interpolator.
-  assign own_sel_mux = (init_done || maint_req) ? {PI_NUM{OWN_TRK}} : own_sel;
-  assign tp_sel = (init_done || maint_req) ? TP_SEL_TRK : (tp_sel_eye ? TP_SEL_EYE : TP_SEL_WL);
-
+  // COMMAND PORT OWNERSHIP
   assign tp_cmd_valid = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_valid :
       (tp_sel == TP_SEL_EYE) ? eye_tp_cmd_valid : wl_tp_cmd_valid;
   assign tp_cmd_op = (tp_sel == TP_SEL_TRK) ? trk_tp_cmd_op :
@@ -361,8 +418,11 @@ module pmr_top (
   assign eye_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_EYE);
   assign trk_tp_cmd_ready = tp_cmd_ready & (tp_sel == TP_SEL_TRK);
 
-  assign save_work = sup_save_work | trk_save_work;
-  assign save_good = sup_save_good | trk_save_good;
+  // SAVES
+  // The supervisor saves working and last-good codes together, the tracker
+  // each on its own.
+  assign save_work = sup_save | trk_save_work;
+  assign save_good = sup_save | trk_save_good;
 
   assign lk_req[LK_TRACK] = trk_lk_req;
   assign lk_index[LK_TRACK*CODE_W+:CODE_W] = trk_lk_index;
@@ -390,7 +450,7 @@ module pmr_top (
       .win_slot_req    (win_slot_req),
       .win_slot_go     (win_slot_go),
       .win_slot_done   (win_slot_done),
-      .own_sel         (own_sel_mux),
+      .own_sel         (own_sel),
       .rd_ok           (rd_ok),
       .rd_left         (rd_left),
       .rd_right        (rd_right),
@@ -464,7 +524,7 @@ module pmr_top (
       .cal_abort      (cal_abort),
       .cal_busy       (cal_busy),
       .cal_done       (cal_done),
-      .cfg_log2       (cfg_log2),
+      .cfg_log2       (cal_log2),
       .cc_req         (cc_req),
       .cc_cmd         (cc_cmd),
       .cc_log2        (cc_log2),
@@ -492,7 +552,7 @@ module pmr_top (
       .cc_gate_long   (cc_gate_long),
       .cc_activity    (cc_activity),
       .tone_rst_n_sync(rst_tone_n),
-      .cfg_log2       (cfg_log2),
+      .cfg_log2       (cal_log2),
       .cfg_band_min   (cfg_band_min),
       .cfg_band_max   (cfg_band_max),
       .cfg_qmax       (cfg_qmax),
@@ -514,7 +574,7 @@ module pmr_top (
       .rst_n       (rst_ctl_n),
       .lb_start    (lb_start),
       .cfg_mono_tol(cfg_mono_tol),
-      .cfg_log2    (cfg_log2),
+      .cfg_log2    (cal_log2),
       .res_valid   (cal_res_valid),
       .res_ready   (cal_res_ready),
       .res_pi      (cal_res_pi),
@@ -523,7 +583,7 @@ module pmr_top (
       .res_early   (cal_res_early),
       .res_last    (cal_res_last),
       .tw_valid    (tw_valid),
-      .tw_ready    (tw_ready),
+      .tw_ready    (lb_tw_ready),
       .tw_pi       (tw_pi),
       .tw_index    (tw_index),
       .tw_code     (tw_code),
@@ -535,10 +595,18 @@ module pmr_top (
       .lb_fail_span(lb_fail_span)
   );
 
+  // Only the tables of the interpolators being calibrated are written. The
+  // writes of the others are taken and dropped. The mask is padded to every
+  // value of tw_pi, so that the select is defined past interpolator 12.
+  assign tw_mask_all = {{(PI_SLOTS - PI_NUM) {1'b0}}, tw_mask};
+  assign tw_write = tw_mask_all[tw_pi];
+  assign table_tw_valid = tw_valid & tw_write;
+  assign lb_tw_ready = tw_ready | ~tw_write;
+
   pmr_table u_table (
       .clk       (clk),
       .rst_n     (rst_ctl_n),
-      .tw_valid  (tw_valid),
+      .tw_valid  (table_tw_valid),
       .tw_ready  (tw_ready),
       .tw_pi     (tw_pi),
       .tw_index  (tw_index),
@@ -568,33 +636,34 @@ module pmr_top (
   assign lk_pi[LK_ENGINE*PI_W+:PI_W] = eye_lk_pi;
 
   // MOVE PORT OWNERSHIP
+  // A stepper watchdog expiry aborts the move whoever owns the stepper.
   pmr_move_mux u_move_mux (
-      .own_sel      (own_sel_mux),
+      .own_sel      (own_sel),
       .sup_mv_valid (sup_mv_valid),
       .sup_mv_kind  (sup_mv_kind),
       .sup_mv_target(sup_mv_target),
       .sup_mv_ready (sup_mv_ready),
-      .sup_mv_abort ({PI_NUM{1'b0}}),
+      .sup_mv_abort (wd_step_expire),
       .cal_mv_valid (cal_mv_valid),
       .cal_mv_kind  (cal_mv_kind),
       .cal_mv_target(cal_mv_target),
       .cal_mv_ready (cal_mv_ready),
-      .cal_mv_abort ({PI_NUM{1'b0}}),
+      .cal_mv_abort (wd_step_expire),
       .wl_mv_valid  (wl_mv_valid),
       .wl_mv_kind   (wl_mv_kind),
       .wl_mv_target (wl_mv_target),
       .wl_mv_ready  (wl_mv_ready),
-      .wl_mv_abort  ({PI_NUM{1'b0}}),
+      .wl_mv_abort  (wl_mv_abort | wd_step_expire),
       .eye_mv_valid (eye_mv_valid),
       .eye_mv_kind  (eye_mv_kind),
       .eye_mv_target(eye_mv_target),
       .eye_mv_ready (eye_mv_ready),
-      .eye_mv_abort ({PI_NUM{1'b0}}),
+      .eye_mv_abort (eye_mv_abort | wd_step_expire),
       .trk_mv_valid (trk_mv_valid),
       .trk_mv_kind  (trk_mv_kind),
       .trk_mv_target(trk_mv_target),
       .trk_mv_ready (trk_mv_ready),
-      .trk_mv_abort (trk_mv_abort),
+      .trk_mv_abort (trk_mv_abort | wd_step_expire),
       .mv_valid     (mv_valid),
       .mv_kind      (mv_kind),
       .mv_target    (mv_target),
@@ -685,14 +754,7 @@ module pmr_top (
       .tp_proto    (tp_proto)
   );
 
-  // ENGINE RECOVERY INPUTS
-  // Boot values: all lanes, no widening, no slice and no abort. The abort
-  // pulses and the pause have no reader until the error supervisor is in.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PI_NUM-1:0] wl_mv_abort;
-  wire [PI_NUM-1:0] eye_mv_abort;
-  wire eye_pause;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // TRAINING ENGINES
 
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
@@ -701,11 +763,11 @@ module pmr_top (
       .cfg_confirm    (cfg_wl_confirm),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
-      .cfg_retry_votes(RETRY_WL_VOTES_RST),
+      .cfg_retry_votes(cfg_retry_votes),
       .wl_start       (wl_start),
-      .wl_lanes       ({LANE_NUM{1'b1}}),
-      .wl_wide        (1'b0),
-      .wl_abort       (1'b0),
+      .wl_lanes       (wl_lanes),
+      .wl_wide        (wl_wide),
+      .wl_abort       (wl_abort),
       .wl_done        (wl_done),
       .wl_ok          (wl_ok),
       .wl_edge        (wl_edge),
@@ -734,14 +796,14 @@ module pmr_top (
       .cfg_reads      (cfg_reads),
       .cfg_sweep_first(cfg_sweep_first),
       .cfg_sweep_count(cfg_sweep_count),
-      .cfg_retry_reads(RETRY_READS_RST),
+      .cfg_retry_reads(cfg_retry_reads),
       .eye_start      (eye_start),
       .eye_mode_wr    (eye_mode_wr),
-      .eye_lanes      ({LANE_NUM{1'b1}}),
-      .eye_wide       (1'b0),
-      .eye_slice      (8'd0),
-      .eye_resume     (1'b0),
-      .eye_abort      (1'b0),
+      .eye_lanes      (eye_lanes),
+      .eye_wide       (eye_wide),
+      .eye_slice      (eye_slice),
+      .eye_resume     (eye_resume),
+      .eye_abort      (eye_abort),
       .eye_pause      (eye_pause),
       .eye_done       (eye_done),
       .rd_ok          (rd_ok),
@@ -776,138 +838,274 @@ module pmr_top (
       .tp_idle        (tp_idle)
   );
 
-  // SEQUENCER
-  pmr_supervisor u_supervisor (
-      .clk            (clk),
-      .rst_n          (rst_ctl_n),
-      .ctrl_boot      (ctrl_boot),
-      .ctrl_wl_en     (ctrl_wl_en),
-      .ctrl_rdeye_en  (ctrl_rdeye_en),
-      .ctrl_wreye_en  (ctrl_wreye_en),
-      .cfg_start_code (cfg_start_code),
-      .sv_state       (sv_state),
-      .sv_busy        (sv_busy),
-      .sv_tone_ok     (sv_tone_ok),
-      .ev_boot_done   (ev_boot_done),
-      .ev_tone_band   (ev_tone_band),
-      .ev_tone_ratio  (ev_tone_ratio),
-      .ev_tone_lost   (ev_tone_lost),
-      .ev_table_fail  (ev_table_fail),
-      .init_done      (init_done),
-      .own_sel        (own_sel),
-      .tp_sel_eye     (tp_sel_eye),
-      .cal_start_short(cal_start_short),
-      .cal_start_sweep(cal_start_sweep),
-      .cal_abort      (cal_abort),
-      .cal_busy       (cal_busy),
-      .cal_done       (cal_done),
-      .tm_short_done  (tm_short_done),
-      .tm_long_done   (tm_long_done),
-      .tm_band_ok     (tm_band_ok),
-      .tm_ratio_ok    (tm_ratio_ok),
-      .tm_lost        (tm_lost),
-      .lb_start       (lb_start),
-      .lb_done        (lb_done),
-      .lb_pass        (lb_pass),
-      .tv_clear       (tv_clear),
-      .tv_set         (tv_set),
-      .sup_mv_valid   (sup_mv_valid),
-      .sup_mv_kind    (sup_mv_kind),
-      .sup_mv_target  (sup_mv_target),
-      .sup_mv_ready   (sup_mv_ready),
-      .mv_done        (mv_done),
-      .st_settled     (st_settled),
-      .save_work      (sup_save_work),
-      .save_good      (sup_save_good),
-      .wl_start       (wl_start),
-      .wl_done        (wl_done),
-      .eye_start      (eye_start),
-      .eye_mode_wr    (eye_mode_wr),
-      .eye_done       (eye_done),
-      .tp_idle        (tp_idle)
+  // BOOT SEQUENCER
+  pmr_boot_seq u_boot_seq (
+      .clk                (clk),
+      .rst_n              (rst_ctl_n),
+      .ctrl_boot          (ctrl_boot),
+      .ctrl_wl_en         (ctrl_wl_en),
+      .ctrl_rdeye_en      (ctrl_rdeye_en),
+      .ctrl_wreye_en      (ctrl_wreye_en),
+      .cfg_start_code     (cfg_start_code),
+      .cfg_log2           (cfg_log2),
+      .cfg_retry_max      (cfg_retry_max),
+      .sv_state           (sv_state),
+      .sv_busy            (sv_busy),
+      .sv_tone_ok         (sv_tone_ok),
+      .ev_boot_done       (ev_boot_done),
+      .ev_tone_band       (ev_tone_band),
+      .ev_tone_ratio      (ev_tone_ratio),
+      .ev_tone_lost       (ev_tone_lost),
+      .ev_table_fail      (ev_table_fail),
+      .ev_recal_refused   (ev_recal_refused),
+      .bs_ev_retry        (bs_ev_retry),
+      .bs_ev_fallback     (bs_ev_fallback),
+      .bs_ev_pi_fallback  (bs_ev_pi_fallback),
+      .bs_ev_lane_fallback(bs_ev_lane_fallback),
+      .bs_attempt         (bs_attempt),
+      .bs_recov_state     (bs_recov_state),
+      .bs_failed_lanes    (bs_failed_lanes),
+      .init_done          (init_done),
+      .bs_mission         (bs_mission),
+      .bs_boot_start      (bs_boot_start),
+      .mission_idle       (mission_idle),
+      .bs_own_sel         (bs_own_sel),
+      .bs_tp_sel          (bs_tp_sel),
+      .cal_start_short    (cal_start_short),
+      .cal_start_sweep    (cal_start_sweep),
+      .cal_abort          (cal_abort),
+      .cal_log2           (cal_log2),
+      .cal_busy           (cal_busy),
+      .cal_done           (cal_done),
+      .tm_short_done      (tm_short_done),
+      .tm_long_done       (tm_long_done),
+      .tm_band_ok         (tm_band_ok),
+      .tm_ratio_ok        (tm_ratio_ok),
+      .tm_lost            (tm_lost),
+      .lb_start           (lb_start),
+      .lb_done            (lb_done),
+      .lb_pass            (lb_pass),
+      .lb_fail_mono       (lb_fail_mono),
+      .lb_fail_gap        (lb_fail_gap),
+      .lb_fail_span       (lb_fail_span),
+      .tw_mask            (tw_mask),
+      .tv_clear           (tv_clear),
+      .tv_set             (tv_set),
+      .fail_mono          (fail_mono),
+      .fail_gap           (fail_gap),
+      .fail_span          (fail_span),
+      .bs_mv_valid        (bs_mv_valid),
+      .bs_mv_kind         (bs_mv_kind),
+      .bs_mv_target       (bs_mv_target),
+      .sup_mv_ready       (sup_mv_ready),
+      .mv_done            (mv_done),
+      .st_settled         (st_settled),
+      .bs_save            (bs_save),
+      .wl_start           (wl_start),
+      .wl_lanes           (wl_lanes),
+      .wl_wide            (wl_wide),
+      .wl_abort           (wl_abort),
+      .wl_done            (wl_done),
+      .wl_ok              (wl_ok),
+      .bs_eye_start       (bs_eye_start),
+      .bs_eye_mode_wr     (bs_eye_mode_wr),
+      .bs_eye_lanes       (bs_eye_lanes),
+      .bs_eye_wide        (bs_eye_wide),
+      .bs_eye_abort       (bs_eye_abort),
+      .eye_done           (eye_done),
+      .rd_ok              (rd_ok),
+      .wr_ok              (wr_ok),
+      .tp_idle            (tp_idle),
+      .bs_wd_run          (bs_wd_run),
+      .wd_expire          (wd_expire),
+      .wd_step_expire     (wd_step_expire)
+  );
+
+  // ERROR SUPERVISOR
+  pmr_recovery u_recovery (
+      .clk                (clk),
+      .rst_n              (rst_ctl_n),
+      .ctrl_boot          (ctrl_boot),
+      .ctrl_retrain       (ctrl_retrain),
+      .ctrl_retrain_lanes (ctrl_retrain_lanes),
+      .cfg_recover_en     (cfg_recover_en),
+      .cfg_retry_max      (cfg_retry_max),
+      .lane_fallback      (lane_fallback),
+      .sv_state           (sv_state),
+      .ev_retry           (ev_retry),
+      .ev_fallback        (ev_fallback),
+      .ev_pi_fallback     (ev_pi_fallback),
+      .ev_lane_fallback   (ev_lane_fallback),
+      .ev_lane_fault      (ev_lane_fault),
+      .ev_retrain_ok      (ev_retrain_ok),
+      .lane_tracked       (lane_tracked),
+      .lane_faulty        (lane_faulty),
+      .lane_retraining    (lane_retraining),
+      .lane_center_fail   (lane_center_fail),
+      .recov_state        (recov_state),
+      .recov_lane         (recov_lane),
+      .recov_attempt      (recov_attempt),
+      .recov_detect       (recov_detect),
+      .init_done          (init_done),
+      .bs_mission         (bs_mission),
+      .bs_boot_start      (bs_boot_start),
+      .mission_idle       (mission_idle),
+      .bs_own_sel         (bs_own_sel),
+      .bs_tp_sel          (bs_tp_sel),
+      .bs_mv_valid        (bs_mv_valid),
+      .bs_mv_kind         (bs_mv_kind),
+      .bs_mv_target       (bs_mv_target),
+      .bs_save            (bs_save),
+      .bs_eye_start       (bs_eye_start),
+      .bs_eye_mode_wr     (bs_eye_mode_wr),
+      .bs_eye_lanes       (bs_eye_lanes),
+      .bs_eye_wide        (bs_eye_wide),
+      .bs_eye_abort       (bs_eye_abort),
+      .bs_ev_retry        (bs_ev_retry),
+      .bs_ev_fallback     (bs_ev_fallback),
+      .bs_ev_pi_fallback  (bs_ev_pi_fallback),
+      .bs_ev_lane_fallback(bs_ev_lane_fallback),
+      .bs_attempt         (bs_attempt),
+      .bs_recov_state     (bs_recov_state),
+      .bs_failed_lanes    (bs_failed_lanes),
+      .bs_wd_run          (bs_wd_run),
+      .maint_req          (maint_req),
+      .win_open           (win_open),
+      .win_drop           (ev_win_drop),
+      .win_slot_req       (win_slot_req),
+      .win_slot_go        (win_slot_go),
+      .win_slot_done      (win_slot_done),
+      .rc_track_lanes     (rc_track_lanes),
+      .rc_wide_lanes      (rc_wide_lanes),
+      .rc_trk_abort       (rc_trk_abort),
+      .trk_center_valid   (trk_center_valid),
+      .trk_center_pass    (trk_center_pass),
+      .trk_fail           (trk_fail),
+      .trk_fail_lanes     (trk_fail_lanes),
+      .own_sel            (own_sel),
+      .tp_sel             (tp_sel),
+      .sup_mv_valid       (sup_mv_valid),
+      .sup_mv_kind        (sup_mv_kind),
+      .sup_mv_target      (sup_mv_target),
+      .sup_mv_ready       (sup_mv_ready),
+      .mv_done            (mv_done),
+      .st_settled         (st_settled),
+      .sup_save           (sup_save),
+      .eye_start          (eye_start),
+      .eye_resume         (eye_resume),
+      .eye_abort          (eye_abort),
+      .eye_mode_wr        (eye_mode_wr),
+      .eye_lanes          (eye_lanes),
+      .eye_wide           (eye_wide),
+      .eye_slice          (eye_slice),
+      .eye_done           (eye_done),
+      .eye_pause          (eye_pause),
+      .rd_ok              (rd_ok),
+      .wr_ok              (wr_ok),
+      .tp_idle            (tp_idle),
+      .wd_run             (wd_run),
+      .wd_expire          (wd_expire),
+      .wd_step_expire     (wd_step_expire)
+  );
+
+  // WATCHDOGS
+  pmr_watchdog u_watchdog (
+      .clk           (clk),
+      .rst_n         (rst_ctl_n),
+      .cfg_wdog      (cfg_wdog),
+      .wd_run        (wd_run),
+      .trn_req       (trn_req),
+      .trn_gnt       (trn_gnt),
+      .tp_idle       (tp_idle),
+      .tp_res_valid  (tp_res_valid),
+      .mv_valid      (mv_valid),
+      .mv_ready      (mv_ready),
+      .st_busy       (st_busy),
+      .wd_expire     (wd_expire),
+      .wd_step_expire(wd_step_expire),
+      .ev_wdog       (ev_wdog)
   );
 
   // REGISTERS
   pmr_apb_regs u_apb_regs (
-      .clk            (clk),
-      .rst_n          (rst_ctl_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .ctrl_boot      (ctrl_boot),
-      .ctrl_wl_en     (ctrl_wl_en),
-      .ctrl_rdeye_en  (ctrl_rdeye_en),
-      .ctrl_wreye_en  (ctrl_wreye_en),
-      .cfg_settle     (cfg_settle),
-      .cfg_log2       (cfg_log2),
-      .cfg_mono_tol   (cfg_mono_tol),
-      .cfg_band_min   (cfg_band_min),
-      .cfg_band_max   (cfg_band_max),
-      .cfg_qmax       (cfg_qmax),
-      .cfg_qmax_short (cfg_qmax_short),
-      .cfg_limit      (cfg_limit),
-      .cfg_lost_limit (cfg_lost_limit),
-      .cfg_start_code (cfg_start_code),
-      .cfg_wl_votes   (cfg_wl_votes),
-      .cfg_wl_confirm (cfg_wl_confirm),
-      .cfg_reads      (cfg_reads),
-      .cfg_lat_min    (cfg_lat_min),
-      .cfg_lat_max    (cfg_lat_max),
-      .cfg_wr_lat     (cfg_wr_lat),
-      .cfg_sweep_first(cfg_sweep_first),
-      .cfg_sweep_count(cfg_sweep_count),
-      .sv_state       (sv_state),
-      .sv_busy        (sv_busy),
-      .sv_tone_ok     (sv_tone_ok),
-      .init_done      (init_done),
-      .tm_lost        (tm_lost),
-      .tm_short_count (tm_short_count),
-      .tm_long_count  (tm_long_count),
-      .tv_valid       (tv_valid),
-      .lb_fail_mono   (lb_fail_mono),
-      .lb_fail_gap    (lb_fail_gap),
-      .lb_fail_span   (lb_fail_span),
-      .st_raw         (st_raw),
-      .st_index       (st_index),
-      .st_residue     (st_residue),
-      .st_busy        (st_busy),
-      .st_settled     (st_settled),
-      .st_work_index  (st_work_index),
-      .st_good_index  (st_good_index),
-      .wl_edge        (wl_edge),
-      .wl_ok          (wl_ok),
-      .rd_left        (rd_left),
-      .rd_right       (rd_right),
-      .rd_center      (rd_center),
-      .rd_ok          (rd_ok),
-      .wr_left        (wr_left),
-      .wr_right       (wr_right),
-      .wr_center      (wr_center),
-      .wr_ok          (wr_ok),
-      .tp_res_valid   (tp_res_valid),
-      .tp_res_bits    (tp_res_bits),
-      .ev_boot_done   (ev_boot_done),
-      .ev_tone_band   (ev_tone_band),
-      .ev_tone_ratio  (ev_tone_ratio),
-      .ev_tone_lost   (ev_tone_lost),
-      .ev_table_fail  (ev_table_fail),
-      .ev_parity      (mv_err | trk_parity_pi),
-      .ev_proto       (tp_proto),
-      .ev_wl_fail     (ev_wl_fail),
-      .ev_eye_fail    (ev_eye_fail),
-      .dbg_req        (dbg_req),
-      .dbg_pi         (dbg_pi),
-      .dbg_index      (dbg_index),
-      .dbg_ack        (dbg_ack),
-      .dbg_entry      (dbg_entry),
-      .dbg_perr       (dbg_perr),
-      // NEW REGISTER PORTS
+      .clk               (clk),
+      .rst_n             (rst_ctl_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .ctrl_boot         (ctrl_boot),
+      .ctrl_wl_en        (ctrl_wl_en),
+      .ctrl_rdeye_en     (ctrl_rdeye_en),
+      .ctrl_wreye_en     (ctrl_wreye_en),
+      .cfg_settle        (cfg_settle),
+      .cfg_log2          (cfg_log2),
+      .cfg_mono_tol      (cfg_mono_tol),
+      .cfg_band_min      (cfg_band_min),
+      .cfg_band_max      (cfg_band_max),
+      .cfg_qmax          (cfg_qmax),
+      .cfg_qmax_short    (cfg_qmax_short),
+      .cfg_limit         (cfg_limit),
+      .cfg_lost_limit    (cfg_lost_limit),
+      .cfg_start_code    (cfg_start_code),
+      .cfg_wl_votes      (cfg_wl_votes),
+      .cfg_wl_confirm    (cfg_wl_confirm),
+      .cfg_reads         (cfg_reads),
+      .cfg_lat_min       (cfg_lat_min),
+      .cfg_lat_max       (cfg_lat_max),
+      .cfg_wr_lat        (cfg_wr_lat),
+      .cfg_sweep_first   (cfg_sweep_first),
+      .cfg_sweep_count   (cfg_sweep_count),
+      .sv_state          (sv_state),
+      .sv_busy           (sv_busy),
+      .sv_tone_ok        (sv_tone_ok),
+      .init_done         (init_done),
+      .tm_lost           (tm_lost),
+      .tm_short_count    (tm_short_count),
+      .tm_long_count     (tm_long_count),
+      .tv_valid          (tv_valid),
+      .lb_fail_mono      (fail_mono),
+      .lb_fail_gap       (fail_gap),
+      .lb_fail_span      (fail_span),
+      .st_raw            (st_raw),
+      .st_index          (st_index),
+      .st_residue        (st_residue),
+      .st_busy           (st_busy),
+      .st_settled        (st_settled),
+      .st_work_index     (st_work_index),
+      .st_good_index     (st_good_index),
+      .wl_edge           (wl_edge),
+      .wl_ok             (wl_ok),
+      .rd_left           (rd_left),
+      .rd_right          (rd_right),
+      .rd_center         (rd_center),
+      .rd_ok             (rd_ok),
+      .wr_left           (wr_left),
+      .wr_right          (wr_right),
+      .wr_center         (wr_center),
+      .wr_ok             (wr_ok),
+      .tp_res_valid      (tp_res_valid),
+      .tp_res_bits       (tp_res_bits),
+      .ev_boot_done      (ev_boot_done),
+      .ev_tone_band      (ev_tone_band),
+      .ev_tone_ratio     (ev_tone_ratio),
+      .ev_tone_lost      (ev_tone_lost),
+      .ev_table_fail     (ev_table_fail),
+      .ev_parity         (mv_err | trk_parity_pi),
+      .ev_proto          (tp_proto),
+      .ev_wl_fail        (ev_wl_fail),
+      .ev_eye_fail       (ev_eye_fail),
+      .dbg_req           (dbg_req),
+      .dbg_pi            (dbg_pi),
+      .dbg_index         (dbg_index),
+      .dbg_ack           (dbg_ack),
+      .dbg_entry         (dbg_entry),
+      .dbg_perr          (dbg_perr),
       .ctrl_retrain      (ctrl_retrain),
       .ctrl_retrain_lanes(ctrl_retrain_lanes),
       .cfg_track_en      (cfg_track_en),
@@ -925,26 +1123,26 @@ module pmr_top (
       .cfg_wdog          (cfg_wdog),
       .lane_fallback     (lane_fallback),
       .pi_fallback       (pi_fallback),
-      .lane_tracked      ({LANE_NUM{1'b0}}),
-      .lane_faulty       ({LANE_NUM{1'b0}}),
-      .lane_retraining   ({LANE_NUM{1'b0}}),
-      .lane_center_fail  ({LANE_NUM{1'b0}}),
-      .recov_state       ({RECOV_STATUS_STATE_W{1'b0}}),
-      .recov_lane        ({LANE_W{1'b0}}),
-      .recov_attempt     ({RECOV_STATUS_ATTEMPT_W{1'b0}}),
-      .recov_detect      ({RECOV_STATUS_DETECT_W{1'b0}}),
+      .lane_tracked      (lane_tracked),
+      .lane_faulty       (lane_faulty),
+      .lane_retraining   (lane_retraining),
+      .lane_center_fail  (lane_center_fail),
+      .recov_state       (recov_state),
+      .recov_lane        (recov_lane),
+      .recov_attempt     (recov_attempt),
+      .recov_detect      (recov_detect),
       .trk_windows       (trk_windows),
       .trk_win_len_max   (trk_win_len_max),
       .trk_edge          (trk_edge),
-      .ev_wdog           ({WDOG_NUM{1'b0}}),
-      .ev_retry          (1'b0),
-      .ev_fallback       (1'b0),
-      .ev_lane_fault     (1'b0),
+      .ev_wdog           (ev_wdog),
+      .ev_retry          (ev_retry),
+      .ev_fallback       (ev_fallback),
+      .ev_lane_fault     (ev_lane_fault),
       .ev_win_drop       (ev_win_drop),
-      .ev_retrain_ok     (1'b0),
-      .ev_recal_refused  (1'b0),
-      .ev_lane_fallback  ({LANE_NUM{1'b0}}),
-      .ev_pi_fallback    ({PI_NUM{1'b0}})
+      .ev_retrain_ok     (ev_retrain_ok),
+      .ev_recal_refused  (ev_recal_refused),
+      .ev_lane_fallback  (ev_lane_fallback),
+      .ev_pi_fallback    (ev_pi_fallback)
   );
 
 endmodule
