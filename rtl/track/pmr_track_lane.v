@@ -575,6 +575,7 @@ module pmr_track_lane (
   localparam ACC_MUL = 3'd4;
   localparam ACC_ADD = 3'd5;
   localparam ACC_FIELD = 3'd6;  // TRK_EDGE field
+  localparam ACC_SUM = 3'd7;  // partial products added
   localparam RAM_ADDR_W = EDGE_W + HIST_W;
   localparam [EDGE_W-1:0] EDGE_LAST = 2'd3;
 
@@ -588,6 +589,9 @@ module pmr_track_lane (
   reg read_pend_q;
   reg read_valid_q;
   reg signed [RECIP_SHIFT+MEAN_W+1:0] mean_product_q;
+  // The reciprocal is split at bit 8, so each partial product fits a cycle.
+  reg signed [MEAN_W+RECIP_SPLIT:0] part_low_q;
+  reg signed [MEAN_W+RECIP_W-RECIP_SPLIT:0] part_high_q;
   reg [TRK_EDGE_NUM*EDGE_REG_W-1:0] field_q;
   wire edge_wr;
   wire edge_tracked;
@@ -599,6 +603,7 @@ module pmr_track_lane (
   wire ram_we;
   wire [PHASE_W-1:0] ram_rdata;
   wire [PHASE_W-1:0] slot_diff;
+  wire [RECIP_W-1:0] recip;
   wire read_last;
   // Only the rounded phase bits of the mean and the field are kept.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -622,6 +627,7 @@ module pmr_track_lane (
   assign ram_we = (acc_state_q == ACC_WRITE) && edge_tracked;
   assign slot_diff = ram_rdata - edge_est;
   assign read_last = acc_read_q == acc_depth_q - 1'b1;
+  assign recip = recip_of(acc_count_q);
   assign mean_round = mean_product_q + MEAN_ROUND;
   assign mean_units = mean_round[RECIP_SHIFT+:PHASE_W];
   assign edge_work = edge_wr ? work_wr : work_rd;
@@ -654,6 +660,8 @@ module pmr_track_lane (
       read_pend_q <= 1'b0;
       read_valid_q <= 1'b0;
       mean_product_q <= {(RECIP_SHIFT + MEAN_W + 2) {1'b0}};
+      part_low_q <= {(MEAN_W + RECIP_SPLIT + 1) {1'b0}};
+      part_high_q <= {(MEAN_W + RECIP_W - RECIP_SPLIT + 1) {1'b0}};
       field_q <= {(TRK_EDGE_NUM * EDGE_REG_W) {1'b0}};
     end else begin
       read_pend_q  <= acc_state_q == ACC_READ;
@@ -687,7 +695,13 @@ module pmr_track_lane (
           acc_state_q <= ACC_MUL;
         end
         ACC_MUL: begin
-          mean_product_q <= acc_sum_q * $signed({1'b0, recip_of(acc_count_q)});
+          part_low_q  <= acc_sum_q * $signed({1'b0, recip[RECIP_SPLIT-1:0]});
+          part_high_q <= acc_sum_q * $signed({1'b0, recip[RECIP_W-1:RECIP_SPLIT]});
+          acc_state_q <= ACC_SUM;
+        end
+        ACC_SUM: begin
+          mean_product_q <= {part_high_q, {RECIP_SPLIT{1'b0}}} +
+              {{(RECIP_SHIFT - RECIP_SPLIT + 1) {part_low_q[MEAN_W+RECIP_SPLIT]}}, part_low_q};
           acc_state_q <= ACC_ADD;
         end
         ACC_ADD: begin
