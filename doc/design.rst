@@ -1138,8 +1138,7 @@ median 756. They exceed the derivation because the windows with a write
 edge outlast the gap to the next request, so the next window is granted
 before its preparation (about 300 cycles of accumulation and lookups) has
 finished and waits for it inside the window. At ``SETTLE`` 4 the present
-stepper gives about 700 and 1,400 cycles. ``TRK_STATUS.WIN_LEN_MAX``
-saturates at 255 and so reads 255 for every window at reset settings.
+stepper gives about 700 and 1,400 cycles.
 
 Drift budget
 ~~~~~~~~~~~~

@@ -836,7 +836,7 @@ Window status
 restore window count two. It is held at 0 while ``init_done`` is low.
 ``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
 ``maint_req`` and ``maint_ack`` were both high within one window since
-``init_done`` rose, saturating at 255, and is held at 0 while ``init_done``
+``init_done`` rose, saturating at 65,535, and is held at 0 while ``init_done``
 is low. A window runs from the rise of ``maint_req``, or from an early drop
 for a restore window, to the next fall or early drop. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
 last tracking window that reached step 3.
@@ -1437,8 +1437,8 @@ these bits and only writes and resets clear them, so a boot clears none.
      - TRK_STATUS
      - RO
      - [15:0] WINDOWS, windows ended since ``init_done`` rose, wrapping;
-       [23:16] WIN_LEN_MAX, longest window in cycles from the rise of
-       ``maint_ack`` to the fall of ``maint_req``, saturating at 255
+       [31:16] WIN_LEN_MAX, longest window in cycles from the rise of
+       ``maint_ack`` to the fall of ``maint_req``, saturating at 65,535
        (all 0)
    * - 0x098
      - RETRY_CFG

@@ -179,7 +179,7 @@
 
 /* TRK_STATUS */
 #define PMR_TRK_WINDOWS(v)    ((v) & 0xFFFFu)
-#define PMR_TRK_WIN_LEN_MAX(v) (((v) >> 16) & 0xFFu)
+#define PMR_TRK_WIN_LEN_MAX(v) (((v) >> 16) & 0xFFFFu)
 
 /* RETRY_CFG */
 #define PMR_RETRY_MAX_SHIFT   0u

@@ -105,8 +105,8 @@ localparam RETRY_FIELD_W = 4;
 // TRK_STATUS
 localparam TRK_STATUS_WINDOWS_LSB = 0;  // [15:0]
 localparam TRK_STATUS_WINDOWS_W = 16;
-localparam TRK_STATUS_LEN_LSB = 16;     // [23:16] WIN_LEN_MAX
-localparam TRK_STATUS_LEN_W = 8;
+localparam TRK_STATUS_LEN_LSB = 16;     // [31:16] WIN_LEN_MAX
+localparam TRK_STATUS_LEN_W = 16;
 
 // LANE_STATE, one bit per lane in each field
 localparam LANE_STATE_TRACKED_LSB = 0;

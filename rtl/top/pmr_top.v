@@ -398,7 +398,7 @@ module pmr_top (
   wire ev_win_drop;
   wire win_slot_go;
   wire [15:0] trk_windows;
-  wire [7:0] trk_win_len_max;
+  wire [TRK_STATUS_LEN_W-1:0] trk_win_len_max;
   wire [LANE_NUM*TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
   wire trk_center_valid;
   wire [LANE_NUM-1:0] trk_center_pass;

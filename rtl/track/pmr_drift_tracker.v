@@ -147,7 +147,7 @@ module pmr_drift_tracker (
   input tp_wl_open;
   // STATUS
   output [15:0] trk_windows;
-  output [7:0] trk_win_len_max;
+  output [15:0] trk_win_len_max;
   output [LANE_NUM*TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
   output trk_center_valid;  // pulse
   output [LANE_NUM-1:0] trk_center_pass;

@@ -23,7 +23,7 @@ module pmr_window_ctrl (
 
   `include "pmr_trk_defs.vh"
 
-  localparam LEN_W = 8;
+  localparam LEN_W = 16;
   localparam [INTERVAL_W-1:0] COUNT_ONE = 16'd1;
   localparam [INTERVAL_W-1:0] COUNT_TOP = {INTERVAL_W{1'b1}};
   localparam [LEN_W-1:0] LEN_TOP = {LEN_W{1'b1}};

@@ -436,7 +436,7 @@ void Bench::randomize_status() {
   st.recov_attempt = random_bits(2);
   st.recov_detect = random_bits(8);
   st.windows = random_bits(16);
-  st.win_len = random_bits(8);
+  st.win_len = random_bits(16);
   drive_status();
 }
 
