@@ -29,7 +29,6 @@ localparam EDGE_W = 2;              // edge number, as EDGE_* of pmr_defs.vh
 localparam MEAN_W = 20;             // sum of eight signed phase differences
 localparam RECIP_W = 17;            // 2^16/cnt rounded
 localparam RECIP_SHIFT = 16;
-localparam RECIP_SPLIT = 8;           // low part of a two-cycle multiply
 localparam EDGE_REG_W = 8;          // TRK_EDGE field, 1/4 step signed
 localparam QUARTER_SHIFT = 7;       // 128 phase units per 1/4 step
 

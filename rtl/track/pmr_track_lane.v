@@ -572,10 +572,13 @@ module pmr_track_lane (
   localparam ACC_WRITE = 3'd1;  // this window's slot
   localparam ACC_READ = 3'd2;  // one slot per cycle
   localparam ACC_TAIL = 3'd3;  // last read data
-  localparam ACC_MUL = 3'd4;
+  localparam ACC_MUL = 3'd4;  // radix-4 multiply, two reciprocal bits a cycle
   localparam ACC_ADD = 3'd5;
   localparam ACC_FIELD = 3'd6;  // TRK_EDGE field
-  localparam ACC_SUM = 3'd7;  // partial products added
+  localparam ACC_LOAD = 3'd7;  // multiplier operands
+  localparam PROD_W = RECIP_SHIFT + MEAN_W + 2;
+  localparam MUL_STEPS = (RECIP_W + 1) / 2;
+  localparam MUL_COUNT_W = 4;
   localparam RAM_ADDR_W = EDGE_W + HIST_W;
   localparam [EDGE_W-1:0] EDGE_LAST = 2'd3;
 
@@ -589,9 +592,14 @@ module pmr_track_lane (
   reg read_pend_q;
   reg read_valid_q;
   reg signed [RECIP_SHIFT+MEAN_W+1:0] mean_product_q;
-  // The reciprocal is split at bit 8, so each partial product fits a cycle.
-  reg signed [MEAN_W+RECIP_SPLIT:0] part_low_q;
-  reg signed [MEAN_W+RECIP_W-RECIP_SPLIT:0] part_high_q;
+  // The sum times the reciprocal is too deep for one cycle at 80 MHz, so
+  // the product is built two reciprocal bits a cycle from shifted addends.
+  reg [PROD_W-1:0] addend_q;
+  reg [PROD_W-1:0] addend3_q;
+  reg [RECIP_W:0] recip_q;
+  reg [MUL_COUNT_W-1:0] mul_count_q;
+  wire [PROD_W-1:0] sum_ext;
+  wire [PROD_W-1:0] mul_term;
   reg [TRK_EDGE_NUM*EDGE_REG_W-1:0] field_q;
   wire edge_wr;
   wire edge_tracked;
@@ -628,6 +636,10 @@ module pmr_track_lane (
   assign slot_diff = ram_rdata - edge_est;
   assign read_last = acc_read_q == acc_depth_q - 1'b1;
   assign recip = recip_of(acc_count_q);
+  assign sum_ext = {{(PROD_W - MEAN_W) {acc_sum_q[MEAN_W-1]}}, acc_sum_q};
+  assign mul_term = (recip_q[1:0] == 2'd3) ? addend3_q :
+      (recip_q[1:0] == 2'd2) ? {addend_q[PROD_W-2:0], 1'b0} :
+      (recip_q[1:0] == 2'd1) ? addend_q : {PROD_W{1'b0}};
   assign mean_round = mean_product_q + MEAN_ROUND;
   assign mean_units = mean_round[RECIP_SHIFT+:PHASE_W];
   assign edge_work = edge_wr ? work_wr : work_rd;
@@ -660,8 +672,10 @@ module pmr_track_lane (
       read_pend_q <= 1'b0;
       read_valid_q <= 1'b0;
       mean_product_q <= {(RECIP_SHIFT + MEAN_W + 2) {1'b0}};
-      part_low_q <= {(MEAN_W + RECIP_SPLIT + 1) {1'b0}};
-      part_high_q <= {(MEAN_W + RECIP_W - RECIP_SPLIT + 1) {1'b0}};
+      addend_q <= {PROD_W{1'b0}};
+      addend3_q <= {PROD_W{1'b0}};
+      recip_q <= {(RECIP_W + 1) {1'b0}};
+      mul_count_q <= {MUL_COUNT_W{1'b0}};
       field_q <= {(TRK_EDGE_NUM * EDGE_REG_W) {1'b0}};
     end else begin
       read_pend_q  <= acc_state_q == ACC_READ;
@@ -692,17 +706,25 @@ module pmr_track_lane (
           end
         end
         ACC_TAIL: begin
+          acc_state_q <= ACC_LOAD;
+        end
+        ACC_LOAD: begin
+          addend_q <= sum_ext;
+          addend3_q <= sum_ext + {sum_ext[PROD_W-2:0], 1'b0};
+          recip_q <= {1'b0, recip};
+          mul_count_q <= MUL_STEPS[MUL_COUNT_W-1:0];
+          mean_product_q <= {PROD_W{1'b0}};
           acc_state_q <= ACC_MUL;
         end
         ACC_MUL: begin
-          part_low_q  <= acc_sum_q * $signed({1'b0, recip[RECIP_SPLIT-1:0]});
-          part_high_q <= acc_sum_q * $signed({1'b0, recip[RECIP_W-1:RECIP_SPLIT]});
-          acc_state_q <= ACC_SUM;
-        end
-        ACC_SUM: begin
-          mean_product_q <= {part_high_q, {RECIP_SPLIT{1'b0}}} +
-              {{(RECIP_SHIFT - RECIP_SPLIT + 1) {part_low_q[MEAN_W+RECIP_SPLIT]}}, part_low_q};
-          acc_state_q <= ACC_ADD;
+          mean_product_q <= mean_product_q + mul_term;
+          addend_q <= {addend_q[PROD_W-3:0], 2'b00};
+          addend3_q <= {addend3_q[PROD_W-3:0], 2'b00};
+          recip_q <= {2'b00, recip_q[RECIP_W:2]};
+          mul_count_q <= mul_count_q - 1'b1;
+          if (mul_count_q == 4'd1) begin
+            acc_state_q <= ACC_ADD;
+          end
         end
         ACC_ADD: begin
           acc_state_q <= ACC_FIELD;
