@@ -28,7 +28,11 @@ bool is_read(int op) {
 
 CtrlModel::CtrlModel(Bench &bench, DramModel &dram, const CtrlConfig &cfg,
                      uint64_t seed)
-    : cfg(cfg), bench(bench), dram(dram), rng(seed ^ 0x6374726cull) {}
+    : cfg(cfg), bench(bench), dram(dram), rng(seed ^ 0x6374726cull) {
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int w = 0; w < dram::kAppWords; w++)
+      app_data[l].push_back(dram.app_word(l, w));
+}
 
 void CtrlModel::report(const char *fmt, ...) {
   char text[400];
@@ -53,7 +57,7 @@ void CtrlModel::clear_log() {
 void CtrlModel::reset_state() {
   req_seen = false;
   taken_last = false;
-  mode = MODE_NONE;
+  dram.mode = dram::MODE_NONE;
   write_phase = false;
   for (auto &lane : bursts) lane.clear();
   writes.clear();
@@ -62,6 +66,17 @@ void CtrlModel::reset_state() {
     for (int l = 0; l < dram::kLanes; l++) reads[r].retired[l] = true;
   open_reads.clear();
   busy_until = 0;
+
+  // a window open at the reset ends there
+  if (ack_state == ACK_HIGH || ack_state == ACK_RELEASE) {
+    windows.back().cut = true;
+    windows.back().ack_fall = cycle;
+  }
+  ack_state = ACK_IDLE;
+  ack = false;
+  req_level = false;
+  dropped = false;
+  for (auto &p : pending) p = false;
 }
 
 std::vector<const ReadRecord *> CtrlModel::reads_of(int opcode) const {
@@ -82,40 +97,46 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   cmds.push_back({edge, cmd});
   bool legal = true;
 
+  // Exits are mode-register writes, taken in any mode, and each one leaves
+  // only its own mode. The restore pass after an early drop sends both
+  // without knowing which mode, if any, was left entered.
+  dram::Mode &mode = dram.mode;
   switch (op) {
     case ctrl::kWlEnter:
     case ctrl::kMprEnter:
-      legal = mode == MODE_NONE;
-      if (legal) mode = op == ctrl::kWlEnter ? MODE_WL : MODE_MPR;
+      legal = mode == dram::MODE_NONE;
+      if (legal) {
+        mode = op == ctrl::kWlEnter ? dram::MODE_WL : dram::MODE_MPR;
+        mode_since = edge;
+      }
       write_phase = false;
       break;
     case ctrl::kWlExit:
-      legal = mode == MODE_WL;
-      if (legal) mode = MODE_NONE;
+      if (mode == dram::MODE_WL) mode = dram::MODE_NONE;
       break;
     case ctrl::kMprExit:
-      legal = mode == MODE_MPR;
-      if (legal) mode = MODE_NONE;
+      if (mode == dram::MODE_MPR) mode = dram::MODE_NONE;
       break;
     case ctrl::kWlPulse:
-      legal = mode == MODE_WL;
+      legal = mode == dram::MODE_WL;
       break;
     case ctrl::kMprRead:
-      legal = mode == MODE_MPR;
+      legal = mode == dram::MODE_MPR;
       break;
     case ctrl::kPatWrite:
-      legal = mode == MODE_NONE && select < 4;
+      legal = mode == dram::MODE_NONE && select < 4;
       break;
     case ctrl::kPatRead:
-      legal = mode == MODE_NONE;
+      legal = mode == dram::MODE_NONE;
       break;
     default:
       legal = false;
       break;
   }
+  if (ack_state == ACK_HIGH) windows.back().commands++;
   if (!legal) {
     report("ctrl: %s (cmd 0x%02x) not allowed in mode %d at cycle %llu",
-           op_name(op), cmd, int(mode), (unsigned long long)edge);
+           op_name(op), cmd, int(dram.mode), (unsigned long long)edge);
     if (op == ctrl::kPatWrite)
       for (int l = 0; l < dram::kLanes; l++) dram.stray_write(l, rng());
     return;
@@ -151,6 +172,8 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   int index = int(reads.size()) - 1;
   open_reads.push_back(index);
   unsigned n = ordinal[op]++;
+  window_reads++;
+  last_read = edge;
 
   for (int l = 0; l < dram::kLanes; l++) {
     const Fault *fault = nullptr;
@@ -229,10 +252,14 @@ void CtrlModel::clk_before_edge(Bench &b) {
     reset_state();
     top->trn_gnt = 0;
     top->smp_valid = 0;
+    top->maint_ack = 0;
     return;
   }
 
-  // grant with random backpressure and long stalls
+  drive_ack(top, edge);
+
+  // grant with random backpressure and long stalls, and after the boot
+  // only inside a window
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   bool gnt;
   if (stall_left > 0) {
@@ -246,6 +273,7 @@ void CtrlModel::clk_before_edge(Bench &b) {
   } else {
     gnt = unit(rng) < cfg.gnt_prob;
   }
+  if (init_seen && ack_state != ACK_HIGH) gnt = false;
   top->trn_gnt = gnt;
   taken_last = req_seen && gnt;
   if (taken_last) take(cmd_seen, edge);
@@ -303,14 +331,197 @@ void CtrlModel::clk_before_edge(Bench &b) {
   }
 }
 
-bool CtrlModel::may_move(int pi) const {
-  if (init_seen) return false;
-  if (pi == dram::kPiCkca) return mode == MODE_NONE && !write_phase;
+// Before init_done only the interpolators of the running sweep move, and
+// after it only while maint_req is high.
+bool CtrlModel::may_move(int pi, bool maint_req) const {
+  if (init_seen) return maint_req;
+  dram::Mode mode = dram.mode;
+  if (pi == dram::kPiCkca) return mode == dram::MODE_NONE && !write_phase;
   int role = pi % 3;
-  if (mode == MODE_WL) return role != 2;
-  if (mode == MODE_MPR) return role == 2;
+  if (mode == dram::MODE_WL) return role != 2;
+  if (mode == dram::MODE_MPR) return role == 2;
   if (write_phase) return role == 1;
   return true;
+}
+
+bool CtrlModel::window_open() const { return ack_state == ACK_HIGH; }
+
+// MAINTENANCE HANDSHAKE
+bool CtrlModel::drop_due(uint64_t edge) {
+  const WindowRecord &w = windows.back();
+  if (!w.mission) return false;
+  bool any_pending = false;
+  for (bool p : pending) any_pending = any_pending || p;
+  for (size_t i = 0; i < drops.size(); i++) {
+    DropPlan &p = drops[i];
+    if (p.fired || mission_grants < p.window + 1) continue;
+    bool due = false;
+    switch (p.event) {
+      case DROP_CYCLE:
+        due = edge >= w.ack_rise + std::max(1u, p.delay);
+        break;
+      case DROP_PENDING:
+        due = window_changes > p.skip && any_pending &&
+              edge >= last_change + 1 + p.delay;
+        break;
+      case DROP_STROBE:
+        due = window_strobes > p.skip && edge >= last_strobe + 1 + p.delay;
+        break;
+      case DROP_MPR:
+      case DROP_WL: {
+        dram::Mode want = p.event == DROP_MPR ? dram::MODE_MPR : dram::MODE_WL;
+        due = dram.mode == want && mode_since >= w.ack_rise &&
+              edge >= mode_since + 1 + p.delay;
+        break;
+      }
+      case DROP_READ:
+        due = window_reads > p.skip && !open_reads.empty() &&
+              edge >= last_read + 1 + p.delay;
+        break;
+    }
+    if (due) {
+      p.fired = true;
+      p.cycle = edge;
+      windows.back().drop = int(i);
+      return true;
+    }
+  }
+  return false;
+}
+
+// A grant comes after a random delay and is held until maint_req falls,
+// unless a drop plan takes it away first.
+void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  switch (ack_state) {
+    case ACK_IDLE:
+      if (req_level) {
+        unsigned most = unit(rng) < cfg.ack_long_prob ? cfg.ack_long_max
+                                                      : cfg.ack_max;
+        most = std::max(most, cfg.ack_min);
+        ack_at = edge + cfg.ack_min + rng() % (most - cfg.ack_min + 1);
+        ack_state = ACK_WAIT;
+      }
+      break;
+    case ACK_WAIT:
+      if (!req_level) {
+        ack_state = ACK_IDLE;
+      } else if (edge >= ack_at) {
+        ack = true;
+        ack_state = ACK_HIGH;
+        WindowRecord w;
+        w.req_rise = req_since;
+        w.ack_rise = edge;
+        w.mission = init_seen;
+        windows.push_back(w);
+        if (init_seen) mission_grants++;
+        window_changes = window_strobes = window_reads = 0;
+      }
+      break;
+    case ACK_HIGH:
+      if (drop_due(edge)) {
+        ack = false;
+        ack_state = ACK_IDLE;
+        dropped = true;
+        windows.back().early = true;
+        windows.back().ack_fall = edge;
+        bench.info("ctrl: maint_ack dropped early at cycle %llu",
+                   (unsigned long long)edge);
+        check_app("in a window cut short");
+        break;
+      }
+      if (req_level) break;
+      ack_state = ACK_RELEASE;
+      ack_at = edge + rng() % (cfg.release_max + 1);
+      [[fallthrough]];
+    case ACK_RELEASE:
+      if (edge >= ack_at) {
+        ack = false;
+        ack_state = ACK_IDLE;
+        windows.back().ack_fall = edge;
+        if (windows.back().mission) check_app("after a window");
+      }
+      break;
+  }
+  top->maint_ack = ack;
+}
+
+void CtrlModel::watch_window(Vpmr_top *top) {
+  bool req = top->maint_req;
+  if (req && !req_level) {
+    req_since = cycle;
+    req_rises.push_back(cycle);
+    if (ack && window_errors++ < 10)
+      report("ctrl: maint_req rose at cycle %llu with maint_ack still high",
+             (unsigned long long)cycle);
+  }
+  if (!req && req_level) {
+    if (ack_state == ACK_HIGH) {
+      windows.back().req_fall = cycle;
+      bool any_pending = false;
+      for (bool p : pending) any_pending = any_pending || p;
+      bool in_flight =
+          !open_reads.empty() || !writes.empty() || cycle < busy_until;
+      const char *problem = nullptr;
+      if (top->trn_req)
+        problem = "a command request up";
+      else if (in_flight)
+        problem = "a transfer in flight";
+      else if (any_pending)
+        problem = "a strobe pending";
+      else if (cycle < last_strobe + cfg.settle)
+        problem = "an interpolator not settled";
+      else if (dram.mode != dram::MODE_NONE)
+        problem = dram.mode == dram::MODE_MPR ? "the DRAM in MPR mode"
+                                              : "the DRAM leveling";
+      if (problem && window_errors++ < 10)
+        report("ctrl: maint_req fell at cycle %llu with %s",
+               (unsigned long long)cycle, problem);
+    } else if (ack_state == ACK_WAIT && init_seen && !dropped &&
+               window_errors++ < 10) {
+      report("ctrl: maint_req fell at cycle %llu before its grant",
+             (unsigned long long)cycle);
+    }
+    dropped = false;
+  }
+  req_level = req;
+}
+
+// APPLICATION TRAFFIC
+void CtrlModel::app_traffic(Vpmr_top *top) {
+  if (cfg.app_rate <= 0.0 || !init_seen || top->maint_req || top->maint_ack)
+    return;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  if (unit(rng) >= cfg.app_rate) return;
+  int l = int(rng() % dram::kLanes);
+  int w = int(rng() % dram::kAppWords);
+  if (dram.mode != dram::MODE_NONE && app_errors++ < 10)
+    report("ctrl: application command at cycle %llu with the DRAM in %s",
+           (unsigned long long)cycle,
+           dram.mode == dram::MODE_MPR ? "MPR mode" : "leveling mode");
+  if (rng() & 1) {
+    uint64_t data = rng();
+    dram.app_write(l, w, data);
+    app_data[l][w] = data;
+    app_writes++;
+    return;
+  }
+  uint64_t got = dram.app_read(l, w);
+  app_reads++;
+  if (got != app_data[l][w] && app_errors++ < 10)
+    report("ctrl: application read of lane %d word %d at cycle %llu gave "
+           "0x%016llx, written 0x%016llx",
+           l, w, (unsigned long long)cycle, (unsigned long long)got,
+           (unsigned long long)app_data[l][w]);
+}
+
+void CtrlModel::check_app(const char *when) {
+  app_checks++;
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int w = 0; w < dram::kAppWords; w++)
+      if (dram.app_word(l, w) != app_data[l][w] && app_errors++ < 10)
+        report("ctrl: application word %d of lane %d changed %s (cycle %llu)",
+               w, l, when, (unsigned long long)cycle);
 }
 
 void CtrlModel::clk_after_edge(Bench &b) {
@@ -322,12 +533,16 @@ void CtrlModel::clk_after_edge(Bench &b) {
     return;
   }
 
-  // request held until granted
+  // request held until granted, and raised after the boot only in a window
   if (req_seen && !taken_last && (!top->trn_req || top->trn_cmd != cmd_seen))
     report(
         "ctrl: trn_req/trn_cmd changed from 1/0x%02x to %d/0x%02x "
         "without a grant at cycle %llu",
         cmd_seen, top->trn_req, top->trn_cmd, (unsigned long long)cycle);
+  if (top->trn_req && !req_seen && init_seen && !window_open() &&
+      window_errors++ < 10)
+    report("ctrl: trn_req rose at cycle %llu outside a window",
+           (unsigned long long)cycle);
   req_seen = top->trn_req;
   cmd_seen = top->trn_cmd;
 
@@ -340,18 +555,32 @@ void CtrlModel::clk_after_edge(Bench &b) {
              lane_strobes, (unsigned long long)cycle);
   }
 
-  // only the interpolators of the running sweep move, none after the boot
+  // code moves, strobes and pending strobes
+  bool was_init = init_seen;
   init_seen = top->init_done;
   if (init_seen) write_phase = false;
+  bool maint_req = top->maint_req || req_level;
   for (int pi = 0; pi < PiBank::kPiNum; pi++) {
     int code = pi_code_of(top, pi);
-    if (codes_known && code != codes[pi] && !may_move(pi)) {
-      if (move_violations++ < 10)
+    if (codes_known && code != codes[pi]) {
+      if (!may_move(pi, maint_req) && move_violations++ < 10)
         report("ctrl: pi %d moved %d -> %d at cycle %llu in mode %d%s", pi,
-               codes[pi], code, (unsigned long long)cycle, int(mode),
+               codes[pi], code, (unsigned long long)cycle, int(dram.mode),
                write_phase ? " (write eye)" : "");
+      pending[pi] = true;
+      window_changes++;
+      last_change = cycle;
+    }
+    if (top->pi_update >> pi & 1u) {
+      pending[pi] = false;
+      window_strobes++;
+      last_strobe = cycle;
     }
     codes[pi] = code;
   }
   codes_known = true;
+  if (was_init && !init_seen) dropped = false;
+
+  watch_window(top);
+  app_traffic(top);
 }

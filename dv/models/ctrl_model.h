@@ -10,6 +10,8 @@
 #include "../tb/bench.h"
 #include "dram_model.h"
 
+class Vpmr_top;
+
 // OPCODES
 namespace ctrl {
 const int kWlEnter = 1;
@@ -32,6 +34,17 @@ struct CtrlConfig {
   unsigned wr_lat = 8;
   bool lat_fixed = false;  // every burst at lat_value, else random
   unsigned lat_value = 32;
+  unsigned settle = 4;  // must match SETTLE
+
+  // MAINTENANCE WINDOWS
+  unsigned ack_min = 1;  // cycles from maint_req to maint_ack
+  unsigned ack_max = 40;
+  double ack_long_prob = 0.1;  // chance that a grant takes up to ack_long_max
+  unsigned ack_long_max = 600;
+  unsigned release_max = 3;  // cycles from the fall of maint_req to the drop
+
+  // APPLICATION TRAFFIC
+  double app_rate = 0.0;  // chance of a command in each free cycle
 };
 
 enum FaultKind { FAULT_DROP, FAULT_EXTRA, FAULT_LATE };
@@ -64,6 +77,45 @@ struct CmdRecord {
   uint8_t cmd;
 };
 
+// Early drop of maint_ack. A plan is armed from the grant with ordinal
+// window (grants after init_done, from 0) until it fires.
+enum DropEvent {
+  DROP_CYCLE,    // delay cycles after maint_ack rose, at least one
+  DROP_PENDING,  // delay cycles after a code change past the first skip of
+                 // the window, its strobe still pending
+  DROP_STROBE,   // delay cycles after a strobe past the first skip
+  DROP_MPR,      // delay cycles after MPR_ENTER, still in MPR mode
+  DROP_WL,       // delay cycles after WL_ENTER, still leveling
+  DROP_READ      // delay cycles after a read past the first skip, with a
+                 // read in flight
+};
+
+struct DropPlan {
+  unsigned window = 0;
+  DropEvent event = DROP_CYCLE;
+  unsigned skip = 0;
+  unsigned delay = 0;
+  bool fired = false;
+  uint64_t cycle = 0;  // first edge with maint_ack low
+};
+
+// One grant. Cycles are clk edges: a rise or fall is the first edge at
+// which the new level is seen.
+struct WindowRecord {
+  uint64_t req_rise = 0;  // rise of the maint_req that the grant answers
+  uint64_t ack_rise = 0;
+  uint64_t req_fall = 0;  // 0 when maint_ack fell first
+  uint64_t ack_fall = 0;  // 0 while open
+  bool mission = false;   // granted with init_done high
+  bool early = false;     // maint_ack dropped before maint_req fell
+  bool cut = false;       // ended by a reset
+  int drop = -1;          // index of the plan that fired in it
+  unsigned commands = 0;
+  uint64_t length() const {
+    return req_fall > ack_rise ? req_fall - ack_rise : 0;
+  }
+};
+
 class CtrlModel : public Agent {
  public:
   CtrlModel(Bench &bench, DramModel &dram, const CtrlConfig &cfg,
@@ -71,6 +123,19 @@ class CtrlModel : public Agent {
 
   CtrlConfig cfg;
   std::vector<Fault> faults;
+  std::vector<DropPlan> drops;
+
+  // WINDOWS AND APPLICATION TRAFFIC, kept across boots
+  std::vector<WindowRecord> windows;
+  std::vector<uint64_t> req_rises;  // every rise of maint_req
+  unsigned mission_grants = 0;
+  uint64_t app_reads = 0;
+  uint64_t app_writes = 0;
+  uint64_t app_checks = 0;  // whole-region checks
+  unsigned app_errors = 0;
+  unsigned window_errors = 0;
+  // compares the whole application region with the controller's own data
+  void check_app(const char *when);
 
   // LOG OF THE CURRENT BOOT
   std::vector<CmdRecord> cmds;
@@ -98,7 +163,7 @@ class CtrlModel : public Agent {
     Transfer transfer;
     bool stray = false;
   };
-  enum Mode { MODE_NONE, MODE_WL, MODE_MPR };
+  enum AckState { ACK_IDLE, ACK_WAIT, ACK_HIGH, ACK_RELEASE };
 
   Bench &bench;
   DramModel &dram;
@@ -110,7 +175,6 @@ class CtrlModel : public Agent {
   uint8_t cmd_seen = 0;
   bool taken_last = false;
   unsigned stall_left = 0;
-  Mode mode = MODE_NONE;
   bool write_phase = false;
   int last_select = 0;
   unsigned ordinal[16] = {};
@@ -127,12 +191,38 @@ class CtrlModel : public Agent {
   int codes[PiBank::kPiNum] = {};
   bool codes_known = false;
   bool init_seen = false;
+  bool pending[PiBank::kPiNum] = {};
+  uint64_t last_strobe = 0;
+
+  // maintenance handshake
+  AckState ack_state = ACK_IDLE;
+  bool ack = false;
+  bool req_level = false;
+  uint64_t req_since = 0;
+  uint64_t ack_at = 0;
+  bool dropped = false;  // maint_ack dropped early, maint_req not yet low
+
+  // events of the open window, for the drop plans
+  unsigned window_changes = 0;
+  unsigned window_strobes = 0;
+  unsigned window_reads = 0;
+  uint64_t last_change = 0;
+  uint64_t last_read = 0;
+  uint64_t mode_since = 0;
+
+  // application data as the controller wrote it
+  std::vector<uint64_t> app_data[dram::kLanes];
 
   void reset_state();
   void take(uint8_t cmd, uint64_t edge);
   void schedule(int read, int lane, uint64_t edge);
   void place(int lane, uint64_t t, const Pending &p);
   void retire(uint64_t edge, int lane, const Burst *burst);
-  bool may_move(int pi) const;
+  bool may_move(int pi, bool maint_req) const;
+  bool window_open() const;
+  bool drop_due(uint64_t edge);
+  void drive_ack(Vpmr_top *top, uint64_t edge);
+  void watch_window(Vpmr_top *top);
+  void app_traffic(Vpmr_top *top);
   void report(const char *fmt, ...);
 };

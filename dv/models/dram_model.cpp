@@ -19,6 +19,7 @@ DramModel::DramModel(Bench &bench, PiBank &bank, uint64_t seed)
   for (int l = 0; l < dram::kLanes; l++) {
     train_word[l] = 0;
     train_select[l] = 0;
+    train_wrong[l] = 0;
     read_fail_bits[l] = 0;
     app[l].resize(dram::kAppWords);
     for (auto &w : app[l]) w = rng();
@@ -58,8 +59,9 @@ bool DramModel::wl_level(int l, double wdqs_phase, double ck_phase) const {
 }
 
 bool DramModel::in_read_eye(int l, double rdqs_phase) const {
-  return std::fabs(dram::diff(rdqs_phase, lane[l].rd_center)) <
-         lane[l].rd_width / 2;
+  return !lane[l].rd_vanished &&
+         std::fabs(dram::diff(rdqs_phase, rd_center_at(l, bench.clk_cycles))) <
+             lane[l].rd_width / 2;
 }
 
 bool DramModel::rd_inside(int l, double rdqs_phase) const {
@@ -75,8 +77,27 @@ double DramModel::wr_center(int l, double ck_phase) const {
 }
 
 bool DramModel::wr_inside(int l, double wdq_phase, double ck_phase) const {
-  return std::fabs(dram::diff(wdq_phase, wr_center(l, ck_phase))) <
-         lane[l].wr_width / 2;
+  double drift = lane[l].wr_drift.at(bench.clk_cycles);
+  double center = dram::wrap(wr_center(l, ck_phase) + drift);
+  return !lane[l].wr_vanished &&
+         std::fabs(dram::diff(wdq_phase, center)) < lane[l].wr_width / 2;
+}
+
+// EXACT CENTERS
+double DramModel::rd_center_at(int l, uint64_t at) const {
+  return dram::wrap(lane[l].rd_center + lane[l].rd_drift.at(at));
+}
+
+double DramModel::wr_center_at(int l, uint64_t at) const {
+  double ck = bank.phase_steps(dram::kPiCkca);
+  return dram::wrap(wr_center(l, ck) + lane[l].wr_drift.at(at));
+}
+
+void DramModel::start_drift(uint64_t at) {
+  for (auto &d : lane) {
+    d.rd_drift.origin = at;
+    d.wr_drift.origin = at;
+  }
 }
 
 // TRANSFERS
@@ -101,6 +122,36 @@ uint64_t DramModel::corrupt(uint64_t word) {
   int flips = 1 + int(rng() % 3);
   for (int i = 0; i < flips; i++) mask |= 1ull << (rng() % 64);
   return word ^ mask;
+}
+
+// EDGE JITTER
+// A burst far enough from both edges needs no draws. Past seven sigmas a
+// draw crosses an edge less than once in 10^11, so the shortcut changes no
+// result that a run could see.
+uint64_t DramModel::eye_errors(double phase, double center, double width) {
+  const double kReach = 7.0;
+  double half = width / 2;
+  double distance = std::fabs(dram::diff(phase, center));
+  if (edge_jitter <= 0.0 || distance < half - kReach * edge_jitter)
+    return distance < half ? 0 : ~0ull;
+  if (distance > half + kReach * edge_jitter) return ~0ull;
+
+  int draws = grain == dram::GRAIN_BIT ? 64 : grain == dram::GRAIN_BEAT ? 8 : 1;
+  int bits = 64 / draws;
+  uint64_t group = bits == 64 ? ~0ull : (1ull << bits) - 1;
+  uint64_t errors = 0;
+  for (int i = 0; i < draws; i++) {
+    double sampled = phase + edge_jitter * gauss(rng);
+    if (std::fabs(dram::diff(sampled, center)) >= half)
+      errors |= group << (i * bits);
+  }
+  return errors;
+}
+
+uint64_t DramModel::read_errors(int l) {
+  double phase = jittered(dram::pi_rdqs(l));
+  if (lane[l].rd_vanished) return ~0ull;
+  return eye_errors(phase, rd_center_at(l, bench.clk_cycles), lane[l].rd_width);
 }
 
 // stuck sampler bit, on every beat
@@ -140,13 +191,16 @@ Burst DramModel::wl_burst(const Transfer &t) {
   return b;
 }
 
+// A bit sampled outside the eye reads inverted. A burst that misses the
+// eye entirely also loses its DQS pattern now and then.
 Burst DramModel::mpr_burst(const Transfer &t) {
   int l = t.lane;
-  bool good = in_read_eye(l, jittered(dram::pi_rdqs(l))) &&
-              !disturbed(t, dram::pi_rdqs(l));
+  uint64_t errors = read_errors(l);
+  bool moved = disturbed(t, dram::pi_rdqs(l));
   Burst b;
-  b.dq = good ? dram::kPatMpr : corrupt(dram::kPatMpr);
-  b.dqs = good ? dram::kDqsExpect : uint8_t(dram::kDqsExpect ^ (rng() & 0x3));
+  b.dq = moved ? corrupt(dram::kPatMpr) : dram::kPatMpr ^ errors;
+  b.dqs = dram::kDqsExpect;
+  if (moved || errors == ~0ull) b.dqs ^= uint8_t(rng() & 0x3);
   sample(l, b);
   record_read(l, b, dram::kPatMpr);
   return b;
@@ -155,20 +209,27 @@ Burst DramModel::mpr_burst(const Transfer &t) {
 void DramModel::pat_write(const Transfer &t, int select) {
   int l = t.lane;
   uint64_t pattern = dram::kPatterns[select & 3];
-  bool good = wr_inside(l, jittered(dram::pi_wdq(l)),
-                        bank.phase_steps(dram::kPiCkca)) &&
-              !disturbed(t, dram::pi_wdq(l)) && !disturbed(t, dram::pi_wdqs(l));
-  train_word[l] = good ? pattern : corrupt(pattern);
+  double phase = jittered(dram::pi_wdq(l));
+  uint64_t errors = lane[l].wr_vanished
+                        ? ~0ull
+                        : eye_errors(phase, wr_center_at(l, bench.clk_cycles),
+                                     lane[l].wr_width);
+  bool moved = disturbed(t, dram::pi_wdq(l)) || disturbed(t, dram::pi_wdqs(l));
+  train_word[l] = moved ? corrupt(pattern) : pattern ^ errors;
+  train_wrong[l] = train_word[l] ^ pattern;
   train_select[l] = select & 3;
 }
 
 Burst DramModel::pat_read(const Transfer &t) {
   int l = t.lane;
-  bool good = in_read_eye(l, jittered(dram::pi_rdqs(l))) &&
-              !disturbed(t, dram::pi_rdqs(l));
+  uint64_t errors = read_errors(l);
+  bool moved = disturbed(t, dram::pi_rdqs(l));
   Burst b;
-  b.dq = good ? train_word[l] : corrupt(train_word[l]);
-  b.dqs = good ? dram::kDqsExpect : uint8_t(dram::kDqsExpect ^ (rng() & 0x3));
+  // a bit stored wrong stays wrong whatever the read does to it
+  b.dq = moved ? corrupt(train_word[l])
+               : train_word[l] ^ (errors & ~train_wrong[l]);
+  b.dqs = dram::kDqsExpect;
+  if (moved || errors == ~0ull) b.dqs ^= uint8_t(rng() & 0x3);
   sample(l, b);
   record_read(l, b, dram::kPatterns[train_select[l]]);
   return b;
@@ -177,6 +238,18 @@ Burst DramModel::pat_read(const Transfer &t) {
 // APPLICATION REGION
 void DramModel::stray_write(int l, uint64_t data) {
   app[l][rng() % dram::kAppWords] = data;
+}
+
+void DramModel::app_write(int l, int word, uint64_t data) {
+  if (mode != dram::MODE_NONE) return;
+  app[l][word] = data;
+  app_copy[l][word] = data;
+}
+
+uint64_t DramModel::app_read(int l, int word) const {
+  if (mode == dram::MODE_MPR) return dram::kPatMpr;
+  if (mode == dram::MODE_WL) return ~app[l][word];
+  return app[l][word];
 }
 
 bool DramModel::app_intact() const {

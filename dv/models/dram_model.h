@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "../tb/bench.h"
+#include "drift.h"
 #include "pi_model.h"
 
 // DRAM CONSTANTS
@@ -26,6 +27,10 @@ const int kPiCkca = 12;
 double wrap(double steps);
 // signed distance a - b folded into [-64, 64)
 double diff(double a, double b);
+
+enum Mode { MODE_NONE, MODE_WL, MODE_MPR };
+// one draw of the eye-edge jitter per bit, per beat or per burst
+enum Grain { GRAIN_BIT, GRAIN_BEAT, GRAIN_BURST };
 }  // namespace dram
 
 struct DramLane {
@@ -34,10 +39,16 @@ struct DramLane {
   double rd_width = 24;
   double wr_width = 24;  // write eye, centred a quarter period after DQS
 
+  // CENTER DRIFT of the read and the write eye, from the path origin on
+  DriftPath rd_drift;
+  DriftPath wr_drift;
+
   // FAULTS, -1 for none
   int feedback_stuck = -1;  // leveling feedback held at 0 or 1
   int dq_stuck_bit = -1;    // sampler bit held in every burst of the lane
   int dq_stuck_value = 0;
+  bool rd_vanished = false;  // every bit of every read fails
+  bool wr_vanished = false;  // every bit of every pattern write is wrong
 };
 
 struct Burst {
@@ -59,6 +70,9 @@ class DramModel : public Agent {
   DramLane lane[dram::kLanes];
   double wl_chatter = 0.6;     // half width of the feedback noise, steps
   unsigned settle_cycles = 3;  // output not usable this long after a strobe
+  double edge_jitter = 1.0;    // rms of the eye edges, steps
+  dram::Grain grain = dram::GRAIN_BIT;
+  dram::Mode mode = dram::MODE_NONE;  // set by the controller's commands
 
   // random lane skews and eye widths
   void randomize(double rd_width_min, double rd_width_max, double wr_width_min,
@@ -72,6 +86,13 @@ class DramModel : public Agent {
   bool wr_inside(int l, double wdq_phase, double ck_phase) const;
   double ideal_wdqs(int l, double ck_phase) const;
   double wr_center(int l, double ck_phase) const;
+
+  // EXACT EYE CENTERS at a clk cycle of the bench, drift included, on the
+  // read DQS and the write DQ phase; the write eye with CK/CA where it is now
+  double rd_center_at(int l, uint64_t cycle) const;
+  double wr_center_at(int l, uint64_t cycle) const;
+  // both drift paths of every lane start at cycle
+  void start_drift(uint64_t cycle);
 
   // TRANSFERS
   Transfer begin(int l) const;
@@ -89,6 +110,12 @@ class DramModel : public Agent {
   uint64_t stored(int l) const { return train_word[l]; }
   // a write that no mode allows lands on an undefined address
   void stray_write(int l, uint64_t data);
+  // application traffic, which bypasses the eyes; in MPR mode a read
+  // returns the MPR pattern, and in either mode a write is lost
+  void app_write(int l, int word, uint64_t data);
+  uint64_t app_read(int l, int word) const;
+  uint64_t app_word(int l, int word) const { return app[l][word]; }
+  // no word of the region changed except by application writes
   bool app_intact() const;
 
   void clk_after_edge(Bench &b) override;
@@ -100,6 +127,7 @@ class DramModel : public Agent {
   std::normal_distribution<double> gauss{0.0, 1.0};
   uint64_t train_word[dram::kLanes];
   int train_select[dram::kLanes];
+  uint64_t train_wrong[dram::kLanes];  // bits of train_word stored wrong
   uint8_t read_fail_bits[dram::kLanes];
   std::vector<uint64_t> app[dram::kLanes];
   std::vector<uint64_t> app_copy[dram::kLanes];
@@ -108,6 +136,9 @@ class DramModel : public Agent {
 
   bool disturbed(const Transfer &t, int pi) const;
   bool in_read_eye(int l, double rdqs_phase) const;
+  // bits sampled outside an eye, each draw with its own edge jitter
+  uint64_t eye_errors(double phase, double center, double width);
+  uint64_t read_errors(int l);
   void sample(int l, Burst &b) const;
   void record_read(int l, const Burst &b, uint64_t expect);
   double jittered(int pi);

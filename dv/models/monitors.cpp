@@ -94,7 +94,8 @@ void PiMonitor::clk_after_edge(Bench &bench) {
   bool maint_req = bench.top->maint_req;
   bool window = !last_init_done || (last_maint_req && bench.top->maint_ack);
 
-  if (maint_req) bench.error("maint_req high, drift tracking is not built");
+  if (maint_req && !maint_allowed)
+    bench.error("maint_req high, drift tracking is not built");
 
   for (int pi = 0; pi < kPiNum; pi++) {
     int gray = pi_code_field(bench.top->pi_code, pi);
@@ -151,6 +152,124 @@ void PiMonitor::clk_after_edge(Bench &bench) {
   last_update = update;
   last_init_done = init_done;
   last_maint_req = maint_req;
+}
+
+// WINDOW STEP MONITOR
+StepMonitor::StepMonitor(Bench &bench) {
+  for (int pi = 0; pi < kPiNum; pi++) {
+    clear_table(pi);
+    last_code[pi] = gray_to_binary(pi_code_field(bench.top->pi_code, pi));
+  }
+  forget();
+}
+
+void StepMonitor::forget() {
+  for (auto &set : possible) set.set();
+}
+
+void StepMonitor::set_table(int pi, const int *codes) {
+  for (int k = 0; k < kIndexNum; k++) table[pi][k] = codes[k] & 0x7F;
+}
+
+void StepMonitor::clear_table(int pi) {
+  for (int k = 0; k < kIndexNum; k++) table[pi][k] = k;
+}
+
+void StepMonitor::set_index(int pi, int index) {
+  possible[pi].reset();
+  possible[pi].set(index & 0x7F);
+}
+
+uint32_t StepMonitor::moved_between(size_t from, size_t to) const {
+  uint32_t mask = 0;
+  for (size_t i = from; i < to && i < windows.size(); i++)
+    mask |= windows[i].moved;
+  return mask;
+}
+
+void StepMonitor::on_por(Bench &) {
+  forget();
+  req_level = ack_level = init_level = false;
+  if (!windows.empty() && windows.back().close == 0) windows.back().cut = true;
+}
+
+// A window cut short may have moved its interpolators a step before the cut
+// and leaves them anywhere, so it widens every set by one step instead.
+void StepMonitor::close(Bench &bench, Window &w) {
+  for (int pi = 0; pi < kPiNum; pi++) {
+    const IndexSet &before = possible[pi];
+    IndexSet reach = before | (before << 1) | (before >> 1);
+    if (before[0]) reach.set(kIndexNum - 1);
+    if (before[kIndexNum - 1]) reach.set(0);
+    if (w.cut) {
+      possible[pi] = reach;
+      continue;
+    }
+
+    IndexSet after;
+    for (int k = 0; k < kIndexNum; k++)
+      if (reach[k] && table[pi][k] == w.code_close[pi]) after.set(k);
+    if (after.none()) {
+      int first = -1;
+      for (int k = 0; k < kIndexNum && first < 0; k++)
+        if (before[k]) first = k;
+      if (step_errors++ < 20)
+        bench.error("pi %d: window closing at cycle %llu left raw code %d, "
+                    "more than one step from index %d (%zu candidates)",
+                    pi, static_cast<unsigned long long>(w.close),
+                    w.code_close[pi], first, before.count());
+      for (int k = 0; k < kIndexNum; k++)
+        if (table[pi][k] == w.code_close[pi]) after.set(k);
+      if (after.none()) after.set();
+    }
+    possible[pi] = after;
+  }
+}
+
+void StepMonitor::clk_after_edge(Bench &bench) {
+  Vpmr_top *top = bench.top;
+  int code[kPiNum];
+  for (int pi = 0; pi < kPiNum; pi++)
+    code[pi] = gray_to_binary(pi_code_field(top->pi_code, pi));
+  if (!top->rst_n || !top->por_n) {
+    if (req_level && !windows.empty()) windows.back().cut = true;
+    req_level = ack_level = false;
+    for (int pi = 0; pi < kPiNum; pi++) last_code[pi] = code[pi];
+    return;
+  }
+  bool req = top->maint_req;
+  bool ack = top->maint_ack;
+  bool init = top->init_done;
+
+  // a new boot establishes new working codes
+  if (init_level && !init) forget();
+
+  if (req && !req_level) {
+    Window w;
+    w.open = bench.clk_cycles;
+    for (int pi = 0; pi < kPiNum; pi++) w.code_open[pi] = last_code[pi];
+    windows.push_back(w);
+  }
+  if (req_level) {
+    Window &w = windows.back();
+    if (ack && !w.grant) w.grant = bench.clk_cycles;
+    if (ack_level && !ack && req) w.cut = true;
+    for (int pi = 0; pi < kPiNum; pi++)
+      if (code[pi] != last_code[pi]) w.touched |= 1u << pi;
+    if (!req) {
+      w.close = bench.clk_cycles;
+      for (int pi = 0; pi < kPiNum; pi++) {
+        w.code_close[pi] = code[pi];
+        if (code[pi] != w.code_open[pi]) w.moved |= 1u << pi;
+      }
+      close(bench, w);
+    }
+  }
+
+  for (int pi = 0; pi < kPiNum; pi++) last_code[pi] = code[pi];
+  req_level = req;
+  ack_level = ack;
+  init_level = init;
 }
 
 // CALIBRATION RESULT PROBE

@@ -1,6 +1,8 @@
 #pragma once
 
+#include <bitset>
 #include <cstdint>
+#include <vector>
 
 #include "bench.h"
 #include "pi_model.h"
@@ -16,6 +18,8 @@ class PiMonitor : public Agent {
   bool any_pending() const;
   uint64_t changes(int pi) const { return change_count[pi]; }
   uint64_t strobes(int pi) const { return strobe_count[pi]; }
+  // maint_req may rise; when false it is an error, as tracking is not built
+  bool maint_allowed = false;
 
   void clk_after_edge(Bench &bench) override;
   void on_por(Bench &bench) override;
@@ -34,6 +38,57 @@ class PiMonitor : public Agent {
 
   void sample(Bench &bench);
   void release(Bench &bench);
+};
+
+// Follows every maintenance window, from the rise to the fall of maint_req,
+// and checks that it leaves each interpolator on a raw code at most one
+// linear step from its working index before the window. Working indices are
+// followed as the set of indices that the codes seen at window ends allow,
+// so a repeated raw code widens the set until a later code narrows it.
+class StepMonitor : public Agent {
+ public:
+  static const int kPiNum = 13;
+  static const int kIndexNum = 128;
+  typedef std::bitset<kIndexNum> IndexSet;
+
+  struct Window {
+    uint64_t open = 0;   // rise of maint_req
+    uint64_t grant = 0;  // first edge with maint_ack high, 0 for none
+    uint64_t close = 0;  // fall of maint_req, 0 while open
+    bool cut = false;    // maint_ack fell first, or a reset came
+    int code_open[kPiNum] = {};
+    int code_close[kPiNum] = {};
+    uint32_t touched = 0;  // interpolators whose code changed in it
+    uint32_t moved = 0;    // interpolators that end on another code
+  };
+
+  explicit StepMonitor(Bench &bench);
+
+  std::vector<Window> windows;
+  unsigned step_errors = 0;
+
+  // raw code of every index; without a table an index maps to its own code
+  void set_table(int pi, const int *codes);
+  void clear_table(int pi);
+  // the working index is known, from WORK after a boot for example
+  void set_index(int pi, int index);
+  const IndexSet &candidates(int pi) const { return possible[pi]; }
+  // interpolators that moved in windows from..to-1 of the list
+  uint32_t moved_between(size_t from, size_t to) const;
+
+  void clk_after_edge(Bench &bench) override;
+  void on_por(Bench &bench) override;
+
+ private:
+  int table[kPiNum][kIndexNum];
+  IndexSet possible[kPiNum];
+  bool req_level = false;
+  bool ack_level = false;
+  bool init_level = false;
+  int last_code[kPiNum] = {};
+
+  void forget();
+  void close(Bench &bench, Window &w);
 };
 
 // Collects the result stream of the sweep through the bound probe, checks

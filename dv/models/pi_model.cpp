@@ -13,6 +13,12 @@ const double kDnlNoise = 0.15;   // uniform, steps
 const int kJitterPoints = 401;   // quadrature of the jitter average
 const double kJitterSpan = 4.0;  // sigmas covered by the quadrature
 
+// REPEATED CODES
+// The clump sits a quarter step off the shared grid points, so that phase
+// errors of a short calibration rarely reorder it against them.
+const double kClumpSpread = 0.02;
+const double kClumpMargin = 0.25;
+
 double frac(double x) { return x - std::floor(x); }
 
 double triangle(double theta) {
@@ -52,10 +58,11 @@ PiBank::PiBank(Bench &bench_ref, uint64_t seed)
 }
 
 // CURVES
-void PiBank::harmonics(std::vector<double> &curve, double inl_steps) {
+void PiBank::harmonics(std::vector<double> &curve, double inl_steps,
+                       double reach_min) {
   std::uniform_real_distribution<double> unit(-1.0, 1.0);
   std::uniform_real_distribution<double> angle(0.0, 2.0 * M_PI);
-  std::uniform_real_distribution<double> reach(0.25, 1.0);
+  std::uniform_real_distribution<double> reach(reach_min, 1.0);
   std::vector<double> error(kCodeNum, 0.0);
   for (int h = 1; h <= kHarmonics; h++) {
     double amplitude = unit(rng) / h;
@@ -83,6 +90,53 @@ void PiBank::make_ideal(int pi) {
 void PiBank::make_random(int pi, double inl_steps) {
   make_ideal(pi);
   harmonics(phase[pi], inl_steps);
+}
+
+void PiBank::make_near_ideal(int pi, double inl_steps) {
+  make_ideal(pi);
+  harmonics(phase[pi], inl_steps, 1.0);
+}
+
+// Codes below the clump run evenly from code 0 at 0 up to its lowest code,
+// and codes above it evenly up to code 0 again at 128.
+void PiBank::make_repeated(int pi, double at_phase, int clump, double gap,
+                           bool gap_below) {
+  const int k = kRepeatIndex;
+  clump = std::max(2, std::min(clump, 8));
+  double spread = kClumpSpread * (clump - 1);
+  int low_code, high_code;
+  double low_phase, high_phase;
+  if (gap_below) {
+    low_code = k + 1;
+    low_phase = k + 1 + kClumpMargin;
+  } else {
+    low_code = k - clump + 1;
+    low_phase = k - kClumpMargin - spread;
+  }
+  high_code = low_code + clump - 1;
+  high_phase = low_phase + spread;
+
+  std::vector<double> curve(kCodeNum + 1, 0.0);
+  for (int c = low_code; c <= high_code; c++)
+    curve[c] = low_phase + kClumpSpread * (c - low_code);
+  int below_end = low_code, above_start = high_code;
+  if (gap_below) {
+    below_end = low_code - 1;
+    curve[below_end] = low_phase - gap;
+  } else {
+    above_start = high_code + 1;
+    curve[above_start] = high_phase + gap;
+  }
+  curve[kCodeNum] = kCodeNum;
+  for (int c = 1; c < below_end; c++)
+    curve[c] = curve[below_end] * c / below_end;
+  for (int c = above_start + 1; c < kCodeNum; c++)
+    curve[c] = curve[above_start] + (kCodeNum - curve[above_start]) *
+                                        (c - above_start) /
+                                        (kCodeNum - above_start);
+  curve.resize(kCodeNum);
+  phase[pi] = curve;
+  offsets[pi] = at_phase - k;
 }
 
 void PiBank::make_backstep(int pi, double inl_steps, double back_steps) {

@@ -16,6 +16,17 @@ class PiBank : public Agent {
   // STATIC PHASE CURVES, in steps, code 0 at 0 and code 0 + period at 128
   void make_random(int pi, double inl_steps);
   void make_ideal(int pi);
+  // low-harmonic INL of exactly inl_steps at its peak
+  void make_near_ideal(int pi, double inl_steps = 0.1);
+  // Repeated raw code: indices kRepeatIndex and kRepeatIndex + 1 both map
+  // to one raw code, and the grid point of kRepeatIndex lands on phase
+  // (offset included). That code and clump - 1 more sit within a few
+  // hundredths of a step of each other, and the next code lies gap steps
+  // away, above the clump or below it when gap_below. The other codes share
+  // the rest of the period evenly. Sets the offset.
+  static const int kRepeatIndex = 64;
+  void make_repeated(int pi, double phase, int clump = 2, double gap = 2.8,
+                     bool gap_below = false);
   // linear quadrants, each code 32q placed back_steps below code 32q - 1,
   // with random low-harmonic INL up to inl_steps on top
   void make_backstep(int pi, double inl_steps, double back_steps);
@@ -53,5 +64,6 @@ class PiBank : public Agent {
   uint64_t strobe_count[kPiNum];
   uint32_t last_update = 0;
 
-  void harmonics(std::vector<double> &curve, double inl_steps);
+  void harmonics(std::vector<double> &curve, double inl_steps,
+                 double reach_min = 0.25);
 };

@@ -50,6 +50,8 @@ class TrainEnv {
         dram(bench, bank, seed * 5 + 2),
         ctrl(bench, dram, ctrl_config, seed * 7 + 3) {
     for (int pi = 0; pi < PiBank::kPiNum; pi++) bank.make_ideal(pi);
+    // The noise band of the boot checks assumes sharp eye edges.
+    dram.edge_jitter = 0.0;
     bench.add_agent(&bank);
     bench.add_agent(&monitor);
     bench.add_agent(&dram);
