@@ -28,7 +28,8 @@ Models
      - behaviour
    * - interpolator
      - a phase per raw code, random INL of up to four steps from low
-       harmonics with optional backward steps at quadrant boundaries, or an
+       harmonics with optional backward steps at quadrant boundaries, a
+       near-ideal curve with 0.1 step of INL, a repeated-code curve, or an
        explicit table; takes ``pi_code`` on the rising edge of ``pi_update``;
        reset to code 0 by ``por_n`` only; 3 ps rms jitter
    * - phase detector
@@ -37,13 +38,18 @@ Models
    * - DRAM, per lane
      - leveling feedback from write DQS against CK/CA with chatter near the
        edge; MPR and pattern data through a read eye and a write eye of
-       random center and width, evaluated when the burst is sampled; an
+       random center and width, evaluated when the burst is sampled, with
+       jittered edges and centers that drift; MPR and leveling modes; an
        application region that training must leave alone; faults of stuck
-       leveling feedback, empty eyes and a stuck sampler bit
+       leveling feedback, empty and vanished eyes and a stuck sampler bit
    * - controller
      - grants commands with random and long backpressure, returns one burst
        per lane per read at a latency within the arrival window, and can
-       drop, add or delay bursts
+       drop, add or delay bursts; grants maintenance windows and can take
+       a grant back early; runs its own application traffic between windows
+   * - drift path and floor
+     - piecewise linear center offsets; the half-gap floor of an
+       interpolator model along a path, from the model alone
    * - calibration reference
      - phase from counts, unwrap, nearest-of-all-codes table with residues,
        the three table checks, band and ratio verdicts, valid flags; the
@@ -67,6 +73,130 @@ Checks on every test
   ``init_done`` is high, and the DRAM's application region unchanged.
 * The bound checkers of every unit (handshakes, one SRAM access per cycle,
   APB protocol, boot ownership rules) with assertions on.
+
+Mission models
+--------------
+
+The eye edges carry Gaussian jitter of ``edge_jitter`` steps rms (1.0 by
+default), drawn once per bit, per beat or per burst when a burst is sampled.
+A bit sampled outside its eye reads inverted. A bit that a pattern write
+stored wrong stays wrong whatever the read does, which keeps a failed write
+from reading back right through a failed read. Pass fractions fall gradually
+across an edge. The boot tests set the jitter to 0, because their
+noise band assumes sharp edges.
+
+Each lane has a read and a write drift path, added to its eye centers from
+the path origin on. A random path alternates direction, with runs of random
+length at a random rate up to the given maximum (one step per 20,000 cycles
+for the drift target). ``rd_center_at`` and ``wr_center_at`` give the exact
+center at any cycle, and the tests measure the tracking error against them
+rather than against the design.
+
+The half-gap floor of an interpolator along a path is the largest distance,
+over every center the path visits, to the nearest raw code phase of the
+model. It is exact, because the distance to the nearest code peaks at the
+middle of a gap, and ``mission_models`` checks it against dense sampling.
+
+The repeated-code model places two or more codes within 0.02 step of each
+other, a quarter step off the grid, with the next code 2.8 steps away. Indices
+64 and 65 then hold one raw code, and the table still passes its gap check.
+The grid point of index 64 is placed on a given phase, so the pair can be put
+at or next to an eye center.
+
+The controller grants a window after a random delay (1 to 40 cycles, and
+with a probability of 0.1 up to 600), holds ``maint_ack`` until
+``maint_req`` falls and drops it 0 to 3 cycles later. A drop plan takes the
+grant back early at a chosen point of a chosen window: a number of cycles
+after the grant, with a code change waiting for its strobe, after a strobe
+(a step in flight), in MPR or leveling mode, or with a read in flight. Every
+grant is recorded with the rise of ``maint_req``, the rise and fall of
+``maint_ack``, the fall of ``maint_req`` and the window length from the rise
+of ``maint_ack`` to the fall of ``maint_req``. In cycles with ``init_done``
+high and both ``maint_req`` and ``maint_ack`` low, the controller reads and
+writes the application region at a random rate with its own data.
+
+Model hooks
+~~~~~~~~~~~
+
+The hooks are public members that a test sets directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hook
+     - use
+   * - ``DramModel::edge_jitter``, ``grain``
+     - edge jitter in steps rms, and whether it is drawn per bit, beat or
+       burst
+   * - ``DramLane::rd_drift``, ``wr_drift``, ``DramModel::start_drift``
+     - drift paths of a lane (``DriftPath::add``, ``randomize``) and their
+       common origin
+   * - ``DramModel::rd_center_at``, ``wr_center_at``
+     - exact eye center of a lane at a cycle, in steps
+   * - ``DramLane::rd_vanished``, ``wr_vanished``
+     - every bit of every read, or of every pattern write, fails until the
+       flag is cleared
+   * - ``DramLane::dq_stuck_bit``, ``dq_stuck_value``, ``feedback_stuck``
+     - stuck sampler bit and stuck leveling feedback
+   * - ``DramModel::mode``
+     - MPR or leveling mode as the commands left it
+   * - ``CtrlConfig::ack_min`` to ``release_max``, ``app_rate``
+     - grant delays, release delay and application traffic rate
+   * - ``CtrlModel::drops``
+     - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
+       ``cycle`` once done)
+   * - ``CtrlModel::windows``, ``req_rises``
+     - every grant (``WindowRecord``) and every rise of ``maint_req``
+   * - ``CtrlModel::check_app``
+     - compares the application region with the controller's own data
+   * - ``StepMonitor::set_table``, ``set_index``
+     - raw code of every index, as read over APB, and a known working index
+   * - ``StepMonitor::windows``, ``moved_between``
+     - raw code of every interpolator at the open and close of each window,
+       and the interpolators that changed code or moved
+   * - ``PiMonitor::maint_allowed``
+     - lets ``maint_req`` rise
+   * - ``PiBank::make_near_ideal``, ``make_repeated``
+     - interpolator curves for the drift tests
+   * - ``half_gap_floor``, ``path_floor``
+     - half-gap floor of a model over an arc or along a drift path
+
+Checks in mission
+~~~~~~~~~~~~~~~~~
+
+The controller model and ``StepMonitor`` add these checks to those above.
+
+* After ``init_done``, training commands are granted only in a window, and a
+  ``trn_req`` that rises outside one is an error.
+* ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
+  before its grant unless the grant was taken back early.
+* When ``maint_req`` falls, no command request is up, no read or write burst
+  is in flight, no strobe is pending, the last strobe is at least ``SETTLE``
+  cycles old and the DRAM is in neither MPR nor leveling mode.
+* After ``init_done``, codes change only while ``maint_req`` is high.
+* An application command that finds the DRAM in MPR or leveling mode is an
+  error, every application read must return the controller's data, and the
+  whole region is compared after every window.
+* Each window that ends normally leaves every interpolator on a raw code at
+  most one linear step from its working index before the window. The monitor
+  follows the working index as the set of indices that the codes seen at
+  window ends allow. A repeated raw code widens the set until a later code
+  narrows it, and a window cut short widens it by one step.
+
+Readings of the interface note
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface note leaves these points open, and the models take the
+reading given here.
+
+* MPR_EXIT and WL_EXIT are taken in any mode and each leaves only its own
+  mode, because the restore pass sends both without knowing which mode was
+  left entered.
+* A command request that is up when ``maint_ack`` drops stays up, as the
+  command rules require, and is granted first in the next window. A request
+  raised after the drop is an error.
+* The maintenance handshake has four phases, so ``maint_req`` rises again
+  only after ``maint_ack`` has fallen.
 
 Top-level tests
 ---------------
@@ -130,6 +260,15 @@ Top-level tests
        that bit
    * - ``train_rules``
      - the training reference against cases worked by hand
+   * - ``mission_models``
+     - drift paths, the half-gap floor, the near-ideal and repeated-code
+       curves, pass fractions across jittered edges, drift, vanished eyes and
+       modes against cases worked by hand
+   * - ``mission_harness``
+     - the controller model and the monitors driven by a scripted stand-in
+       for the block: windows, every kind of early drop with its restore
+       pass, application traffic, and five planted faults that must each be
+       reported
 
 Unit testbenches
 ----------------
