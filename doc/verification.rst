@@ -79,10 +79,10 @@ Mission models
 
 The eye edges carry Gaussian jitter of ``edge_jitter`` steps rms (1.0 by
 default), drawn once per bit, per beat or per burst when a burst is sampled.
-A bit sampled outside its eye reads inverted. A bit that a pattern write
-stored wrong stays wrong whatever the read does, which keeps a failed write
-from reading back right through a failed read. Pass fractions fall gradually
-across an edge. The boot tests set the jitter to 0, because their
+A bit sampled outside its eye, by a read or by a pattern write, takes a
+random value, as the data of a neighbouring bit time would. It matches by
+chance half the time, which is what the window estimate of the interface
+note corrects for. Pass fractions fall gradually across an edge. The boot tests set the jitter to 0, because their
 noise band assumes sharp edges.
 
 Each lane has a read and a write drift path, added to its eye centers from
@@ -125,17 +125,17 @@ The hooks are public members that a test sets directly.
 
    * - hook
      - use
-   * - ``DramModel::edge_jitter``, ``grain``
-     - edge jitter in steps rms, and whether it is drawn per bit, beat or
-       burst
+   * - ``DramModel::edge_jitter``, ``grain``, ``eye_errors``
+     - edge jitter in steps rms, whether it is drawn per bit, beat or burst,
+       and the failing bits of one sample
    * - ``DramLane::rd_drift``, ``wr_drift``, ``DramModel::start_drift``
      - drift paths of a lane (``DriftPath::add``, ``randomize``) and their
        common origin
    * - ``DramModel::rd_center_at``, ``wr_center_at``
      - exact eye center of a lane at a cycle, in steps
    * - ``DramLane::rd_vanished``, ``wr_vanished``
-     - every bit of every read, or of every pattern write, fails until the
-       flag is cleared
+     - every bit of every read, or of every pattern write, is random until
+       the flag is cleared
    * - ``DramLane::dq_stuck_bit``, ``dq_stuck_value``, ``feedback_stuck``
      - stuck sampler bit and stuck leveling feedback
    * - ``DramModel::mode``
@@ -149,8 +149,9 @@ The hooks are public members that a test sets directly.
      - every grant (``WindowRecord``) and every rise of ``maint_req``
    * - ``CtrlModel::check_app``
      - compares the application region with the controller's own data
-   * - ``StepMonitor::set_table``, ``set_index``
-     - raw code of every index, as read over APB, and a known working index
+   * - ``StepMonitor::set_table``, ``set_index``, ``unchecked``
+     - raw code of every index, as read over APB, a known working index,
+       and interpolators left out of the step check
    * - ``StepMonitor::windows``, ``moved_between``
      - raw code of every interpolator at the open and close of each window,
        and the interpolators that changed code or moved
@@ -166,14 +167,19 @@ Checks in mission
 
 The controller model and ``StepMonitor`` add these checks to those above.
 
-* After ``init_done``, training commands are granted only in a window, and a
-  ``trn_req`` that rises outside one is an error.
+* After ``init_done``, training commands are granted only while
+  ``maint_ack`` is high, and ``trn_req`` must be low at every edge with
+  ``maint_ack`` low. A request may fall without its grant only at an early
+  drop or at the fall of ``init_done``.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
-  before its grant unless the grant was taken back early.
-* When ``maint_req`` falls, no command request is up, no read or write burst
-  is in flight, no strobe is pending, the last strobe is at least ``SETTLE``
+  before its grant unless the grant was taken back early. After an early
+  drop it is low for exactly one cycle, and only that new rise is granted.
+* When ``maint_req`` falls, except after an early drop or the fall of
+  ``init_done``, no command request is up, no read or write burst is in
+  flight, no strobe is pending, the last strobe is at least ``SETTLE``
   cycles old and the DRAM is in neither MPR nor leveling mode.
-* After ``init_done``, codes change only while ``maint_req`` is high.
+* After ``init_done``, codes change only while ``maint_req`` is high, and
+  never from an early drop until the restore window is granted.
 * An application command that finds the DRAM in MPR or leveling mode is an
   error, every application read must return the controller's data, and the
   whole region is compared after every window.
@@ -181,7 +187,8 @@ The controller model and ``StepMonitor`` add these checks to those above.
   most one linear step from its working index before the window. The monitor
   follows the working index as the set of indices that the codes seen at
   window ends allow. A repeated raw code widens the set until a later code
-  narrows it, and a window cut short widens it by one step.
+  narrows it, and a window cut short widens it by one step. Interpolators
+  named in ``unchecked`` (a lane in a retrain, for example) are left out.
 
 Readings of the interface note
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -190,13 +197,11 @@ The interface note leaves these points open, and the models take the
 reading given here.
 
 * MPR_EXIT and WL_EXIT are taken in any mode and each leaves only its own
-  mode, because the restore pass sends both without knowing which mode was
-  left entered.
-* A command request that is up when ``maint_ack`` drops stays up, as the
-  command rules require, and is granted first in the next window. A request
-  raised after the drop is an error.
-* The maintenance handshake has four phases, so ``maint_req`` rises again
-  only after ``maint_ack`` has fallen.
+  mode, because a retrain slice sends both whatever mode was left entered.
+* The controller runs application traffic in every cycle that the rule
+  allows, including the one cycle with ``maint_req`` low between an early
+  drop and its restore window. An application command that finds the DRAM
+  still in MPR mode there is reported.
 
 Top-level tests
 ---------------

@@ -76,6 +76,8 @@ void CtrlModel::reset_state() {
   ack = false;
   req_level = false;
   dropped = false;
+  restore_wait = false;
+  drop_fall = 0;
   for (auto &p : pending) p = false;
 }
 
@@ -344,8 +346,6 @@ bool CtrlModel::may_move(int pi, bool maint_req) const {
   return true;
 }
 
-bool CtrlModel::window_open() const { return ack_state == ACK_HIGH; }
-
 // MAINTENANCE HANDSHAKE
 bool CtrlModel::drop_due(uint64_t edge) {
   const WindowRecord &w = windows.back();
@@ -395,7 +395,8 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   switch (ack_state) {
     case ACK_IDLE:
-      if (req_level) {
+      // after an early drop only a new rise of maint_req is granted
+      if (req_level && !dropped) {
         unsigned most = unit(rng) < cfg.ack_long_prob ? cfg.ack_long_max
                                                       : cfg.ack_max;
         most = std::max(most, cfg.ack_min);
@@ -409,6 +410,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
       } else if (edge >= ack_at) {
         ack = true;
         ack_state = ACK_HIGH;
+        restore_wait = false;
         WindowRecord w;
         w.req_rise = req_since;
         w.ack_rise = edge;
@@ -423,6 +425,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         ack = false;
         ack_state = ACK_IDLE;
         dropped = true;
+        restore_wait = true;
         windows.back().early = true;
         windows.back().ack_fall = edge;
         bench.info("ctrl: maint_ack dropped early at cycle %llu",
@@ -454,9 +457,17 @@ void CtrlModel::watch_window(Vpmr_top *top) {
     if (ack && window_errors++ < 10)
       report("ctrl: maint_req rose at cycle %llu with maint_ack still high",
              (unsigned long long)cycle);
+    if (drop_fall && cycle != drop_fall + 1 && window_errors++ < 10)
+      report("ctrl: maint_req low for %llu cycles after an early drop",
+             (unsigned long long)(cycle - drop_fall));
+    drop_fall = 0;
   }
   if (!req && req_level) {
-    if (ack_state == ACK_HIGH) {
+    if (dropped) drop_fall = cycle;
+    // the fall of init_done ends a window at once
+    if (ack_state == ACK_HIGH && !top->init_done) {
+      windows.back().req_fall = cycle;
+    } else if (ack_state == ACK_HIGH) {
       windows.back().req_fall = cycle;
       bool any_pending = false;
       for (bool p : pending) any_pending = any_pending || p;
@@ -533,15 +544,19 @@ void CtrlModel::clk_after_edge(Bench &b) {
     return;
   }
 
-  // request held until granted, and raised after the boot only in a window
-  if (req_seen && !taken_last && (!top->trn_req || top->trn_cmd != cmd_seen))
+  // A request is held until granted, except that an early drop or the fall
+  // of init_done withdraws it. After the boot it is up only with maint_ack.
+  bool init_now = top->init_done;
+  bool withdrawn =
+      !top->trn_req && ((init_seen && !ack) || (init_seen && !init_now));
+  if (req_seen && !taken_last && !withdrawn &&
+      (!top->trn_req || top->trn_cmd != cmd_seen))
     report(
         "ctrl: trn_req/trn_cmd changed from 1/0x%02x to %d/0x%02x "
         "without a grant at cycle %llu",
         cmd_seen, top->trn_req, top->trn_cmd, (unsigned long long)cycle);
-  if (top->trn_req && !req_seen && init_seen && !window_open() &&
-      window_errors++ < 10)
-    report("ctrl: trn_req rose at cycle %llu outside a window",
+  if (top->trn_req && init_seen && init_now && !ack && window_errors++ < 10)
+    report("ctrl: trn_req high at cycle %llu with maint_ack low",
            (unsigned long long)cycle);
   req_seen = top->trn_req;
   cmd_seen = top->trn_cmd;
@@ -567,6 +582,9 @@ void CtrlModel::clk_after_edge(Bench &b) {
         report("ctrl: pi %d moved %d -> %d at cycle %llu in mode %d%s", pi,
                codes[pi], code, (unsigned long long)cycle, int(dram.mode),
                write_phase ? " (write eye)" : "");
+      else if (restore_wait && init_seen && move_violations++ < 10)
+        report("ctrl: pi %d moved %d -> %d at cycle %llu after an early drop",
+               pi, codes[pi], code, (unsigned long long)cycle);
       pending[pi] = true;
       window_changes++;
       last_change = cycle;
@@ -579,7 +597,7 @@ void CtrlModel::clk_after_edge(Bench &b) {
     codes[pi] = code;
   }
   codes_known = true;
-  if (was_init && !init_seen) dropped = false;
+  if (was_init && !init_seen) dropped = restore_wait = false;
 
   watch_window(top);
   app_traffic(top);

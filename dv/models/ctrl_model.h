@@ -201,6 +201,8 @@ class CtrlModel : public Agent {
   uint64_t req_since = 0;
   uint64_t ack_at = 0;
   bool dropped = false;  // maint_ack dropped early, maint_req not yet low
+  bool restore_wait = false;  // from an early drop to the next grant
+  uint64_t drop_fall = 0;     // fall of maint_req after an early drop
 
   // events of the open window, for the drop plans
   unsigned window_changes = 0;
@@ -219,7 +221,6 @@ class CtrlModel : public Agent {
   void place(int lane, uint64_t t, const Pending &p);
   void retire(uint64_t edge, int lane, const Burst *burst);
   bool may_move(int pi, bool maint_req) const;
-  bool window_open() const;
   bool drop_due(uint64_t edge);
   void drive_ack(Vpmr_top *top, uint64_t edge);
   void watch_window(Vpmr_top *top);

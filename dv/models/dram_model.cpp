@@ -19,7 +19,6 @@ DramModel::DramModel(Bench &bench, PiBank &bank, uint64_t seed)
   for (int l = 0; l < dram::kLanes; l++) {
     train_word[l] = 0;
     train_select[l] = 0;
-    train_wrong[l] = 0;
     read_fail_bits[l] = 0;
     app[l].resize(dram::kAppWords);
     for (auto &w : app[l]) w = rng();
@@ -191,14 +190,16 @@ Burst DramModel::wl_burst(const Transfer &t) {
   return b;
 }
 
-// A bit sampled outside the eye reads inverted. A burst that misses the
-// eye entirely also loses its DQS pattern now and then.
+// A bit sampled outside the eye takes a random value, as the data of a
+// neighbouring bit time would, so it matches by chance half the time. A
+// burst that misses the eye entirely also loses its DQS pattern now and
+// then.
 Burst DramModel::mpr_burst(const Transfer &t) {
   int l = t.lane;
   uint64_t errors = read_errors(l);
   bool moved = disturbed(t, dram::pi_rdqs(l));
   Burst b;
-  b.dq = moved ? corrupt(dram::kPatMpr) : dram::kPatMpr ^ errors;
+  b.dq = moved ? corrupt(dram::kPatMpr) : dram::kPatMpr ^ (errors & rng());
   b.dqs = dram::kDqsExpect;
   if (moved || errors == ~0ull) b.dqs ^= uint8_t(rng() & 0x3);
   sample(l, b);
@@ -215,8 +216,7 @@ void DramModel::pat_write(const Transfer &t, int select) {
                         : eye_errors(phase, wr_center_at(l, bench.clk_cycles),
                                      lane[l].wr_width);
   bool moved = disturbed(t, dram::pi_wdq(l)) || disturbed(t, dram::pi_wdqs(l));
-  train_word[l] = moved ? corrupt(pattern) : pattern ^ errors;
-  train_wrong[l] = train_word[l] ^ pattern;
+  train_word[l] = moved ? corrupt(pattern) : pattern ^ (errors & rng());
   train_select[l] = select & 3;
 }
 
@@ -225,9 +225,7 @@ Burst DramModel::pat_read(const Transfer &t) {
   uint64_t errors = read_errors(l);
   bool moved = disturbed(t, dram::pi_rdqs(l));
   Burst b;
-  // a bit stored wrong stays wrong whatever the read does to it
-  b.dq = moved ? corrupt(train_word[l])
-               : train_word[l] ^ (errors & ~train_wrong[l]);
+  b.dq = moved ? corrupt(train_word[l]) : train_word[l] ^ (errors & rng());
   b.dqs = dram::kDqsExpect;
   if (moved || errors == ~0ull) b.dqs ^= uint8_t(rng() & 0x3);
   sample(l, b);

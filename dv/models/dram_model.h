@@ -47,8 +47,8 @@ struct DramLane {
   int feedback_stuck = -1;  // leveling feedback held at 0 or 1
   int dq_stuck_bit = -1;    // sampler bit held in every burst of the lane
   int dq_stuck_value = 0;
-  bool rd_vanished = false;  // every bit of every read fails
-  bool wr_vanished = false;  // every bit of every pattern write is wrong
+  bool rd_vanished = false;  // every bit of every read is random
+  bool wr_vanished = false;  // every bit of every pattern write is random
 };
 
 struct Burst {
@@ -93,6 +93,8 @@ class DramModel : public Agent {
   double wr_center_at(int l, uint64_t cycle) const;
   // both drift paths of every lane start at cycle
   void start_drift(uint64_t cycle);
+  // bits sampled outside an eye, each draw with its own edge jitter
+  uint64_t eye_errors(double phase, double center, double width);
 
   // TRANSFERS
   Transfer begin(int l) const;
@@ -127,7 +129,6 @@ class DramModel : public Agent {
   std::normal_distribution<double> gauss{0.0, 1.0};
   uint64_t train_word[dram::kLanes];
   int train_select[dram::kLanes];
-  uint64_t train_wrong[dram::kLanes];  // bits of train_word stored wrong
   uint8_t read_fail_bits[dram::kLanes];
   std::vector<uint64_t> app[dram::kLanes];
   std::vector<uint64_t> app_copy[dram::kLanes];
@@ -136,8 +137,6 @@ class DramModel : public Agent {
 
   bool disturbed(const Transfer &t, int pi) const;
   bool in_read_eye(int l, double rdqs_phase) const;
-  // bits sampled outside an eye, each draw with its own edge jitter
-  uint64_t eye_errors(double phase, double center, double width);
   uint64_t read_errors(int l);
   void sample(int l, Burst &b) const;
   void record_read(int l, const Burst &b, uint64_t expect);

@@ -201,6 +201,10 @@ void StepMonitor::close(Bench &bench, Window &w) {
     IndexSet reach = before | (before << 1) | (before >> 1);
     if (before[0]) reach.set(kIndexNum - 1);
     if (before[kIndexNum - 1]) reach.set(0);
+    if (unchecked >> pi & 1u) {
+      possible[pi].set();
+      continue;
+    }
     if (w.cut) {
       possible[pi] = reach;
       continue;
@@ -241,8 +245,11 @@ void StepMonitor::clk_after_edge(Bench &bench) {
   bool ack = top->maint_ack;
   bool init = top->init_done;
 
-  // a new boot establishes new working codes
-  if (init_level && !init) forget();
+  // a new boot ends a window at once and sets new working codes
+  if (init_level && !init) {
+    if (req_level) windows.back().cut = true;
+    forget();
+  }
 
   if (req && !req_level) {
     Window w;
@@ -253,7 +260,7 @@ void StepMonitor::clk_after_edge(Bench &bench) {
   if (req_level) {
     Window &w = windows.back();
     if (ack && !w.grant) w.grant = bench.clk_cycles;
-    if (ack_level && !ack && req) w.cut = true;
+    if (ack_level && !ack) w.cut = true;
     for (int pi = 0; pi < kPiNum; pi++)
       if (code[pi] != last_code[pi]) w.touched |= 1u << pi;
     if (!req) {

@@ -66,6 +66,9 @@ class StepMonitor : public Agent {
 
   std::vector<Window> windows;
   unsigned step_errors = 0;
+  // interpolators left out of the check, such as those of a lane in a
+  // retrain; each window end forgets their index
+  uint32_t unchecked = 0;
 
   // raw code of every index; without a table an index maps to its own code
   void set_table(int pi, const int *codes);

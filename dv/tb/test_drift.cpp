@@ -178,36 +178,48 @@ PMR_TEST(mission_models) {
   DramLane &lane = dram.lane[0];
   lane.rd_center = 64.0;
   lane.rd_width = 30.0;
-  auto fail_fraction = [&](double phase, int bursts, bool &grouped) {
+  // A failing bit reads a random value, so the share of mismatching bits
+  // is half the share of failing ones.
+  auto mismatch = [&](double phase, int bursts) {
     bank.set_offset(rdqs, phase);
-    uint64_t failing = 0;
-    grouped = true;
-    dram.clear_fail_bits();
+    uint64_t wrong = 0;
     for (int i = 0; i < bursts; i++) {
       Burst b = dram.mpr_burst(dram.begin(0));
-      uint64_t errors = b.dq ^ dram::kPatMpr;
-      failing += __builtin_popcountll(errors);
+      wrong += __builtin_popcountll(b.dq ^ dram::kPatMpr);
+    }
+    return double(wrong) / (64.0 * bursts);
+  };
+  dram.edge_jitter = 1.0;
+  dram.grain = dram::GRAIN_BIT;
+  near("pass at the center", mismatch(64.0, 100), 0.0, 0.0);
+  near("fail far out", mismatch(64.0 + 23.0, 400), 0.5, 0.01);
+  near("fail at the edge", mismatch(64.0 + 15.0, 800), 0.25, 0.02);
+  near("fail one sigma inside", mismatch(64.0 + 14.0, 800), 0.0793, 0.015);
+  near("fail one sigma outside", mismatch(79.0 + 1.0, 800), 0.4207, 0.02);
+  near("fail at the left edge", mismatch(49.0, 800), 0.25, 0.02);
+
+  // edge draws per bit and per beat
+  auto failing = [&](double phase, int draws, bool &grouped) {
+    uint64_t count = 0;
+    grouped = true;
+    for (int i = 0; i < draws; i++) {
+      uint64_t errors = dram.eye_errors(phase, 64.0, 30.0);
+      count += __builtin_popcountll(errors);
       for (int beat = 0; beat < 8; beat++) {
         uint8_t byte = uint8_t(errors >> (8 * beat));
         grouped = grouped && (byte == 0 || byte == 0xFF);
       }
     }
-    return double(failing) / (64.0 * bursts);
+    return double(count) / (64.0 * draws);
   };
   bool grouped = false;
-  dram.edge_jitter = 1.0;
-  dram.grain = dram::GRAIN_BIT;
-  near("pass at the center", fail_fraction(64.0, 100, grouped), 0.0, 0.0);
-  near("fail far out", fail_fraction(64.0 + 23.0, 100, grouped), 1.0, 0.0);
-  near("fail at the edge", fail_fraction(64.0 + 15.0, 400, grouped), 0.5, 0.03);
-  near("fail one sigma inside", fail_fraction(64.0 + 14.0, 400, grouped),
-       0.1587, 0.03);
-  near("fail one sigma outside", fail_fraction(79.0 + 1.0, 400, grouped),
-       0.8413, 0.03);
-  near("fail at the left edge", fail_fraction(49.0, 400, grouped), 0.5, 0.03);
+  near("bit draws at the edge", failing(79.0, 400, grouped), 0.5, 0.02);
+  if (grouped) bench.error("per-bit jitter failed whole beats only");
   dram.grain = dram::GRAIN_BEAT;
-  near("per beat at the edge", fail_fraction(79.0, 800, grouped), 0.5, 0.05);
+  near("beat draws at the edge", failing(79.0, 800, grouped), 0.5, 0.03);
   if (!grouped) bench.error("per-beat jitter split a beat");
+  dram.grain = dram::GRAIN_BURST;
+  near("burst draws one sigma in", failing(78.0, 4000, grouped), 0.1587, 0.03);
   dram.grain = dram::GRAIN_BIT;
 
   // drift carries the center, and the model reports it
@@ -216,11 +228,11 @@ PMR_TEST(mission_models) {
   lane.rd_drift.add(1000, -0.01);
   bench.run_clk(500);
   near("drifted center", dram.rd_center_at(0, bench.clk_cycles), 59.0, 1e-9);
-  near("drifted edge", fail_fraction(74.0, 400, grouped), 0.5, 0.03);
+  near("drifted edge", mismatch(74.0, 800), 0.25, 0.02);
   lane.rd_vanished = true;
-  near("vanished eye", fail_fraction(59.0, 50, grouped), 1.0, 0.0);
+  near("vanished eye", mismatch(59.0, 400), 0.5, 0.01);
   lane.rd_vanished = false;
-  near("reopened eye", fail_fraction(59.0, 50, grouped), 0.0, 0.0);
+  near("reopened eye", mismatch(59.0, 50), 0.0, 0.0);
 
   // write eye through pattern writes and reads at the read center
   bank.make_ideal(dram::pi_wdq(0));
@@ -231,12 +243,12 @@ PMR_TEST(mission_models) {
   near("write center", write_center, 32.0, 1e-9);
   bank.set_offset(dram::pi_wdq(0), write_center + 15.0);
   uint64_t wrong = 0;
-  const int kWrites = 400;
+  const int kWrites = 800;
   for (int i = 0; i < kWrites; i++) {
     dram.pat_write(dram.begin(0), i % 4);
     wrong += __builtin_popcountll(dram.stored(0) ^ dram::kPatterns[i % 4]);
   }
-  near("write fail at the edge", double(wrong) / (64.0 * kWrites), 0.5, 0.03);
+  near("write fail at the edge", double(wrong) / (64.0 * kWrites), 0.25, 0.02);
 
   // APPLICATION REGION AND MODES
   dram.mode = dram::MODE_NONE;
@@ -311,18 +323,24 @@ class FakeBlock : public Agent {
     if (trn_req && gnt) trn_req = false;
     bool running = top->por_n && top->rst_n;
 
-    // early drop: hold everything, restore once granted again
-    if (running && req && ack_level && !ack && phase != IDLE) {
-      phase = WAIT;
-      restore = true;
-    }
-    ack_level = ack;
-    bool settled = now >= settle_until;
     if (faults.strobe_closed && req && !ack && pending >= 0) {
       faults.strobe_closed = false;
       update = 1u << pending;
       pending = -1;
     }
+
+    // An early drop withdraws a waiting command and ends the window, and
+    // maint_req rises again one cycle later for the restore window. A
+    // launched step stays pending.
+    if (running && req && ack_level && !ack && phase != IDLE) {
+      req = false;
+      trn_req = false;
+      phase = REARM;
+      restore = true;
+      dropped_at = now;
+    }
+    ack_level = ack;
+    bool settled = now >= settle_until;
 
     switch (running ? phase : IDLE) {
       case IDLE:
@@ -338,6 +356,13 @@ class FakeBlock : public Agent {
           faults.request_outside = false;
           trn_req = true;
           trn_cmd = ctrl::kPatRead;
+        }
+        break;
+      case REARM:
+        if (now > dropped_at) {
+          req = true;
+          next_request = now + interval;
+          phase = WAIT;
         }
         break;
       case WAIT:
@@ -408,13 +433,14 @@ class FakeBlock : public Agent {
   }
 
  private:
-  enum Phase { IDLE, WAIT, STEPS, COMMANDS, DRAIN };
+  enum Phase { IDLE, REARM, WAIT, STEPS, COMMANDS, DRAIN };
   Phase phase = IDLE;
   unsigned drain;
   bool req = false, ack_level = false, restore = false;
   bool trn_req = false;
   uint8_t trn_cmd = 0;
   uint64_t next_request = 0;
+  uint64_t dropped_at = 0;
   uint64_t changed_at = 0, settle_until = 0, drain_until = 0;
   int pending = -1;
   int start[PiBank::kPiNum] = {};
