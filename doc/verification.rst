@@ -8,7 +8,8 @@ calibration and training decision. The reference model and the top-level
 tests were written from the interface note alone. Where the design and the
 model disagree, the interface note decides which one is fixed. The stepper
 and the table builder are the hardest units, so each has a testbench of its
-own as well.
+own as well, and so has the register file, whose mission events have no
+source in the top level yet.
 
 ``make test`` builds the testbenches and runs every unit testbench and every
 line of the test lists (``dv/tests/*.list``, a test name and a seed per
@@ -274,6 +275,96 @@ Top-level tests
        for the block: windows, every kind of early drop with its restore
        pass, application traffic, and five planted faults that must each be
        reported
+   * - ``tone_count_wrap``
+     - tones of 26.25 and 40.5 MHz, whose short count passes or nearly
+       fills the 17 bits of ``TONE_SHORT``; the band verdict follows the
+       ideal count
+   * - ``tone_fast_restart``
+     - eight rounds of ``rst_n`` in early CAL and a new boot, on a tone near
+       200 MHz with the band set around it; the new long window is counted
+       on its own
+
+Register tests
+--------------
+
+The register tests take the register map, reset values and access rules
+from the interface note, not from the register header. Tests named
+``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests`` and the
+tests of the watchdog, retry, fallback, recalibration, retrain, window and
+fault bits cover the tracking and recovery registers and the rules that
+came with them. They are written against the note and join the test
+list once that RTL is in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``regs_reset``, ``regs_reset_mission``
+     - every register after power-on, then after ``rst_n``, ``por_n`` and
+       ``tone_rst_n`` alone, each after non-reset values were written
+   * - ``regs_masks``, ``regs_masks_mission``
+     - all ones, all zeros and random values in every read-write register,
+       read back through its mask with no other register disturbed; writes
+       to read-only registers and to ``TBL_ENTRY`` before and after a boot;
+       W1C registers cleared bit by bit; byte addresses of every register
+   * - ``regs_unmapped``
+     - every unlisted word address of the 4 KiB space, at a random byte
+       offset, read and written: ``pslverr``, read data 0, one access
+       cycle, every register unchanged
+   * - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``
+     - a STICKY clear whose access phase ends on the edge that sets the bit,
+       and on the edges either side of it
+   * - ``regs_irq_*``
+     - one test per STICKY bit that a stimulus can raise, with the bit's
+       enable on and with every other enable on
+   * - ``regs_boot_in_boot``
+     - ``CTRL.BOOT`` written in every boot state that the polls catch
+   * - ``regs_cfg_in_boot``
+     - training fields, ``SWEEP``, ``START_CODE3`` and the enables written
+       in WL, against the leveling and eye commands of that boot and of the
+       recalibration after it
+   * - ``regs_settle_in_walk``
+     - ``SETTLE`` raised in a 64-step walk: every step takes ``SETTLE`` + 6
+       cycles, with the new value from the update after the write
+   * - ``regs_cfg_in_mission``
+     - ``TRK_INTERVAL`` written between two window requests, and
+       ``TRACK_EN`` cleared in an open window
+   * - ``regs_ctrl_requests``
+     - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
+       ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
+       and with the tone present
+   * - ``regs_apb_after_reset``
+     - a read and a write whose setup phase is the first cycle after the
+       release of each reset alone, and whose access phase starts inside
+       the reset
+
+The same-cycle tests rebuild the testbench from one seed for every run, so
+the event lands on the same edge each time. The first run finds that edge
+from ``irq`` with only the bit enabled, and the clears and reads of the
+later runs are placed on edges around it.
+
+The interface note leaves some points open. We decided them as follows.
+
+* Result registers without a stated reset value (``TONE_SHORT``,
+  ``TONE_LONG``, ``FAIL_*``, ``LANE_RD``, ``LANE_WR``, ``WORK``) must read 0
+  after ``por_n``, because nothing has run since. After ``por_n`` a
+  ``CODE`` register must show raw code 0, index 0 and residue 0 with
+  ``BUSY`` clear. Its ``SETTLED`` bit is not checked.
+* The note does not say whether a read returns its register as it stood at
+  the end of the setup phase or of the access phase. The tests accept
+  either, so they read no register on the edge after an event and compare
+  ``irq`` with read data at both ends of the setup phase.
+* ``pready`` after ``rst_n`` or ``por_n`` is read as low up to and
+  including the second rising edge after the release, which releases the
+  synchronized reset, and high on the third. An access whose setup phase is
+  the first cycle after the release therefore takes two access cycles.
+* A short count too large for the 17 bits of ``TONE_SHORT`` must not read
+  at or below ``BAND_MAX``.
+* Bit 17 of ``TBL_ENTRY`` is the even-parity check of the stored bit
+  against code and residue, also for entries that no build has written.
+* The note sets no upper limit on the tone frequency other than the band,
+  so ``tone_fast_restart`` programs the band around a tone near 200 MHz.
 
 Unit testbenches
 ----------------
@@ -290,6 +381,17 @@ failing tables, random counts, sample counts and tolerances across their
 range, abandoned builds) and compares every entry and outcome flag with an
 independent implementation of the interface note, with lookups and debug
 reads running alongside and parity errors injected.
+
+``unit:regs`` drives the register file alone with random APB traffic
+(every mapped address, unmapped addresses, byte offsets, table reads with
+random acknowledge delays and ``TBL_SEL`` past 12), random event pulses,
+random status inputs, a random ``sv_busy`` and controller resets. A model
+written from the interface note predicts every read, ``pslverr``, ``irq``,
+the control pulses and every configuration output in every cycle,
+including the held boot configuration. Events are sent in the cycle of
+a clearing write of the same bits about 2,000 times per run. The run fails
+if it reaches too few of these races, writes during a boot, table reads,
+slave errors or falls of ``irq``.
 
 Not yet covered
 ---------------
@@ -319,7 +421,18 @@ when the training engines were restructured and their lines went away, and
 five new draws replaced them. CI runs the rows of the stepper and the
 builder, whose unit testbenches catch them quickly. The others each need a
 rebuild of the top-level testbench and run with ``make mutants``. The last
-full run killed 28 of 30. The two survivors are waived in the table with
-their reasons: one is equivalent at the ports, and the other removes a
-margin that only a tone faster than ``clk`` can need, which no test at a
-fixed seed hits reliably.
+full run killed 28 of 30. The two survivors now name tests that kill
+them, and no row is waived.
+
+* M07 lets the short window count wrap instead of saturating. It is not
+  equivalent at the ports: a tone near 26 MHz wraps its count into the band,
+  and ``tone_count_wrap`` sees the band verdict fail.
+* M01 shortens the gap of a restarted long window from four tone cycles to
+  two. The cut follows the request by a fixed number of tone edges, so the
+  gap always spans a ``clk`` edge at ratios near 3.5 (tones of 280 to
+  300 MHz) and can miss one near 2.5. On a tone near 200 MHz
+  ``tone_fast_restart`` at seed 1 reads a long count of 80,165 against an
+  ideal 53,406 in three of its eight rounds.
+
+Both were run on their own (``dv/mutants/run.sh M01 M07``) and killed. The
+other rows were not run again.
