@@ -96,7 +96,9 @@ bool CtrlModel::idle() const {
 void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   int op = cmd & 0xF;
   int select = cmd >> 4;
-  cmds.push_back({edge, cmd});
+  CmdRecord entry{edge, cmd, {}};
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) entry.codes[pi] = codes[pi];
+  cmds.push_back(entry);
   bool legal = true;
 
   // Exits are mode-register writes, taken in any mode, and each one leaves
@@ -242,6 +244,8 @@ void CtrlModel::retire(uint64_t edge, int lane, const Burst *burst) {
     rec.retired_at[lane] = edge;
     rec.pass[lane] = burst->dq == expect && burst->dqs == dram::kDqsExpect;
     rec.feedback[lane] = burst->dq & 1;
+    rec.dq[lane] = burst->dq;
+    rec.dqs[lane] = burst->dqs;
     return;
   }
   proto_events++;

@@ -70,11 +70,14 @@ struct ReadRecord {
   bool feedback[dram::kLanes] = {};
   uint64_t retired_at[dram::kLanes] = {};
   int codes[PiBank::kPiNum] = {};  // raw codes on the bus when taken
+  uint64_t dq[dram::kLanes] = {};  // burst that retired it
+  uint8_t dqs[dram::kLanes] = {};
 };
 
 struct CmdRecord {
   uint64_t cycle;
   uint8_t cmd;
+  int codes[PiBank::kPiNum];  // raw codes on the bus when taken
 };
 
 // Early drop of maint_ack. A plan is armed from the grant with ordinal

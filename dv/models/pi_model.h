@@ -32,6 +32,9 @@ class PiBank : public Agent {
   void make_backstep(int pi, double inl_steps, double back_steps);
   void set_phase_table(int pi, const std::vector<double> &steps128);
   void set_offset(int pi, double steps);
+  // the interpolator takes a code without a strobe, for runs of the models
+  // without the design
+  void hold(int pi, int raw) { taken[pi] = raw & (kCodeNum - 1); }
 
   double code_phase(int pi, int raw) const;  // static phase, no offset
   double offset(int pi) const { return offsets[pi]; }

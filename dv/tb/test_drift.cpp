@@ -10,9 +10,13 @@
 #include "../models/monitors.h"
 #include "../models/pi_model.h"
 #include "../ref/cal_ref.h"
+#include "../ref/track_ref.h"
 #include "Vpmr_top.h"
+#include "../../sw/pmr_regs.h"
 #include "bench.h"
+#include "mission_env.h"
 #include "pmr_fields.h"
+#include "track_standin.h"
 
 namespace {
 
@@ -33,19 +37,6 @@ std::vector<int> nearest_table(const PiBank &bank, int pi) {
     codes[k] = best;
   }
   return codes;
-}
-
-// table the calibration reference builds from noise-free counts
-calref::Table counted_table(const PiBank &bank, int pi, int log2n) {
-  uint32_t xor_counts[128], early_counts[128];
-  double n = std::ldexp(1.0, log2n);
-  for (int c = 0; c < 128; c++) {
-    xor_counts[c] = uint32_t(std::lround(n * bank.xor_duty(pi, c)));
-    early_counts[c] = uint32_t(std::lround(n * bank.early_prob(pi, c)));
-  }
-  calref::Table table;
-  calref::build_table(xor_counts, early_counts, log2n, 64, table);
-  return table;
 }
 
 // floor by dense sampling of the arc, to check the gap-middle shortcut
@@ -158,7 +149,7 @@ PMR_TEST(mission_models) {
                   variant, k - 1, k + 2, codes[k - 1], codes[k], codes[k + 1],
                   codes[k + 2]);
     for (int log2n : {10, 14}) {
-      calref::Table t = counted_table(bank, 3, log2n);
+      calref::Table t = noise_free_table(bank, 3, log2n);
       if (!t.checks_ok() || t.code[k] != t.code[k + 1])
         bench.error("repeated model %d at 2^%d samples: checks %d%d%d, "
                     "indices %d and %d hold %d and %d",
@@ -629,4 +620,913 @@ PMR_TEST(mission_harness) {
   if (!env.steps.candidates(12)[code12])
     miss("pi 12 on raw code %d is not among its candidates", code12);
   return int(harness_misses + b.errors());
+}
+
+// TRACKER REFERENCE RULES
+// Cases worked by hand from the interface note, section Mission, so that a
+// wrong reference cannot agree with a wrong design.
+PMR_TEST(track_rules) {
+  using namespace track_ref;
+  BenchConfig config;
+  config.seed = args.seed;
+  Bench bench(config);
+  auto expect = [&](const char *name, int64_t got, int64_t want) {
+    if (got != want)
+      bench.error("%s: %lld, expected %lld", name, (long long)got,
+                  (long long)want);
+  };
+
+  // arithmetic
+  expect("sd of 0x8000", sd(0x8000), -32768);
+  expect("sd of 0x7FFF", sd(0x7FFF), 32767);
+  expect("sd of -1", sd(-1), -1);
+  expect("sd past a period", sd(65536 + 5), 5);
+  expect("shift of -1", shift_down(-1, 7), -1);
+  expect("shift of -128", shift_down(-128, 7), -1);
+  expect("shift of -129", shift_down(-129, 7), -2);
+  expect("shift of 127", shift_down(127, 7), 0);
+
+  train_ref::Table table;
+  table.valid = true;
+  table.residue[5] = -3;
+  table.residue[127] = 20;
+  table.residue[0] = -16;
+  expect("ph with a residue", ph(table, 5), 2512);
+  expect("ph of index 127", ph(table, 127), 65344);
+  expect("ph below zero", ph(table, 0), 65280);
+  expect("ph of index 128", ph(table, 128), 65280);
+  train_ref::Table invalid;
+  invalid.residue[5] = -3;
+  expect("ph of an invalid table", ph(invalid, 5), 2560);
+
+  // probe points
+  int points[kMaxPoints];
+  expect("left count", probe_points(5220, 2, true, points), 4);
+  expect("left outside", points[0], 9);
+  expect("left inside", points[3], 12);
+  probe_points(5220, 2, false, points);
+  expect("right outside", points[0], 12);
+  expect("right inside", points[3], 9);
+  probe_points(100, 2, true, points);
+  expect("left across the wrap", points[0], 127);
+  expect("left across the wrap, second", points[1], 0);
+  probe_points(127 * 512 + 5, 1, false, points);
+  expect("right across the wrap", points[0], 0);
+  expect("right across the wrap, inside", points[1], 127);
+  expect("span 4", probe_points(5220, 4, true, points), 8);
+  expect("span 4 outside", points[0], 7);
+
+  // window estimate
+  {
+    int x[4] = {4608, 5120, 5632, 6144};
+    int m[4] = {32, 40, 60, 64};
+    expect("left edge, one read", window_estimate(x, m, 4, 1, true), 5312);
+  }
+  {
+    int x[4] = {15360, 14848, 14336, 13824};
+    int m[4] = {64, 64, 100, 128};
+    expect("right edge, two reads", window_estimate(x, m, 4, 2, false),
+           14368);
+  }
+  {
+    int x[4] = {65024, 0, 512, 1024};
+    int m[4] = {0, 10, 32, 64};
+    expect("left edge across the wrap", window_estimate(x, m, 4, 1, true),
+           768);
+  }
+  {
+    int x[4] = {1000, 900, 1500, 2000};
+    int m[4] = {64, 32, 32, 32};
+    expect("backward step rounds down", window_estimate(x, m, 4, 1, true),
+           2050);
+  }
+
+  // accumulation
+  History h;
+  h.slot[5] = 1100;
+  h.valid[5] = true;
+  h.slot[3] = 1301;
+  h.valid[3] = true;
+  h.slot[1] = 9999;  // outside the depth
+  h.valid[1] = true;
+  expect("two slots", accumulate(1000, h, 5, 4), 1201);
+  h.clear();
+  h.slot[0] = 995;
+  h.slot[7] = 994;
+  h.slot[6] = 1001;
+  for (int s : {0, 7, 6}) h.valid[s] = true;
+  expect("three slots across n mod 8 rounds down", accumulate(1000, h, 0, 3),
+         997);
+  h.clear();
+  h.slot[2] = 100;
+  h.valid[2] = true;
+  expect("slot across the period", accumulate(65500, h, 2, 1), 100);
+  expect("no valid slot", accumulate(4321, History(), 2, 8), 4321);
+  expect("Q(3)", q_of(3), 21845);
+  expect("Q(7)", q_of(7), 9362);
+
+  // decision
+  train_ref::Table ideal;
+  ideal.valid = true;
+  Decision d = decide(ideal, 20, 10 * 512, 31 * 512, 32);
+  expect("center", d.center, 256);
+  expect("neighbour", d.neighbour, 21);
+  expect("neighbour distance", d.distance, 512);
+  expect("half a step stays", d.move, 0);
+  expect("tie stays", decide(ideal, 20, 10 * 512, 31 * 512, 0).move, 0);
+  expect("past the tie moves", decide(ideal, 20, 10 * 512, 31 * 512 + 2, 0).move,
+         1);
+  expect("hysteresis holds", decide(ideal, 20, 10 * 512, 31 * 512 + 2, 32).move,
+         0);
+  d = decide(ideal, 20, 5 * 512, 30 * 512, 32);
+  expect("down", d.direction, -1);
+  expect("down target", d.target, 19);
+  d = decide(ideal, 127, 120 * 512, 9 * 512, 32);
+  expect("center across the wrap", d.center, 768);
+  expect("neighbour across the wrap", d.neighbour, 0);
+  expect("move across the wrap", d.target, 0);
+
+  train_ref::Table repeated;
+  repeated.valid = true;
+  repeated.code[21] = 20;
+  repeated.residue[20] = 2;
+  repeated.residue[21] = -29;
+  d = decide(repeated, 20, 5120, 16824, 32);
+  expect("repeated center", d.center, 700);
+  expect("repeated neighbour", d.neighbour, 22);
+  expect("repeated neighbour distance", d.distance, 992);
+  expect("repeated code moves one index", d.target, 21);
+  repeated.code[22] = 20;
+  repeated.code[23] = 20;
+  repeated.code[24] = 20;
+  d = decide(repeated, 20, 5120, 16824, 32);
+  expect("no other code in four", d.neighbour, 24);
+  expect("no other code in four, distance", d.distance, 2016);
+  expect("far neighbour holds", d.move, 0);
+
+  // edge register
+  expect("edge below", edge_field(5220, 20), -39);
+  expect("edge clamped low", edge_field(wrap16(10240 - 20000), 20), -128);
+  expect("edge clamped high", edge_field(10240 + 16320, 20), 127);
+  expect("edge on the grid", edge_field(10240 + 512, 20), 4);
+  return bench.errors();
+}
+
+// TRACKER REFERENCE IN CLOSED LOOP
+// The reference plans each window, the models answer its commands at the
+// planned codes with no design in the loop, and the reference then checks
+// the window it planned. This shows what the rules of the note achieve on a
+// drifting eye and that the reference follows its own plan.
+namespace {
+
+class ModelLoop {
+ public:
+  ModelLoop(Bench &bench, PiBank &bank, DramModel &dram,
+            track_ref::Tracker &ref)
+      : bench(bench), bank(bank), dram(dram), ref(ref) {}
+
+  unsigned problems = 0;
+  double worst[dram::kLanes][2] = {};  // read DQS, write DQ
+
+  void window(uint64_t cycle) {
+    using namespace track_ref;
+    bench.clk_cycles = cycle;
+    measure();
+    Plan p = ref.preview();
+    WindowLog log;
+    log.open = log.grant = cycle;
+    int current[kPiNum];
+    for (int pi = 0; pi < kPiNum; pi++)
+      current[pi] = log.code_open[pi] = bank.taken_code(pi);
+    auto place = [&](const int *want, uint64_t at) {
+      for (int pi = 0; pi < kPiNum; pi++) {
+        if (want[pi] < 0) continue;
+        while (current[pi] != want[pi]) {
+          int up = (want[pi] - current[pi]) & 0x7F;
+          current[pi] = (current[pi] + (up <= 64 ? 1 : 127)) & 0x7F;
+          log.changes.push_back({at, pi, current[pi]});
+        }
+        bank.hold(pi, current[pi]);
+      }
+    };
+
+    bool passed[kLanes] = {true, true, true, true};
+    int want[kPiNum];
+    for (size_t i = 0; i <= p.commands.size(); i++) {
+      uint64_t at = cycle + i;
+      ref.expected_codes(p, passed, i, want);
+      place(want, at);
+      if (i == p.commands.size()) break;
+      Command c;
+      c.cycle = at;
+      c.cmd = p.commands[i];
+      for (int pi = 0; pi < kPiNum; pi++) c.codes[pi] = current[pi];
+      if (c.opcode() == ctrl::kPatWrite)
+        for (int l = 0; l < kLanes; l++) dram.pat_write(dram.begin(l), c.select());
+      if (c.opcode() == ctrl::kPatRead) {
+        c.read = true;
+        c.retired = at + 1;
+        for (int l = 0; l < kLanes; l++) {
+          Burst b = dram.pat_read(dram.begin(l));
+          c.matched[l] = true;
+          c.dq[l] = b.dq;
+          c.dqs[l] = b.dqs;
+        }
+      }
+      log.commands.push_back(c);
+      if (i == 1)
+        for (int l = 0; l < kLanes; l++) passed[l] = read_passes(c, l);
+    }
+    log.close = cycle + p.commands.size() + 1;
+    for (int pi = 0; pi < kPiNum; pi++) log.code_close[pi] = current[pi];
+
+    std::vector<std::string> found;
+    ref.window(log, found);
+    for (auto &text : found)
+      if (problems++ < 10) bench.error("reference: %s", text.c_str());
+    measure();
+  }
+
+ private:
+  Bench &bench;
+  PiBank &bank;
+  DramModel &dram;
+  track_ref::Tracker &ref;
+
+  void measure() {
+    for (int l = 0; l < dram::kLanes; l++) {
+      double rd = std::fabs(dram::diff(bank.phase_steps(dram::pi_rdqs(l)),
+                                       dram.rd_center_at(l, bench.clk_cycles)));
+      double wr = std::fabs(dram::diff(bank.phase_steps(dram::pi_wdq(l)),
+                                       dram.wr_center_at(l, bench.clk_cycles)));
+      worst[l][0] = std::max(worst[l][0], rd);
+      worst[l][1] = std::max(worst[l][1], wr);
+    }
+  }
+};
+
+}  // namespace
+
+PMR_TEST(track_loop) {
+  BenchConfig config;
+  config.seed = args.seed;
+  Bench bench(config);
+  PiBank bank(bench, args.seed * 3 + 1);
+  DramModel dram(bench, bank, args.seed * 5 + 2);
+  std::mt19937_64 rng(args.seed);
+  const uint64_t kMission = args.quick ? 200000 : 800000;
+  const unsigned kInterval = 1000;
+  const double kRate = 1.0 / 20000;
+
+  for (int run = 0; run < 2; run++) {
+    bool near_ideal = run == 1;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+      if (near_ideal)
+        bank.make_near_ideal(pi, 0.1);
+      else
+        bank.make_random(pi, 4.0);
+      bank.set_offset(pi, double(rng() % 12800) / 100);
+      bank.hold(pi, 0);
+    }
+    dram.randomize(16, 40, 16, 40);
+    // the design is never clocked here, so its strobe outputs are cleared
+    // for the settling rule of the DRAM model
+    bench.top->pi_update = 0;
+    for (int i = 0; i < 4; i++) dram.clk_after_edge(bench);
+
+    // tables from noise-free counts, eyes from the noise-free rule
+    track_ref::Tracker ref;
+    ref.tables.resize(PiBank::kPiNum);
+    for (int pi = 0; pi < PiBank::kPiNum; pi++)
+      ref.tables[pi] = to_train_table(noise_free_table(bank, pi, 10));
+    train_ref::TrainConfig cfg;
+    bench.clk_cycles = 0;
+    train_ref::Prediction trained =
+        train_ref::predict_ideal(cfg, ref.tables, bank, dram);
+    track_ref::LaneSetup lanes[dram::kLanes];
+    int work[PiBank::kPiNum] = {};
+    for (int l = 0; l < dram::kLanes; l++) {
+      const train_ref::LaneResult &r = trained.lane[l];
+      lanes[l] = {r.rd_ok, r.wr_ok, r.rd_left, r.rd_right, r.wr_left,
+                  r.wr_right};
+      for (int k = 0; k < 3; k++) work[3 * l + k] = r.final_index[k];
+      if (!r.rd_ok || !r.wr_ok) bench.error("lane %d untrained", l);
+    }
+    for (int pi = 0; pi < PiBank::kPiNum; pi++)
+      bank.hold(pi, ref.tables[pi].code[work[pi]]);
+    ref.start(lanes, work);
+
+    // drift from the first window on
+    for (int l = 0; l < dram::kLanes; l++) {
+      dram.lane[l].rd_drift.origin = kInterval;
+      dram.lane[l].wr_drift.origin = kInterval;
+      dram.lane[l].rd_drift.randomize(rng, kMission, kRate, 20000, 200000);
+      dram.lane[l].wr_drift.randomize(rng, kMission, kRate, 20000, 200000);
+    }
+    ModelLoop loop(bench, bank, dram, ref);
+    for (uint64_t t = kInterval; t <= kMission; t += kInterval) loop.window(t);
+
+    double ck = bank.phase_steps(dram::kPiCkca);
+    for (int l = 0; l < dram::kLanes; l++) {
+      const DramLane &d = dram.lane[l];
+      double floor_rd = path_floor(bank, dram::pi_rdqs(l), d.rd_center,
+                                   d.rd_drift, kInterval, kMission);
+      double floor_wr = path_floor(bank, dram::pi_wdq(l),
+                                   dram.wr_center(l, ck), d.wr_drift,
+                                   kInterval, kMission);
+      bench.info("%s lane %d: read %.3f (floor %.3f), write %.3f (floor %.3f)",
+                 near_ideal ? "near-ideal" : "INL 4", l, loop.worst[l][0],
+                 floor_rd, loop.worst[l][1], floor_wr);
+    }
+    const track_ref::Tracker::Stats &s = ref.stats;
+    bench.info("%u windows, %u moves, probes %u %u %u %u, %u failed center "
+               "checks, %u decisions held by a neighbour within HYST",
+               s.tracking, s.moves, s.probes[0], s.probes[1], s.probes[2],
+               s.probes[3], s.center_fails, s.held);
+  }
+  return bench.errors();
+}
+
+// DRIFT TESTS ON THE DESIGN
+namespace {
+
+const double kDriftRate = 1.0 / 20000;  // steps per cycle, at most
+
+MissionConfig precise_config() {
+  MissionConfig cfg;
+  cfg.sample_log2 = 10;
+  cfg.qmax = 32;
+  return cfg;
+}
+
+void random_paths(MissionEnv &env, uint64_t horizon) {
+  for (DramLane &d : env.dram.lane) {
+    d.rd_drift.randomize(env.rng, horizon, kDriftRate, 20000, 200000);
+    d.wr_drift.randomize(env.rng, horizon, kDriftRate, 20000, 200000);
+  }
+}
+
+// Prints the worst distance of read DQS and write DQ from their eye
+// centers against the half-gap floor of the models and lists each one over
+// a step as a miss. When judged, it fails above the floor plus the budget,
+// or above limit when that is positive.
+void drift_report(MissionEnv &env, const char *label, uint64_t seed,
+                  double limit, bool judged = true) {
+  const DriftBudget &b = env.budget;
+  env.bench.info("budget above the floor: lag %.2f + estimate %.2f + "
+                 "hysteresis %.4f = %.4f step (provisional, the design note "
+                 "gives no numbers yet)",
+                 b.lag, b.estimate, b.hysteresis, b.total());
+  static const char *names[2] = {"read DQS", "write DQ"};
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int k = 0; k < 2; k++) {
+      if (!env.ref.followed(l)) continue;
+      const DriftRecord &r = env.drift[l][k];
+      double bound = r.floor + b.total();
+      env.bench.info("%s seed %llu lane %d %s: worst %.3f step at cycle %llu, "
+                     "floor %.3f, bound %.3f (%.3f with the first %u windows)",
+                     label, (unsigned long long)seed, l, names[k], r.worst,
+                     (unsigned long long)r.cycle, r.floor,
+                     limit > 0 ? limit : bound, env.first[l][k].worst,
+                     env.settle_windows);
+      if (r.cycle == 0) {
+        env.fail("lane %d %s: no distance measured", l, names[k]);
+        continue;
+      }
+      if (r.worst > 1.0)
+        env.bench.info("MISS %s seed %llu lane %d %s: %.3f step, floor %.3f",
+                       label, (unsigned long long)seed, l, names[k], r.worst,
+                       r.floor);
+      if (!judged) continue;
+      if (r.worst > bound)
+        env.fail("lane %d %s %.3f step from its eye center, above floor %.3f "
+                 "plus budget %.3f",
+                 l, names[k], r.worst, r.floor, b.total());
+      if (limit > 0 && r.worst > limit)
+        env.fail("lane %d %s %.3f step from its eye center, above %.2f", l,
+                 names[k], r.worst, limit);
+    }
+}
+
+int drift_target_run(const TestArgs &args, bool near_ideal) {
+  MissionConfig cfg = precise_config();
+  MissionEnv env(args.seed, cfg);
+  int redraws = draw_models(env.bank, near_ideal ? 0.1 : 4.0, near_ideal,
+                            cfg.sample_log2, env.rng);
+  env.bench.info("%s models, %d drawn again for a failing table",
+                 near_ideal ? "near-ideal" : "random INL up to 4 steps",
+                 redraws);
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  uint64_t mission = args.quick ? 200000 : 800000;
+  random_paths(env, mission);
+  env.start_tracking();
+  uint64_t from = env.enabled_at;
+  env.run(mission);
+  env.drift_floors(from, env.bench.clk_cycles);
+  drift_report(env, near_ideal ? "drift_target_ideal" : "drift_target",
+               args.seed, near_ideal ? 1.0 : -1.0);
+  return env.finish();
+}
+
+}  // namespace
+
+PMR_TEST(drift_target) { return drift_target_run(args, false); }
+
+PMR_TEST(drift_target_ideal) { return drift_target_run(args, true); }
+
+// Eyes placed so that raw code 127/0 of their interpolator falls at offsets
+// across the whole eye, in two boots, and drift that carries the centers
+// that start within five steps of the wrap across it. The offset is that of
+// the eye center from the phase of raw code 0.
+PMR_TEST(drift_wrap) {
+  MissionConfig cfg = precise_config();
+  cfg.sample_log2 = 8;
+  MissionEnv env(args.seed, cfg);
+  const double kWidth = 24.0;
+  const double kOffsets[2][2][dram::kLanes] = {
+      {{-13.5, -8.25, -4.0, -1.0}, {13.5, 8.25, 4.0, 1.0}},
+      {{-11.0, -6.0, -2.5, 0.0}, {11.0, 6.0, 2.5, 0.5}}};
+  const uint64_t kMission = args.quick ? 80000 : 200000;
+  int redraws = draw_models(env.bank, 2.0, false, cfg.sample_log2, env.rng);
+  env.bench.info("%d models drawn again for a failing table", redraws);
+
+  // toward the wrap, and past it by four steps when it is near
+  auto path = [&](DriftPath &p, double offset) {
+    double sign = offset >= 0 ? -1.0 : 1.0;
+    double want = std::fabs(offset) <= 5.0 ? std::fabs(offset) + 4.0 : 8.0;
+    double rate = std::min(kDriftRate, want / double(kMission));
+    p.clear();
+    p.add(kMission, sign * rate);
+    return rate * double(kMission) > std::fabs(offset) + 1.0;
+  };
+
+  for (int run = 0; run < 2; run++) {
+    env.power_on();
+    double ck = env.bank.offset(dram::kPiCkca) +
+                env.bank.code_phase(dram::kPiCkca, 0);
+    bool crosses[dram::kLanes][2];
+    for (int l = 0; l < dram::kLanes; l++) {
+      DramLane &d = env.dram.lane[l];
+      double rd = kOffsets[run][0][l];
+      double wr = kOffsets[run][1][l];
+      d.rd_width = kWidth - 0.3 + 0.1 * l;
+      d.wr_width = kWidth + 0.3 - 0.1 * l;
+      d.rd_center = dram::wrap(env.bank.offset(dram::pi_rdqs(l)) + rd);
+      d.skew = dram::wrap(ck + 32 - env.bank.offset(dram::pi_wdq(l)) - wr);
+      crosses[l][0] = path(d.rd_drift, rd);
+      crosses[l][1] = path(d.wr_drift, wr);
+      env.bench.info("run %d lane %d: read eye center %+.2f and write eye "
+                     "center %+.2f steps from raw code 0, drifting %+.2f and "
+                     "%+.2f",
+                     run, l, rd, wr, d.rd_drift.at(~0ull),
+                     d.wr_drift.at(~0ull));
+    }
+    env.configure();
+    if (!env.boot()) break;
+    env.start_tracking();
+    uint64_t from = env.enabled_at;
+    env.run(kMission);
+    env.drift_floors(from, env.bench.clk_cycles);
+
+    // a center that started above raw code 0 ends below it, on high indices
+    for (int l = 0; l < dram::kLanes; l++)
+      for (int k = 0; k < 2; k++) {
+        int pi = k == 0 ? dram::pi_rdqs(l) : dram::pi_wdq(l);
+        if (!crosses[l][k] || !env.ref.owned(pi)) continue;
+        bool high = env.ref.work(pi) >= 64;
+        if (high != (kOffsets[run][k][l] >= 0))
+          env.fail("run %d lane %d: pi %d ends on index %d, its center did "
+                   "not cross the wrap",
+                   run, l, pi, env.ref.work(pi));
+      }
+    drift_report(env, "drift_wrap", args.seed, -1.0);
+    for (int l = 0; l < dram::kLanes; l++)
+      for (int k = 0; k < 2; k++) env.drift[l][k] = env.first[l][k] = DriftRecord();
+  }
+  return env.finish();
+}
+
+// Raw codes repeated at and next to each eye center, with drift up and down
+// through them. The model clumps two or three codes a quarter step off the
+// grid, so that indices 64 and 65 hold one raw code.
+PMR_TEST(drift_repeated_codes) {
+  MissionConfig cfg = precise_config();
+  MissionEnv env(args.seed, cfg);
+  const double kNear[dram::kLanes] = {0.0, 1.0, -1.5, 0.5};
+  const uint64_t kLeg = args.quick ? 40000 : 80000;
+  int redraws = draw_models(env.bank, 1.0, false, cfg.sample_log2, env.rng);
+  env.bench.info("%d models drawn again for a failing table", redraws);
+  double ck = env.bank.offset(dram::kPiCkca) +
+              env.bank.code_phase(dram::kPiCkca, 0);
+  for (int l = 0; l < dram::kLanes; l++) {
+    DramLane &d = env.dram.lane[l];
+    int clump = 2 + l % 2;
+    env.bank.make_repeated(dram::pi_rdqs(l), d.rd_center + kNear[l], clump,
+                           2.8, l >= 2);
+    double wr_center = dram::wrap(ck - d.skew + 32);
+    env.bank.make_repeated(dram::pi_wdq(l), wr_center - kNear[l], clump, 2.8,
+                           l < 2);
+    for (DriftPath *path : {&d.rd_drift, &d.wr_drift}) {
+      double sign = path == &d.rd_drift ? 1.0 : -1.0;
+      path->clear();
+      path->add(kLeg, sign * kDriftRate);
+      path->add(2 * kLeg, -sign * kDriftRate);
+      path->add(kLeg, sign * kDriftRate);
+    }
+    env.bench.info("lane %d: %d codes repeated %+.1f step from the read "
+                   "center and %+.1f from the write center",
+                   l, clump, kNear[l], -kNear[l]);
+  }
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int pi : {dram::pi_rdqs(l), dram::pi_wdq(l)}) {
+      const train_ref::Table &t = env.tables[pi];
+      int k = PiBank::kRepeatIndex;
+      if (!t.valid || t.code[k] != t.code[k + 1])
+        env.fail("pi %d: table valid %d, indices %d and %d hold %d and %d", pi,
+                 t.valid, k, k + 1, t.code[k], t.code[k + 1]);
+    }
+  env.start_tracking();
+  uint64_t from = env.enabled_at;
+  env.run(4 * kLeg);
+  env.drift_floors(from, env.bench.clk_cycles);
+  drift_report(env, "drift_repeated_codes", args.seed, -1.0);
+  return env.finish();
+}
+
+// The longest window at reset settings with 40-step eyes, against 300
+// cycles. The lower bound of each window's content by the note is printed
+// with it: one step of a walk takes at least SETTLE + 1 cycles, a read at
+// least LAT_MIN cycles before its lane moves and a pattern write WR_LAT
+// cycles.
+PMR_TEST(window_budget) {
+  const uint64_t kLimit = 300;
+  MissionConfig cfg;
+  cfg.rd_width_min = cfg.rd_width_max = 40;
+  cfg.wr_width_min = cfg.wr_width_max = 40;
+  MissionEnv env(args.seed, cfg);
+  uint64_t least = 0;
+  env.on_window = [&](const track_ref::WindowLog &log) {
+    if (log.early() || env.ref.restore_due()) return;
+    const track_ref::Plan &p = env.ref.plan();
+    const CtrlConfig &c = env.ctrl.cfg;
+    uint64_t step = cfg.settle + 1;
+    int reads = cfg.settings.reads_used();
+    auto walk = [](int from, int to) {
+      int up = (to - from) & 0x7F;
+      return uint64_t(up <= 64 ? up : 128 - up);
+    };
+    uint64_t out = 0, back = 0, write_back = 0, moves = 0;
+    for (int l = 0; l < dram::kLanes; l++)
+      for (int e = 0; e < track_ref::kEdgeNum; e++) {
+        if (!p.probed[l][e]) continue;
+        int pi = track_ref::edge_pi(l, e);
+        const train_ref::Table &t = env.tables[pi];
+        int m = p.count[l][e];
+        int moved = t.code[p.moved[pi]];
+        int first = t.code[p.points[l][e][m - 1]];
+        int last = t.code[p.points[l][e][0]];
+        out = std::max(out, walk(moved, first));
+        uint64_t home = walk(last, moved);
+        if (track_ref::is_read_edge(e))
+          back = std::max(back, home);
+        else
+          write_back = std::max(write_back, home);
+      }
+    for (int pi = 0; pi < track_ref::kPiNum; pi++)
+      if (p.decided[pi] && p.moved[pi] != p.work[pi]) moves = 1;
+    uint64_t cycles = moves * step + 2 + c.lat_min + out * step;
+    cycles += p.read_steps * (reads + c.lat_min) +
+              (p.read_steps ? p.read_steps - 1 : 0) * step + back * step;
+    cycles += p.write_steps * (1 + c.wr_lat + reads + c.lat_min) +
+              (p.write_steps ? p.write_steps - 1 : 0) * step +
+              write_back * step;
+    least = std::max(least, cycles);
+  };
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  for (int l = 0; l < dram::kLanes; l++)
+    env.bench.info("lane %d: read eye %.2f steps, write eye %.2f steps", l,
+                   env.dram.lane[l].rd_width, env.dram.lane[l].wr_width);
+  env.start_tracking();
+  env.run(args.quick ? 20000 : 40000);
+
+  uint64_t longest = 0;
+  for (const WindowRecord &w : env.ctrl.windows)
+    if (w.mission && !w.early && w.req_fall) longest = std::max(longest, w.length());
+  uint32_t status = env.bench.apb_read(PMR_TRK_STATUS);
+  env.bench.info("longest window %llu cycles from the rise of maint_ack to "
+                 "the fall of maint_req (WIN_LEN_MAX %u), limit %llu; the "
+                 "note's window content needs at least %llu",
+                 (unsigned long long)longest, PMR_TRK_WIN_LEN_MAX(status),
+                 (unsigned long long)kLimit, (unsigned long long)least);
+  if (env.ref.stats.tracking < 8)
+    env.fail("only %u tracking windows ran", env.ref.stats.tracking);
+  if (longest > kLimit)
+    env.fail("longest window %llu cycles, above %llu",
+             (unsigned long long)longest, (unsigned long long)kLimit);
+  return env.finish();
+}
+
+// EARLY DROPS
+// maint_ack is taken back at random points of tracking windows: a random
+// cycle after the grant, between a code change and its strobe, after a
+// strobe with steps still to come, and with a read in flight. A lane is then
+// handed to a retrain, and its slices are cut inside MPR mode. After each
+// drop the restore window must send the exits that the DRAM needs, walk the
+// tracker's interpolators home and leave tracking to go on as the reference
+// has it.
+PMR_TEST(maint_ack_drop) {
+  MissionConfig cfg;
+  MissionEnv env(args.seed, cfg);
+  std::mt19937_64 &rng = env.rng;
+  // The note does not say whether an eye attempt cut by a drop raises
+  // EYE_FAIL, so the bit is allowed here.
+  env.sticky_allowed = PMR_STK_RETRY | PMR_STK_RETRAIN_OK | PMR_STK_EYE_FAIL;
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  env.start_tracking();
+
+  // drops in tracking windows, one in about every third window
+  const DropEvent kinds[4] = {DROP_CYCLE, DROP_PENDING, DROP_STROBE,
+                              DROP_READ};
+  const unsigned kTrackingDrops = args.quick ? 8 : 16;
+  unsigned window = 4;
+  for (unsigned i = 0; i < kTrackingDrops; i++) {
+    DropPlan p;
+    p.window = window;
+    p.event = kinds[i % 4];
+    switch (p.event) {
+      case DROP_CYCLE:
+        p.delay = 1 + unsigned(rng() % 400);
+        break;
+      case DROP_PENDING:
+        p.skip = unsigned(rng() % 24);
+        p.delay = unsigned(rng() % 2);
+        break;
+      case DROP_STROBE:
+        p.skip = unsigned(rng() % 24);
+        p.delay = unsigned(rng() % 4);
+        break;
+      default:
+        p.skip = unsigned(rng() % 6);
+        p.delay = unsigned(rng() % 8);
+        break;
+    }
+    env.ctrl.drops.push_back(p);
+    window += 2 + unsigned(rng() % 3);
+  }
+  env.run(uint64_t(window + 4) * cfg.interval);
+  unsigned fired = 0;
+  for (const DropPlan &p : env.ctrl.drops) fired += p.fired;
+  env.bench.info("%u of %zu drops in tracking windows fired", fired,
+                 env.ctrl.drops.size());
+  if (fired < env.ctrl.drops.size() * 3 / 4)
+    env.fail("only %u of %zu drops fired", fired, env.ctrl.drops.size());
+
+  // a retrain, written while a window is open, with drops in MPR mode
+  int lane = int(rng() % dram::kLanes);
+  env.bench.run_until([&] { return env.watch.open() && env.watch.current().grant; },
+                      4 * cfg.interval);
+  env.follow(lane, false);
+  env.bench.apb_write(PMR_CTRL, PMR_CTRL_RETRAIN | PMR_CTRL_WL_EN |
+                                    PMR_CTRL_RDEYE_EN | PMR_CTRL_WREYE_EN |
+                                    (1u << (4 + lane)));
+  env.bench.info("lane %d handed to a retrain", lane);
+  size_t mpr_first = env.ctrl.drops.size();
+  for (unsigned i = 0; i < 3; i++) {
+    DropPlan p;
+    p.window = env.ctrl.mission_grants + 2 + 3 * i;
+    p.event = DROP_MPR;
+    p.delay = unsigned(rng() % 60);
+    env.ctrl.drops.push_back(p);
+  }
+  bool back = false;
+  env.run(400 * uint64_t(cfg.interval), [&] {
+    uint32_t sticky = env.bench.apb_read(PMR_STICKY);
+    back = sticky & PMR_STK_RETRAIN_OK;
+    return back;
+  });
+  unsigned mpr_fired = 0;
+  for (size_t i = mpr_first; i < env.ctrl.drops.size(); i++)
+    mpr_fired += env.ctrl.drops[i].fired;
+  env.bench.info("%u of 3 drops in MPR mode fired", mpr_fired);
+  if (mpr_fired == 0) env.fail("no drop came in MPR mode");
+  if (!back) {
+    env.fail("the retrain of lane %d did not end with RETRAIN_OK", lane);
+    return env.finish();
+  }
+
+  // the lane is tracked again and the reference follows it
+  env.rejoin(lane);
+  env.run(30 * uint64_t(cfg.interval));
+  uint32_t state = env.bench.apb_read(PMR_LANE_STATE);
+  if (!PMR_LANE_TRACKED(state, lane) || PMR_LANE_RETRAINING(state, lane))
+    env.fail("LANE_STATE 0x%04x after the retrain of lane %d", state, lane);
+  if (env.ref.stats.restores < fired + mpr_fired)
+    env.fail("%u restore windows after %u drops", env.ref.stats.restores,
+             fired + mpr_fired);
+  return env.finish();
+}
+
+// RESETS IN MISSION
+namespace {
+
+// An APB read whose setup phase is the first cycle after the release
+void read_after_release(MissionEnv &env, const char *reset) {
+  bool slverr = false;
+  uint32_t id = env.bench.apb_read(PMR_ID, &slverr);
+  if (id != PMR_ID_VALUE || slverr)
+    env.fail("ID 0x%08x (slverr %d) in the first access after %s", id, slverr,
+             reset);
+}
+
+// the controller-domain state after rst_n or por_n
+void check_reset_state(MissionEnv &env, const char *reset) {
+  Bench &b = env.bench;
+  uint32_t status = b.apb_read(PMR_STATUS);
+  if (PMR_STATUS_STATE(status) != PMR_BOOT_IDLE ||
+      (status & (PMR_STATUS_BUSY | PMR_STATUS_INIT_DONE)) || b.top->init_done)
+    env.fail("STATUS 0x%08x after %s", status, reset);
+  uint32_t trk = b.apb_read(PMR_TRK_STATUS);
+  uint32_t lanes = b.apb_read(PMR_LANE_STATE);
+  uint32_t cfg = b.apb_read(PMR_TRK_CFG);
+  uint32_t interval = b.apb_read(PMR_TRK_INTERVAL);
+  // reset values of the interface note, section Registers
+  const uint32_t kTrkCfgReset = track_ref::Settings().trk_cfg(false, true);
+  const uint32_t kIntervalReset = 1000;
+  if (trk != 0 || lanes != 0 || cfg != kTrkCfgReset ||
+      interval != kIntervalReset)
+    env.fail("after %s: TRK_STATUS 0x%08x LANE_STATE 0x%04x TRK_CFG 0x%08x "
+             "TRK_INTERVAL %u",
+             reset, trk, lanes, cfg, interval);
+  for (int l = 0; l < dram::kLanes; l++)
+    if (uint32_t e = b.apb_read(PMR_TRK_EDGE(l)))
+      env.fail("TRK_EDGE%d 0x%08x after %s", l, e, reset);
+  if (b.top->maint_req) env.fail("maint_req high after %s", reset);
+}
+
+// codes held and no walk in the cycles after rst_n, the pending strobe
+// excepted
+void check_codes_held(MissionEnv &env, const int *before) {
+  env.bench.run_clk(200);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    int code = gray_to_binary(pi_code_field(env.bench.top->pi_code, pi));
+    if (code != before[pi])
+      env.fail("pi %d moved from %d to %d after rst_n", pi, before[pi], code);
+    if (env.monitor.pending(pi))
+      env.fail("pi %d still has its strobe pending 200 cycles after rst_n",
+               pi);
+    if (env.bank.taken_code(pi) != code)
+      env.fail("pi %d holds raw code %d, the bus shows %d after rst_n", pi,
+               env.bank.taken_code(pi), code);
+  }
+}
+
+void rejoin_mission(MissionEnv &env, unsigned windows) {
+  env.configure();
+  if (!env.boot()) return;
+  env.start_tracking();
+  env.run(uint64_t(windows) * env.cfg.interval);
+}
+
+}  // namespace
+
+PMR_TEST(mission_resets) {
+  MissionConfig cfg;
+  MissionEnv env(args.seed, cfg);
+  Bench &b = env.bench;
+  std::mt19937_64 &rng = env.rng;
+  const unsigned kWindows = args.quick ? 8 : 16;
+  int codes[PiBank::kPiNum];
+  auto bus_codes = [&] {
+    for (int pi = 0; pi < PiBank::kPiNum; pi++)
+      codes[pi] = gray_to_binary(pi_code_field(b.top->pi_code, pi));
+  };
+  env.power_on();
+  rejoin_mission(env, kWindows);
+
+  // rst_n at a random cycle of a granted window
+  unsigned cut = 20 + unsigned(rng() % 200);
+  b.run_until([&] {
+    return env.watch.open() && env.watch.current().grant &&
+           b.clk_cycles >= env.watch.current().grant + cut;
+  }, 4 * cfg.interval);
+  b.info("rst_n %u cycles into the window granted at cycle %llu", cut,
+         (unsigned long long)env.watch.current().grant);
+  b.set_rst_n(false);
+  b.run_clk(3);
+  bus_codes();
+  b.set_rst_n(true);
+  read_after_release(env, "rst_n in a window");
+  check_reset_state(env, "rst_n in a window");
+  check_codes_held(env, codes);
+  rejoin_mission(env, kWindows);
+
+  // rst_n in a walk, right after a code change with more to come
+  b.run_until([&] {
+    const track_ref::WindowLog &w = env.watch.current();
+    return env.watch.open() && w.changes.size() >= 3 &&
+           w.changes.back().cycle == b.clk_cycles;
+  }, 8 * cfg.interval);
+  b.info("rst_n after code change %zu of the window opened at cycle %llu",
+         env.watch.current().changes.size(),
+         (unsigned long long)env.watch.current().open);
+  b.set_rst_n(false);
+  bus_codes();
+  b.run_clk(2);
+  b.set_rst_n(true);
+  read_after_release(env, "rst_n in a walk");
+  check_reset_state(env, "rst_n in a walk");
+  check_codes_held(env, codes);
+  rejoin_mission(env, kWindows);
+
+  // tone_rst_n alone: tracking goes on as the reference has it
+  env.sticky_allowed |= PMR_STK_TONE_LOST;
+  b.run_until([&] { return env.watch.open() && env.watch.current().grant; },
+              4 * cfg.interval);
+  b.set_tone_rst_n(false);
+  b.run_clk(300);
+  uint32_t status = b.apb_read(PMR_STATUS);
+  if (!(status & PMR_STATUS_TONE_LOST) || !(status & PMR_STATUS_INIT_DONE))
+    env.fail("STATUS 0x%08x with the tone domain in reset", status);
+  b.set_tone_rst_n(true);
+  read_after_release(env, "tone_rst_n");
+  if (!(b.apb_read(PMR_STICKY) & PMR_STK_TONE_LOST))
+    env.fail("STICKY.TONE_LOST clear after tone_rst_n");
+  unsigned before = env.ref.stats.tracking;
+  env.run(uint64_t(kWindows) * cfg.interval);
+  if (env.ref.stats.tracking < before + kWindows / 2)
+    env.fail("tracking stopped after tone_rst_n (%u windows)",
+             env.ref.stats.tracking - before);
+  env.sticky_allowed &= ~PMR_STK_TONE_LOST;
+
+  // por_n in a window
+  b.run_until([&] { return env.watch.open() && env.watch.current().grant; },
+              4 * cfg.interval);
+  b.set_por_n(false);
+  b.run_clk(3);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    if (pi_code_field(b.top->pi_code, pi) != 0)
+      env.fail("pi %d code not 0 under por_n", pi);
+  b.set_por_n(true);
+  read_after_release(env, "por_n");
+  check_reset_state(env, "por_n");
+  rejoin_mission(env, kWindows);
+  return env.finish();
+}
+
+// STAND-IN RUN
+// The mission harness and the reference driven end to end by a scripted
+// stand-in for the tracker, on drifting eyes with early drops: every check
+// of the harness must stay quiet, and the drift report must come out.
+PMR_TEST(mission_standin) {
+  MissionEnv *owner = nullptr;
+  TrackStandIn standin(owner);
+  MissionConfig cfg = precise_config();
+  cfg.sample_log2 = 8;
+  MissionEnv env(args.seed, cfg, &standin);
+  owner = &env;
+  env.registers = false;
+  std::mt19937_64 &rng = env.rng;
+  int redraws = draw_models(env.bank, 4.0, false, cfg.sample_log2, rng);
+  env.bench.info("%d models drawn again for a failing table", redraws);
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  uint64_t mission = args.quick ? 60000 : 150000;
+  random_paths(env, mission);
+  const DropEvent kinds[4] = {DROP_CYCLE, DROP_PENDING, DROP_STROBE,
+                              DROP_READ};
+  for (unsigned i = 0; i < 12; i++) {
+    DropPlan p;
+    p.window = 5 + 7 * i;
+    p.event = kinds[i % 4];
+    p.skip = unsigned(rng() % 8);
+    p.delay = p.event == DROP_CYCLE ? 1 + unsigned(rng() % 200)
+                                    : unsigned(rng() % 2);
+    env.ctrl.drops.push_back(p);
+  }
+  env.start_tracking();
+  standin.start(env.bench);
+  uint64_t from = env.enabled_at;
+  env.run(mission);
+  env.drift_floors(from, env.bench.clk_cycles);
+  // the stand-in is not the design, so its distances are only printed
+  drift_report(env, "mission_standin", args.seed, -1.0, false);
+  unsigned fired = 0;
+  for (const DropPlan &p : env.ctrl.drops) fired += p.fired;
+  env.bench.info("stand-in: %u windows, %u restore windows, %u drops fired",
+                 standin.windows, standin.restores, fired);
+  if (fired == 0 || standin.restores != fired)
+    env.fail("%u drops fired, %u restore windows", fired, standin.restores);
+  if (env.ref.stats.tracking < mission / cfg.interval / 2)
+    env.fail("only %u tracking windows", env.ref.stats.tracking);
+  return env.finish();
 }

@@ -1,0 +1,176 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../models/ctrl_model.h"
+#include "../models/drift.h"
+#include "../models/dram_model.h"
+#include "../models/monitors.h"
+#include "../models/pi_model.h"
+#include "../ref/cal_ref.h"
+#include "../ref/track_ref.h"
+#include "../ref/train_ref.h"
+#include "bench.h"
+
+// DRIFT BUDGET
+// Allowance in steps above the half-gap floor. The design note does not
+// give the numbers yet, so these are the values that the tests use and
+// print. Lag covers write-edge estimates up to four windows old plus the
+// window before a decision acts, at one step per 20,000 cycles. The
+// estimate term covers half a probe spacing.
+struct DriftBudget {
+  double lag = 0.25;
+  double estimate = 0.5;
+  double hysteresis = 32.0 / 512;
+  double total() const { return lag + estimate + hysteresis; }
+};
+
+// table that the calibration reference builds from noise-free counts
+calref::Table noise_free_table(const PiBank &bank, int pi, int log2n);
+train_ref::Table to_train_table(const calref::Table &table);
+
+// Random models whose tables pass their checks at 2^log2n samples. With an
+// invalid table the tracker works in raw codes and the floor does not
+// apply, so a failing model is drawn again. Returns the redraws.
+int draw_models(PiBank &bank, double inl_steps, bool near_ideal, int log2n,
+                std::mt19937_64 &rng);
+
+// Worst distance of one interpolator from its eye center along a run
+struct DriftRecord {
+  double worst = 0.0;
+  uint64_t cycle = 0;
+  double floor = 0.0;
+  void take(double distance, uint64_t at);
+};
+
+// Records every window from the rise to the fall of maint_req with the code
+// changes inside it, as the ports show them.
+class WindowWatch : public Agent {
+ public:
+  explicit WindowWatch(Bench &bench);
+
+  std::vector<track_ref::WindowLog> done;  // closed, not yet taken
+  std::vector<uint64_t> rises;             // every rise of maint_req
+  uint64_t grants = 0;   // windows granted since init_done rose
+  uint64_t falls = 0;    // falls of maint_req after a grant, the same
+  uint64_t cuts = 0;     // windows cut by a reset or the fall of init_done
+  unsigned longest = 0;  // cycles with maint_req and maint_ack both high
+  uint64_t stray_moves = 0;  // code changes outside every window
+  bool open() const { return is_open; }
+  const track_ref::WindowLog &current() const { return log; }
+  void clear_counts();
+
+  void clk_after_edge(Bench &bench) override;
+
+ private:
+  bool is_open = false;
+  bool req_level = false;
+  bool ack_level = false;
+  bool init_level = false;
+  unsigned both_high = 0;
+  int codes[track_ref::kPiNum] = {};
+  track_ref::WindowLog log;
+};
+
+struct MissionConfig {
+  double tone_mhz = 77.3;  // 0 picks one that passes the tone checks
+  int sample_log2 = 6;
+  int qmax = 16;
+  unsigned interval = 1000;
+  unsigned settle = 4;
+  bool recover = true;
+  track_ref::Settings settings;
+  double app_rate = 0.02;
+  double rd_width_min = 16, rd_width_max = 40;
+  double wr_width_min = 16, wr_width_max = 40;
+  uint64_t watchdog = 60000000;
+};
+
+class MissionEnv {
+ public:
+  // front, when given, runs ahead of every model after each edge
+  MissionEnv(uint64_t seed, const MissionConfig &config,
+             Agent *front = nullptr);
+
+  MissionConfig cfg;
+  std::mt19937_64 rng;
+  Bench bench;
+  PiBank bank;
+  PiMonitor monitor;
+  StepMonitor steps;
+  DramModel dram;
+  CtrlModel ctrl;
+  WindowWatch watch;
+  calref::Config cal;
+  train_ref::TrainConfig train;
+  std::vector<train_ref::Table> tables;
+  track_ref::Tracker ref;
+  DriftBudget budget;
+
+  // registers read back between windows; off for a stand-in tracker
+  bool registers = true;
+  // STICKY bits that the test expects, beyond BOOT_DONE and WIN_DROP
+  uint32_t sticky_allowed = 0;
+  // windows seen, tracking windows checked, register checks made
+  unsigned windows = 0;
+  unsigned register_checks = 0;
+  unsigned register_skips = 0;
+  uint64_t enabled_at = 0;  // first cycle with tracking enabled
+  bool tracking = false;
+
+  // called after the reference has checked each window
+  std::function<void(const track_ref::WindowLog &)> on_window;
+
+  // distances from the eye centers, read DQS and write DQ of each lane,
+  // from the first window on and once the tracker has had settle_windows
+  // windows to move off its trained codes
+  bool measuring = false;
+  unsigned settle_windows = 16;
+  DriftRecord first[dram::kLanes][2];
+  DriftRecord drift[dram::kLanes][2];
+
+  void power_on();
+  // writes the calibration, training and start registers
+  void configure();
+  // CTRL.BOOT, DONE, tables and trained codes read back and checked, and
+  // the reference started on them
+  bool boot();
+  // TRK_INTERVAL and TRK_CFG with TRACK_EN, drift paths from this cycle
+  void start_tracking();
+  // runs with every window checked as it closes; stops early when until()
+  // turns true between windows
+  void run(uint64_t cycles, const std::function<bool()> &until = nullptr);
+  // hands a lane to a retrain, or takes it back, for the reference and the
+  // step monitor
+  void follow(int lane, bool on);
+  // a lane back from a retrain: its new results and working indices are
+  // read back and the reference arms it in the next window
+  void rejoin(int lane);
+  // floors of the drift paths over the measured span
+  void drift_floors(uint64_t from, uint64_t to);
+  int finish();
+
+  void fail(const char *fmt, ...);
+
+ private:
+  size_t cmd_cursor = 0;
+  size_t read_cursor = 0;
+  uint64_t last_close = 0;
+  bool check_due = false;
+  uint32_t sticky_seen = 0;
+  unsigned problem_count = 0;
+  std::vector<std::string> messages;
+
+  static BenchConfig bench_config(uint64_t seed, const MissionConfig &config);
+  void read_tables();
+  void check_boot();
+  void collect(track_ref::WindowLog &log);
+  void process(track_ref::WindowLog &log);
+  void measure(const track_ref::WindowLog &log, bool at_open);
+  void check_registers();
+  void check_interval();
+};
