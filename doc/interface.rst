@@ -164,7 +164,8 @@ raises ``init_done`` only when no strobe is pending, so this delay never
 lets a strobe out of a window.
 
 Between updates of one interpolator at least ``SETTLE`` cycles pass after the
-strobe. A walk from raw code a to raw code b goes the shorter way round
+strobe. A walk that is running when ``SETTLE`` is written keeps the value it
+started with. A walk from raw code a to raw code b goes the shorter way round
 (up when ``(b - a) mod 128`` is 64 or less, otherwise down) and passes
 through every code in between.
 
@@ -421,9 +422,14 @@ in flight.
 Write leveling
 --------------
 
+Every run of either training engine starts with MPR_EXIT and then WL_EXIT,
+before any other command and before any interpolator moves. An earlier run
+can have been aborted, or cut by ``rst_n``, with the DRAM still in MPR or
+leveling mode, and both exits are harmless when it is not.
+
 For each point P of the sweep (``SWEEP_FIRST`` plus 0 to
-``SWEEP_COUNT - 1``, modulo 128), the write DQS interpolators of all four
-lanes move to index P. Once they are settled the block sends ``WL_VOTES``
+``SWEEP_COUNT - 1``, modulo 128), the write DQS interpolators of the lanes in
+the run move to index P. Once they are settled the block sends ``WL_VOTES``
 pulses (odd, reset value 5). The vote of a lane at P is 1 when more than half
 of its feedback bits were 1; a pulse that expired counts as 0. The edge is a
 point E whose vote is 1, whose predecessor in the sweep has vote 0 (for a
@@ -436,24 +442,73 @@ the earliest in sweep order. Write DQS then moves to E and write DQ to
 codes. In a sweep of fewer than 128 points the first point has no
 predecessor, so it can never be the edge.
 
+A leveling run of n points with v votes per point sends exactly this
+command stream:
+
+.. code-block:: text
+
+   MPR_EXIT, WL_EXIT, WL_ENTER, n*v WL_PULSE, WL_EXIT
+
+A boot levels all four lanes with the settings above. A retry (section
+Errors and recovery) runs on a set of lanes and is widened:
+
+* Only the interpolators of the lanes in the set move. The other lanes keep
+  their codes, their edge and their ``WL_OK`` bit, and ``WL_FAIL`` is raised
+  only for a lane in the set. The command stream is the same, because the
+  DRAM commands address every lane.
+* A widened run changes only the number of points and of pulses per point,
+  so its stream follows from the one above. ``WL_CONFIRM`` applies
+  unchanged.
+
+Aborted runs
+~~~~~~~~~~~~
+
+The error supervisor aborts a run of either engine when its watchdog
+expires. From the cycle after the abort the engine offers no command and
+requests no move. A command already handed to the port stays on ``trn_req``
+until ``trn_gnt`` takes it. Each interpolator with a move in progress gets a
+move abort, and its walk ends once the steps it has launched have landed.
+The run ends when every read in flight has retired, no write burst is left
+to send and the steppers of its lanes are idle. An aborted run sends no
+closing exit, so the DRAM can stay in leveling or MPR mode until the next
+run clears it. It changes no result field, raises neither ``WL_FAIL`` nor
+``EYE_FAIL``, and leaves each interpolator at the code its walk reached. An
+abort that comes once the final moves of a run have ended has no effect,
+and the run ends normally.
+
 Eye training
 ------------
 
-The read eye sweeps the read DQS of all four lanes over the sweep points
-inside MPR_ENTER and MPR_EXIT, with ``READS`` MPR reads per point. The
-write eye sweeps write DQ with read DQS at its trained code. At sweep
-position i (0 first) it sends one PAT_WRITE of pattern ``i mod 4`` and then
-``READS`` PAT_READs of it, so data left by the previous point cannot pass.
-A point passes when all its reads pass. The eye is the longest run of
-passing points in sweep order, taken circularly when the sweep covers all
-128 points, with the earliest start winning a tie. When every point passes,
-L is the first point of the sweep and R the last. Its left edge L and right
-edge R are its first and last points. With the residues of L and R taken
-from the table, ``c = (512*L + 16*res_L + 512*L' + 16*res_R) >>> 1``,
-where L' is R unwrapped past L (R, or R + 128 when the eye straddles the
-wrap), and the center index is ``((c + 256) >> 9) mod 128``. The
-interpolator moves to the center. A lane with no passing point raises
-``EYE_FAIL`` and returns to its last-good code.
+The read eye sweeps the read DQS of the lanes in the run over the sweep
+points inside MPR_ENTER and MPR_EXIT, with ``READS`` MPR reads per point.
+The write eye sweeps write DQ and never moves read DQS, which stays at the
+code the read eye left. At sweep position i (0 first) it sends one
+PAT_WRITE of pattern ``i mod 4`` and then ``READS`` PAT_READs of it, so data
+left by the previous point cannot pass. A point passes when all its reads
+pass. The eye is the longest run of passing points in sweep order, taken
+circularly when the sweep covers all 128 points, with the earliest start
+winning a tie. When every point passes, L is the first point of the sweep
+and R the last. Its left edge L and right edge R are its first and last
+points. With the residues of L and R taken from the table,
+``c = (512*L + 16*res_L + 512*L' + 16*res_R) >>> 1``, where L' is R
+unwrapped past L (R, or R + 128 when the eye straddles the wrap), and the
+center index is ``((c + 256) >> 9) mod 128``. The interpolator moves to the
+center. A lane with no passing point raises ``EYE_FAIL`` and returns to its
+last-good code.
+
+With n points and r reads per point, an eye run sends exactly these
+command streams:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - command stream
+   * - read eye
+     - MPR_EXIT, WL_EXIT, MPR_ENTER, n*r MPR_READ, MPR_EXIT
+   * - write eye
+     - MPR_EXIT, WL_EXIT, then for i = 0 to n-1: PAT_WRITE of pattern
+       ``i mod 4`` and r PAT_READ
 
 The edge, left, right and center fields of a lane that fails read 0, and
 its OK bit reads 0.
@@ -462,6 +517,44 @@ A parity error on any move of a sweep fails that lane for the engine, and
 the lane returns to its last-good codes. A parity error on the final move
 leaves the lane failed with its code where it is. An expired read reports
 all eight DQ bits of the lane as failing.
+
+Lane sets, widened runs and aborts work as for leveling. A
+``RETRY_CFG.READS`` of 0 acts as 1, as ``READS`` does.
+
+Slices
+~~~~~~
+
+In mission a retrain runs one slice of an eye run per slot (section Errors
+and recovery), and a boot never slices. With s points per slice, a slice
+sends MPR_EXIT and WL_EXIT, then MPR_ENTER for the read eye, and measures up
+to s points. When points of the sweep remain after the s-th, the engine
+pauses:
+
+#. The read eye sends MPR_EXIT. The write eye sends nothing.
+#. Once the port is idle, the swept interpolator of each lane in the run
+   (read DQS for the read eye, write DQ for the write eye) walks to its
+   last-good code by a raw move, without a table lookup.
+#. Once those interpolators have settled, the slice ends, and the run sends
+   nothing until the next slice starts.
+
+The next slice starts with the same commands as the first. Once the port is
+idle it moves the swept interpolators to the next point of the sweep
+through the table and goes on from there. The write eye keeps the pattern
+of the sweep position (``i mod 4``). The points recorded in earlier slices
+are kept, and the eye is searched over the whole sweep as at boot. The
+slice that measures the last point of the sweep ends the run, with its
+final moves, instead of pausing.
+
+A read eye of n points in k = ceil(n/s) slices therefore sends k groups of
+MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice and MPR_EXIT. A
+write eye sends k groups of MPR_EXIT, WL_EXIT and the PAT_WRITEs and
+PAT_READs of the slice.
+
+The write eye of a retrain needs read DQS at the new read center. As the
+write eye never moves read DQS, not even at a pause, read DQS stays on its
+last-good code, which is the new read center once the read eye of the
+retrain has passed, because a passing step makes its codes the working and
+last-good codes.
 
 Mission
 -------
@@ -502,9 +595,13 @@ Window protocol
   ``maint_ack`` is low while ``init_done`` is high.
 * A window requested or granted runs to its end when ``TRACK_EN`` is
   cleared. No new window is requested while tracking is disabled.
-* When ``init_done`` falls (a new boot), ``maint_req`` falls at the next
-  edge, a waiting command is withdrawn as below, and the window ends with
-  no further command, move or register update from the tracker.
+* When ``init_done`` falls (a recalibration), a request that has not been
+  granted falls at the next edge. A window already granted is ended by the
+  abort rule of section Errors and recovery: no further probe, the reads
+  drain, the tracker's interpolators return to their working codes and
+  ``maint_req`` falls with no slot. No estimate or working code is updated
+  after the fall, and no window is requested until tracking is enabled
+  again.
 
 Early drop and restore window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,10 +614,11 @@ closed. ``WIN_DROP`` is raised, ``maint_req`` is low for exactly one cycle
 and then rises again for the restore window. This rise counts as a rise for
 the interval.
 
-A command that is waiting for its grant when ``maint_ack`` falls is
+A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
 until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
-low, and the command is never sent. Reads already taken retire by the
+low, and the command is never sent. A watchdog abort or the fall of
+``init_done`` withdraws nothing, because the window is still open. Reads already taken retire by the
 arrival-window rules, and their results are discarded.
 
 The restore window first waits until no read is in flight. It then sends
@@ -811,7 +909,7 @@ counts as failed.
    * - 6
      - per interpolator, while a move is in progress (``CODE.BUSY``); it
        restarts at every new move
-     - the move ends once its launched step has landed; the owner of the
+     - the move ends once its launched steps have landed; the owner of the
        interpolator is aborted as on its own watchdog. A move of the boot
        sequencer or of a fallback ends there and the interpolator stays
        where it stopped
@@ -821,8 +919,8 @@ drain, returns its lanes to their working codes and ends the window with
 no slot. A command that waits for its grant is never withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
-drained. The budget of watchdog 6 must cover the longest walk, 64 steps of
-``SETTLE + 6`` cycles.
+drained. The budget of watchdog 6 must cover the longest walk, 64 codes
+of ``SETTLE + 2`` cycles each (3 at ``SETTLE`` 0) and 6 cycles more.
 
 Retries
 ~~~~~~~

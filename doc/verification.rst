@@ -59,7 +59,30 @@ Models
    * - training reference
      - votes, leveling edge, eyes, centers and write DQ from the
        controller's log of commands and bursts (exact) and from the
-       noise-free DRAM rule (within the noise band)
+       noise-free DRAM rule (within the noise band), run by run: the first
+       attempt on every lane, each retry on the lanes that failed before
+       with the widened sweep, votes and reads, and a run cut short taken
+       as failed on all its lanes
+   * - tracking reference
+     - the tracker of the interface note, section Mission, bit for bit:
+       arming, probe points, window estimates, accumulation, centers and
+       move decisions, the command list of each window with the raw code
+       of every interpolator at each command, the walks between them,
+       center-check verdicts, saves, ``TRK_EDGE`` fields and restore
+       windows, from what the ports show and the tables read back
+   * - table SRAM
+     - the macro's behaviour, plus read and write counts per word, so that a
+       test can flip a stored bit for a given number of reads, until it
+       undoes it, or until the word is written again; entries are found
+       through debug reads of ``TBL_ENTRY`` and their parity flag
+   * - recovery reference
+     - center check rows and the faulty lane rule, the retrain queue
+       (lowest lane first), read eye and write eye steps with their
+       attempts, fallbacks and the lanes left out of tracking, widened
+       settings of each retry, and the detection latency in windows
+   * - maintenance windows
+     - grants ``maint_req`` after a random delay, can withhold the grant or
+       drop it early, and keeps the start of every window
 
 Checks on every test
 --------------------
@@ -83,8 +106,8 @@ default), drawn once per bit, per beat or per burst when a burst is sampled.
 A bit sampled outside its eye, by a read or by a pattern write, takes a
 random value, as the data of a neighbouring bit time would. It matches by
 chance half the time, which is what the window estimate of the interface
-note corrects for. Pass fractions fall gradually across an edge. The boot tests set the jitter to 0, because their
-noise band assumes sharp edges.
+note corrects for. Pass fractions fall gradually across an edge. The boot
+tests set the jitter to 0, because their noise band assumes sharp edges.
 
 Each lane has a read and a write drift path, added to its eye centers from
 the path origin on. A random path alternates direction, with runs of random
@@ -156,8 +179,9 @@ The hooks are public members that a test sets directly.
    * - ``StepMonitor::windows``, ``moved_between``
      - raw code of every interpolator at the open and close of each window,
        and the interpolators that changed code or moved
-   * - ``PiMonitor::maint_allowed``
-     - lets ``maint_req`` rise
+   * - ``PiBank::hold``
+     - sets the code an interpolator holds, for runs of the models without
+       the design
    * - ``PiBank::make_near_ideal``, ``make_repeated``
      - interpolator curves for the drift tests
    * - ``half_gap_floor``, ``path_floor``
@@ -283,6 +307,226 @@ Top-level tests
      - eight rounds of ``rst_n`` in early CAL and a new boot, on a tone near
        200 MHz with the band set around it; the new long window is counted
        on its own
+   * - ``sram_inject``
+     - the injection path: every entry found holds 16 bits, a flip for one
+       read shows in exactly one debug read, a kept flip until undone
+   * - ``recov_rules``
+     - the recovery reference against cases worked by hand
+   * - ``fault_stuck_bit``
+     - stuck sampler bits at 0 and 1 on random lanes and bits under drift,
+       two that clear once flagged (retrain) and two that stay (fallback,
+       then a retrain by software)
+   * - ``fault_eye_vanish``
+     - an eye that closes and returns (retrain passes) and one that closes
+       for good (the lane falls back in that eye)
+   * - ``fault_tone_lost``
+     - tone stopped under drift: ``TONE_LOST`` and ``irq`` within
+       ``LOST_LIMIT`` + 24 cycles, tracking goes on, a recalibration is
+       refused while lost and passes through RECHECK once the tone is back
+   * - ``fault_second_lane``
+     - a second lane faults during the first lane's retrain: flagged within
+       two windows, retrained after the first, never two lanes in retrain
+   * - ``fault_isolation``
+     - a fault on one lane with the other eyes still (no working code of
+       another lane moves) and with them drifting (each within one step of
+       its drift)
+   * - ``fault_permanent``
+     - a fault that never clears: one fallback, no retrain for 30 windows
+       or after the fault is gone, until ``LANE_FALLBACK`` is cleared
+   * - ``fault_parity``
+     - parity errors on a tracking lookup, on a retrain lookup and over
+       the entries of a fallback walk
+   * - ``wdog_gnt``
+     - grants withheld for three port budgets in leveling, in the read eye
+       and in a window: ``WDOG`` bit 5, a retry that passes
+   * - ``wdog_bursts``
+     - no bursts from one lane: reads expire, no watchdog, the lane falls
+       back in leveling (boot) and in its retrain (mission)
+   * - ``wdog_tone``
+     - a tone stopped in the short window and in the sweep past their
+       budgets (retry passes), and a lost tone (no retry)
+   * - ``wdog_maint_ack``
+     - ``maint_ack`` withheld for five intervals (nothing moves, no
+       watchdog), then a tracker budget of 16 cycles for one window
+   * - ``wdog_step``
+     - the START walk of CK/CA cut by the stepper budget; it stays where it
+       stopped and training follows it
+   * - ``retry_widened``
+     - a leveling edge and a read eye outside a partial sweep, found by the
+       full-circle retry; tables that fail their gap check at 32 samples
+       and pass at 64
+   * - ``fallback``
+     - a stuck sampler bit that fails both eyes of a lane in every attempt
+       and a table that fails its span check at every sample count: last-good
+       codes, ``FALLBACK``, ``irq``, the other lanes track on
+   * - ``fault_resets``
+     - ``rst_n`` alone in a retrain slice, inside its MPR part and in a
+       fallback walk, an APB access in the first cycle after it, and a boot
+       that must pass
+
+Fault tests
+-----------
+
+Faults are injected through the models between two windows, never through
+a switch in the design. Each fault test prints the detection latency of
+every fault, counted in windows that began after the injection up to the
+window in which the sticky bit was set, and the worst latency of each fault
+kind. A latency above two windows fails the test. The recovery reference
+runs alongside every mission test. It takes the noise-free center check of
+every lane at the end of each window and checks ``CENTER_FAIL`` and the
+window in which a lane becomes faulty. Recoveries must end within the bound
+that the interface note gives.
+
+The center check of each window and the slices of each retrain are rebuilt
+from the controller's log. A slice is taken to start at an MPR_EXIT
+followed by WL_EXIT after the window's center check, and its reads make the
+next points of the attempt in sweep order. A retrain that a parity error
+cuts short is checked on its outcome alone.
+
+Where the interface note leaves a reading open, the tests take these.
+
+* A center check report counts for a row whatever the lane was doing, so a
+  lane whose last report in retrain failed is marked at once when the first
+  report after the retrain fails too.
+* A retrain writes its edges and centers to ``LANE_RD`` and ``LANE_WR``,
+  because the tracker arms a lane from those fields.
+* ``WL_FAIL`` and ``EYE_FAIL`` are raised by every run that ends with a
+  failed lane, also when a retry then passes, and never by a run cut by a
+  watchdog.
+* With still eyes, "no code moves" means that no working code moves.
+  Probe moves within a window are the lane's own tracking.
+
+Tracking tests
+--------------
+
+The tracking tests boot the block on the mission models, enable tracking
+and let the controller grant windows while the eyes drift. Every window is
+collected from the ports as it closes: the rise and fall of ``maint_req``,
+the grant and an early drop, every code change, and every command taken with
+the raw codes on the bus and, for a read, its bursts. The tracking reference
+then plans the window from its own state and checks it. It is started on
+each boot from the tables read back over APB, the trained edges and the
+trained working indices. The calibration and training references check
+those first, on the boot's own counts, commands and bursts, so nothing the
+tracking reference starts from is taken from the design unchecked.
+
+Each tracking window is checked for these.
+
+* The command list: a PAT_WRITE and a PAT_READ of pattern n mod 4, the read
+  probes and the write probes with their patterns, in that order. Commands
+  after the tracker's own are allowed only while a lane is in a retrain.
+* The raw code of all 13 interpolators at every command: the decided moves,
+  the probe points of every edge probed, the returns, and no change on
+  write DQS, CK/CA or an untracked interpolator.
+* Every code change between commands: it must be the next code of the walk
+  toward the interpolator's current target, the shorter way round. A
+  complete window leaves each interpolator on its working code.
+* The center-check verdict of each lane, the saves that follow it and the
+  fault rule, then the window estimates from the match counts of the probe
+  reads, the accumulation, and the estimates that the next window uses.
+* A restore window sends only the exits of the modes left open and walks
+  the tracker's interpolators to their working codes.
+
+A hundred cycles after each fall of ``maint_req`` the registers are read and
+compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
+lane, ``LANE_STATE``, ``TRK_STATUS`` and ``STICKY``, and every eighth time
+``CODE``. ``TRK_INTERVAL`` is checked on the rises of ``maint_req``: each
+comes one interval after the one before, or as soon as the last window has
+ended and its grant is low. The first few mismatches of each kind are
+printed and the others counted.
+
+The drift tests measure the distance in steps between the phase of read
+DQS and the read eye center of the model, and between write DQ and the
+write eye center, at the open of every tracking window and at the close of
+every window that ends normally, from window 32 on. The first windows are
+left out, because a lane starts from its trained codes, which can lie
+several steps from the drifting center. Each distance is
+printed with the half-gap floor of the model along the drift path and the
+bound, and every one over a step is listed as a miss. A distance fails
+above the floor plus the budget of the design note, section Drift tracking:
+lag 0.075 step for read and 0.1 for write, decision delay 0.05, estimate
+error 0.5 and hysteresis ``HYST`` (0.0625 at reset). Near-ideal
+interpolators fail above one step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``track_rules``
+     - the tracking reference against cases worked by hand: phases,
+       probe points across the wrap, window estimates with one and two
+       reads and rounding toward minus infinity, accumulation, decisions
+       with hysteresis, repeated codes and the wrap, ``TRK_EDGE`` fields
+   * - ``track_loop``
+     - the reference's own plans run against the models without the
+       design for 800 windows, on random INL of up to four steps and on
+       near-ideal interpolators, with exact tables; the reference must
+       agree with itself, and the distances are judged as on the design
+   * - ``mission_standin``
+     - the harness and the reference end to end on a scripted stand-in
+       for the tracker with twelve early drops; every check must stay quiet
+   * - ``drift_target``
+     - random INL of up to four steps, read and write centers drifting at
+       up to one step per 20,000 cycles in runs of 20,000 to 200,000
+       cycles in both directions, a window every 1,000 cycles, 800,000
+       cycles after ``init_done``, at 1,024 samples
+   * - ``drift_target_ideal``
+     - as ``drift_target`` on near-ideal interpolators, within one step
+   * - ``drift_wrap``
+     - eye centers from 13.5 steps below raw code 0 to 13.5 above it in
+       two boots, eyes straddling the wrap, and drift that carries the
+       centers within five steps of it across
+   * - ``drift_repeated_codes``
+     - two or three repeated raw codes at the read and write centers and
+       0.5, 1 and 1.5 steps off them, the centers drifting four steps up,
+       eight down and four up again
+   * - ``window_budget``
+     - the longest window at reset settings with 40-step eyes against 300
+       cycles, with the shortest length that the window content of the
+       note allows
+   * - ``maint_ack_drop``
+     - sixteen early drops at random cycles, between a code change and its
+       strobe, after a strobe with steps to come and with a read in
+       flight, then a retrain of one lane with drops in its MPR mode,
+       RETRAIN_OK and tracking of that lane again
+   * - ``mission_resets``
+     - ``rst_n`` at a random cycle of a window and right after a code change
+       of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
+       window, an APB read in the first cycle after each, the codes held
+       after ``rst_n``, and tracking after each new boot
+
+The boots use 64 samples and a long-window ``QMAX`` of 16 on a 77.3 MHz
+tone, and 1,024 samples with ``QMAX`` 32 where the distance is measured, so
+that the residues are fine enough for it.
+A model whose table fails its checks on noise-free counts is drawn again,
+because with an invalid table the tracker works in raw codes and the floor
+does not apply. The calibration verdict and entries of every boot are
+checked against the calibration reference on the counts that the bound
+probe saw, so a short calibration may fail a table without failing a test.
+A drift run takes about 45 seconds.
+
+The note leaves these points open, and the tests take the reading given
+here.
+
+* The first read probe point of the step Out is the first point visited,
+  point m - 1, the innermost.
+* After an early drop, the saves of the window count as made when its
+  center-check read retired at least four cycles before the drop, and as
+  not made when it retired at the drop or later. In between either is
+  accepted, and the codes of the restore window or ``WORK`` tell which.
+* ``TRK_EDGE`` and ``CENTER_FAIL`` are read 100 cycles after the fall of
+  ``maint_req``, because the note gives no latency. The check is skipped
+  when the next window has taken its center-check read by then.
+* ``WIN_LEN_MAX`` is accepted as the count from the rise of ``maint_ack`` to
+  the fall of ``maint_req`` (register table) or as the count of cycles with
+  both high (section Window status), which is one more.
+* A code change on an edge after an early drop, before the restore window
+  is granted, is a move started after the drop.
+* An eye attempt cut by a drop may raise ``EYE_FAIL``.
+* A lane handed to a retrain is not followed by the tracking reference. Once
+  ``RETRAIN_OK`` is seen it is armed again in the next window, from
+  ``LANE_RD``, ``LANE_WR`` and ``WORK`` as the retrain left them.
 
 Register tests
 --------------
@@ -371,9 +615,16 @@ Unit testbenches
 
 ``unit:stepper`` checks power-on, raw walks (wrap, the half-turn tie, a move
 to the current code), linear moves with random grant delays and parity
-errors, working and last-good codes, settle values, the window closing in a
-walk, ``rst_n`` at every offset of an update, ``por_n`` in a walk and a random
-soak, and that its own checks catch a forced bad step.
+errors, working and last-good codes, settle values, the walk rate for
+SETTLE 0 to 8, ``maint_ack`` dropped at every cycle of a walk for one, two,
+three and more cycles, ``mv_abort`` at every cycle of a walk or lookup with
+the window open, closed and closing, ``rst_n`` at every offset of a
+pipelined walk (with cut requests that the stage takes), ``por_n`` in a walk,
+a random soak with aborts, resets, window changes and settle changes,
+requests forced into the stage over a strobe, and that its own checks catch
+a forced bad step. Its model of the output stage and of the stepper's
+timing rules predicts every code change, strobe, ``mv_done``, end of an
+abort and ``st_settled`` to the cycle.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
@@ -396,18 +647,13 @@ slave errors or falls of ``irq``.
 Not yet covered
 ---------------
 
-The following wait for the drift tracker and the fault recovery, which are
-not built:
-
-* drift of one step per 20,000 cycles with a window every 1,000 cycles, on
-  models near the INL limit and with repeated codes at the eye center,
-  reporting the worst distance and the window length;
-* injected faults (stuck sampler bit, vanished eye, lost tone) detected
-  within two windows, with no other lane's code moving;
-* ``maint_ack`` dropped at each cycle of a walk and with a probe out;
-* a second fault on another lane during a retrain;
-* a lost tone under drift;
-* application data kept across maintenance windows.
+* The slices of a retrain are not checked by the tracking reference. The
+  fault tests check them with the recovery reference.
+* Once the design leaves the plan of the tracking reference, the
+  reference goes on from its own state, so the checks of later windows
+  repeat the first difference.
+* Early drops are placed at random points, sixteen per run, not swept over
+  every cycle of a walk.
 
 Line and branch coverage and formal proofs are not run yet.
 

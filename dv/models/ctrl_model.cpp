@@ -338,9 +338,9 @@ void CtrlModel::clk_before_edge(Bench &b) {
 }
 
 // Before init_done only the interpolators of the running sweep move, and
-// after it only while maint_req is high.
+// after it only read DQS and write DQ while maint_req is high.
 bool CtrlModel::may_move(int pi, bool maint_req) const {
-  if (init_seen) return maint_req;
+  if (init_seen) return maint_req && pi % 3 != 0 && pi != dram::kPiCkca;
   dram::Mode mode = dram.mode;
   if (pi == dram::kPiCkca) return mode == dram::MODE_NONE && !write_phase;
   int role = pi % 3;
@@ -432,8 +432,13 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         restore_wait = true;
         windows.back().early = true;
         windows.back().ack_fall = edge;
-        bench.info("ctrl: maint_ack dropped early at cycle %llu",
-                   (unsigned long long)edge);
+        static const char *kEvents[] = {"cycle", "pending", "strobe",
+                                        "MPR", "leveling", "read"};
+        const DropPlan &plan = drops[windows.back().drop];
+        bench.info("ctrl: maint_ack dropped early at cycle %llu (plan %d: %s, "
+                   "skip %u, delay %u)",
+                   (unsigned long long)edge, windows.back().drop,
+                   kEvents[plan.event], plan.skip, plan.delay);
         check_app("in a window cut short");
         break;
       }

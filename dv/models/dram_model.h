@@ -73,6 +73,9 @@ class DramModel : public Agent {
   double edge_jitter = 1.0;    // rms of the eye edges, steps
   dram::Grain grain = dram::GRAIN_BIT;
   dram::Mode mode = dram::MODE_NONE;  // set by the controller's commands
+  // A failing burst carries random data, so each bit matches by chance,
+  // instead of the pattern with one to three bits flipped.
+  bool fail_random = false;
 
   // random lane skews and eye widths
   void randomize(double rd_width_min, double rd_width_max, double wr_width_min,

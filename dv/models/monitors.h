@@ -18,8 +18,6 @@ class PiMonitor : public Agent {
   bool any_pending() const;
   uint64_t changes(int pi) const { return change_count[pi]; }
   uint64_t strobes(int pi) const { return strobe_count[pi]; }
-  // maint_req may rise; when false it is an error, as tracking is not built
-  bool maint_allowed = false;
 
   void clk_after_edge(Bench &bench) override;
   void on_por(Bench &bench) override;

@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
+#include <cstdlib>
 
 #include "../../sw/pmr_regs.h"
 #include "Vpmr_top.h"
@@ -15,10 +16,12 @@ namespace {
 const uint64_t kPollCycles = 256;
 const uint64_t kBootTimeout = 4000000;
 // The note gives no latency for the registers that a window updates, so
-// they are read this many cycles after the fall of maint_req.
-const uint64_t kReadDelay = 24;
+// they are read this many cycles after the fall of maint_req. The design
+// note puts the accumulation at about 50 cycles.
+const uint64_t kReadDelay = 100;
 const unsigned kCodeCheckEvery = 8;  // windows between CODE reads
 const unsigned kMessageLimit = 40;
+const unsigned kKindLimit = 4;  // mismatches printed of each kind
 
 int code_of(Vpmr_top *top, int pi) {
   return gray_to_binary(pi_code_field(top->pi_code, pi));
@@ -95,15 +98,11 @@ void WindowWatch::clk_after_edge(Bench &bench) {
   bool init = running && top->init_done;
 
   // a reset or a new boot cuts the window
-  if (is_open && (!running || (init_level && !init))) {
-    is_open = false;
-    cuts++;
-  }
+  if (is_open && (!running || (init_level && !init))) is_open = false;
   if (init && !init_level) clear_counts();
 
   if (req && !req_level) {
     is_open = true;
-    rises.push_back(now);
     log = track_ref::WindowLog();
     log.open = now;
     for (int pi = 0; pi < track_ref::kPiNum; pi++) log.code_open[pi] = codes[pi];
@@ -129,9 +128,6 @@ void WindowWatch::clk_after_edge(Bench &bench) {
       done.push_back(log);
       is_open = false;
     }
-  } else if (init && running) {
-    for (int pi = 0; pi < track_ref::kPiNum; pi++)
-      if (code[pi] != codes[pi]) stray_moves++;
   }
 
   for (int pi = 0; pi < track_ref::kPiNum; pi++) codes[pi] = code[pi];
@@ -164,12 +160,17 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
       steps(bench),
       dram(bench, bank, seed * 5 + 2),
       ctrl(bench, dram, CtrlConfig(), seed * 7 + 3),
-      watch(bench) {
+      watch(bench),
+      probe(bench, &bank) {
   cal.sample_log2 = cfg.sample_log2;
   cal.qmax = cfg.qmax;
+  // the training reference follows RETRY_CFG at its reset values and the
+  // exits that open every run
+  train.exit_commands = true;
+  train.retry_max = 3;
   ctrl.cfg.settle = cfg.settle;
   ctrl.cfg.app_rate = cfg.app_rate;
-  monitor.maint_allowed = true;
+  dram.fail_random = true;
   dram.randomize(cfg.rd_width_min, cfg.rd_width_max, cfg.wr_width_min,
                  cfg.wr_width_max);
   if (front) bench.add_agent(front);
@@ -179,6 +180,9 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
   bench.add_agent(&dram);
   bench.add_agent(&ctrl);
   bench.add_agent(&watch);
+  // PMR_TRACE prints the plan, commands and code changes of the first
+  // windows
+  trace = std::getenv("PMR_TRACE") != nullptr;
   ref.settings = cfg.settings;
   budget.hysteresis = cfg.settings.hyst / 512.0;
   pmr_set_watchdog(cfg.watchdog);
@@ -194,8 +198,24 @@ void MissionEnv::fail(const char *fmt, ...) {
   if (messages.size() < kMessageLimit) messages.push_back(text);
 }
 
+// The first few mismatches of a kind are printed, the rest counted
+void MissionEnv::fail_as(const char *kind, const char *fmt, ...) {
+  unsigned &count = kinds[kind];
+  if (count++ >= kKindLimit) return;
+  char text[400];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(text, sizeof text, fmt, args);
+  va_end(args);
+  fail("%s", text);
+}
+
 int MissionEnv::finish() {
   check_interval();
+  for (const auto &kind : kinds)
+    if (kind.second > kKindLimit)
+      fail("%u more %s mismatches", kind.second - kKindLimit,
+           kind.first.c_str());
   if (windows > 0 && (ctrl.app_reads == 0 || ctrl.app_writes == 0))
     fail("no application traffic in %u windows", windows);
   if (ctrl.app_checks + 1 < watch.grants)
@@ -256,6 +276,7 @@ bool MissionEnv::boot() {
   cmd_cursor = read_cursor = 0;
   b.apb_write(PMR_STICKY, PMR_STK_ALL);
   sticky_seen = 0;
+  probe.clear();
   b.apb_write(PMR_CTRL, PMR_CTRL_BOOT | PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN |
                             PMR_CTRL_WREYE_EN);
   uint64_t limit = b.clk_cycles + kBootTimeout;
@@ -273,6 +294,9 @@ bool MissionEnv::boot() {
     return false;
   }
   watch.done.clear();
+  if (!probe.complete())
+    fail("the sweep gave %d of %d results", probe.result_count(),
+         CalProbe::kPiNum * CalProbe::kCodeNum);
   read_tables();
   check_boot();
   return true;
@@ -292,11 +316,41 @@ void MissionEnv::read_tables() {
       t.residue[k] = PMR_TBL_RESIDUE(entry);
     }
   }
-  bench.info("tables valid 0x%04x (STICKY 0x%04x, FAIL mono 0x%04x gap "
-             "0x%04x span 0x%04x, TONE_SHORT %u TONE_LONG %u)",
-             valid, bench.apb_read(PMR_STICKY), bench.apb_read(PMR_FAIL_MONO),
-             bench.apb_read(PMR_FAIL_GAP), bench.apb_read(PMR_FAIL_SPAN),
-             bench.apb_read(PMR_TONE_SHORT), bench.apb_read(PMR_TONE_LONG));
+  bench.info("tables valid 0x%04x (FAIL mono 0x%04x gap 0x%04x span 0x%04x, "
+             "TONE_SHORT %u TONE_LONG %u)",
+             valid, bench.apb_read(PMR_FAIL_MONO), bench.apb_read(PMR_FAIL_GAP),
+             bench.apb_read(PMR_FAIL_SPAN), bench.apb_read(PMR_TONE_SHORT),
+             bench.apb_read(PMR_TONE_LONG));
+
+  // Short calibrations can fail a table on the noise of their counts, so
+  // the verdict and every entry come from the calibration reference on the
+  // counts that the probe saw. The tone is chosen to pass its checks.
+  table_fail = false;
+  if (!probe.complete()) return;
+  int log2n = calref::effective_log2(cfg.sample_log2);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    calref::Table want;
+    calref::build_table(probe.xor_count[pi], probe.early_count[pi], log2n, 64,
+                        want);
+    bool ok = want.checks_ok();
+    table_fail = table_fail || !ok;
+    if (ok != tables[pi].valid) {
+      fail("pi %d table valid %d, calibration reference %d (mono %d gap %d "
+           "span %d)",
+           pi, tables[pi].valid, ok, want.fail_mono, want.fail_gap,
+           want.fail_span);
+      continue;
+    }
+    for (int k = 0; k < 128 && ok; k++)
+      if (tables[pi].code[k] != want.code[k] ||
+          tables[pi].residue[k] != want.residue[k]) {
+        fail("pi %d entry %d: raw %d residue %d, calibration reference %d "
+             "%d",
+             pi, k, tables[pi].code[k], tables[pi].residue[k], want.code[k],
+             want.residue[k]);
+        break;
+      }
+  }
 }
 
 // The trained codes come from the training reference on the boot's own
@@ -360,10 +414,10 @@ void MissionEnv::check_boot() {
   read_cursor = ctrl.reads.size();
 }
 
-void MissionEnv::start_tracking() {
+void MissionEnv::start_tracking(bool design_tracks) {
   Bench &b = bench;
   b.apb_write(PMR_TRK_INTERVAL, cfg.interval);
-  b.apb_write(PMR_TRK_CFG, cfg.settings.trk_cfg(true, cfg.recover));
+  b.apb_write(PMR_TRK_CFG, cfg.settings.trk_cfg(design_tracks, cfg.recover));
   enabled_at = b.clk_cycles + 1;
   dram.start_drift(enabled_at);
   tracking = true;
@@ -421,10 +475,7 @@ void MissionEnv::run(uint64_t cycles, const std::function<bool()> &until) {
     }
     if (check_due && b.clk_cycles >= last_close + kReadDelay) {
       check_due = false;
-      if (watch.open())
-        register_skips++;
-      else if (registers)
-        check_registers();
+      if (registers) check_registers();
     }
     if (until && !watch.open() && until()) return;
   }
@@ -476,15 +527,81 @@ void MissionEnv::process(track_ref::WindowLog &log) {
   if (measuring && !restore) measure(log, true);
 
   std::vector<std::string> problems;
+  track_ref::Plan before = ref.preview();
+  int estimates[dram::kLanes][track_ref::kEdgeNum];
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int e = 0; e < track_ref::kEdgeNum; e++)
+      estimates[l][e] = ref.estimate(l, e);
   ref.window(log, problems);
   for (auto &text : problems)
-    if (problem_count++ < 30) fail("window at cycle %llu: %s",
-                                   (unsigned long long)log.open, text.c_str());
+    fail_as("window", "window at cycle %llu: %s", (unsigned long long)log.open,
+            text.c_str());
+  if ((!problems.empty() || trace) && !restore && plans_shown++ < 3)
+    show_plan(log, before, estimates);
   if (measuring && !log.early()) measure(log, false);
   if (on_window) on_window(log);
   if (!log.early()) {
     last_close = log.close;
     check_due = true;
+  }
+}
+
+// The reference's plan of a window that disagreed with the design, for the
+// report of the case
+void MissionEnv::show_plan(const track_ref::WindowLog &log,
+                           const track_ref::Plan &p,
+                           const int estimates[][track_ref::kEdgeNum]) {
+  bench.info("plan of window %u (grant at cycle %llu), pattern %d, %d read "
+             "and %d write probe steps:",
+             p.n, (unsigned long long)log.grant, p.pattern, p.read_steps,
+             p.write_steps);
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (!ref.followed(l)) continue;
+    char text[400];
+    int n = std::snprintf(text, sizeof text, "  lane %d: estimates", l);
+    for (int e = 0; e < track_ref::kEdgeNum; e++)
+      n += std::snprintf(text + n, sizeof text - n, " %d", estimates[l][e]);
+    for (int k = 0; k < 2; k++) {
+      int pi = k ? dram::pi_wdq(l) : dram::pi_rdqs(l);
+      if (!p.decided[pi]) continue;
+      const track_ref::Decision &d = p.decision[pi];
+      n += std::snprintf(text + n, sizeof text - n,
+                         "; pi %d W %d (raw %d) C %d D %d V %d -> %d", pi,
+                         p.work[pi], tables[pi].code[p.work[pi]], d.center,
+                         d.distance, d.neighbour, p.moved[pi]);
+    }
+    for (int e = 0; e < track_ref::kEdgeNum; e++) {
+      if (!p.probed[l][e]) continue;
+      int pi = track_ref::edge_pi(l, e);
+      n += std::snprintf(text + n, sizeof text - n, "; edge %d points", e);
+      for (int i = 0; i < p.count[l][e]; i++)
+        n += std::snprintf(text + n, sizeof text - n, " %d(raw %d)",
+                           p.points[l][e][i],
+                           tables[pi].code[p.points[l][e][i]]);
+    }
+    bench.info("%s", text);
+  }
+  if (trace) {
+    for (const track_ref::Command &c : log.commands)
+      bench.info("  command 0x%02x taken at cycle %llu, retired at %llu",
+                 c.cmd, (unsigned long long)c.cycle,
+                 (unsigned long long)c.retired);
+    for (const track_ref::CodeChange &c : log.changes)
+      bench.info("  pi %d to raw code %d at cycle %llu", c.pi, c.code,
+                 (unsigned long long)c.cycle);
+  }
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (!ref.followed(l)) continue;
+    for (int k = 0; k < 2; k++) {
+      int pi = k ? dram::pi_wdq(l) : dram::pi_rdqs(l);
+      char text[600];
+      int n = std::snprintf(text, sizeof text, "  pi %d raw codes at the %zu "
+                            "commands:", pi, log.commands.size());
+      for (const track_ref::Command &c : log.commands)
+        if (n < int(sizeof text) - 8)
+          n += std::snprintf(text + n, sizeof text - n, " %d", c.codes[pi]);
+      bench.info("%s", text);
+    }
   }
 }
 
@@ -524,7 +641,6 @@ void MissionEnv::drift_floors(uint64_t from, uint64_t to) {
 // REGISTERS BETWEEN WINDOWS
 void MissionEnv::check_registers() {
   Bench &b = bench;
-  uint64_t grants = watch.grants;
   uint64_t falls_before = watch.falls;
   uint32_t work[PiBank::kPiNum] = {};
   for (int pi = 0; pi < PiBank::kPiNum; pi++)
@@ -540,7 +656,18 @@ void MissionEnv::check_registers() {
   uint32_t code[PiBank::kPiNum] = {};
   for (int pi = 0; pi < PiBank::kPiNum && codes_now; pi++)
     if (ref.owned(pi)) code[pi] = b.apb_read(PMR_CODE(pi));
-  if (watch.grants != grants || watch.open()) {
+  // A window that has taken its center-check read by now may have saved
+  // new working codes during the reads, so its values are left unchecked.
+  size_t taken = 0;
+  if (watch.open())
+    for (size_t i = ctrl.cmds.size();
+         i-- > 0 && ctrl.cmds[i].cycle >= watch.current().open;)
+      taken++;
+  if (taken >= 2) {
+    register_skips++;
+    return;
+  }
+  if (!watch.done.empty()) {
     register_skips++;
     return;
   }
@@ -556,14 +683,14 @@ void MissionEnv::check_registers() {
           good == index) {
         ref.settle_save(pi, index);
       } else {
-        fail("WORK%d 0x%08x after a drop, reference index %d or %d", pi,
+        fail_as("WORK", "WORK%d 0x%08x after a drop, reference index %d or %d", pi,
              work[pi], ref.save_choice(pi, 0), ref.save_choice(pi, 1));
         ref.settle_save(pi, ref.save_choice(pi, 0));
       }
       continue;
     }
     if (index != ref.work(pi) || good != ref.good(pi))
-      fail("WORK%d 0x%08x, reference working %d last-good %d", pi, work[pi],
+      fail_as("WORK", "WORK%d 0x%08x, reference working %d last-good %d", pi, work[pi],
            ref.work(pi), ref.good(pi));
     if (codes_now) {
       const train_ref::Table &t = tables[pi];
@@ -571,7 +698,7 @@ void MissionEnv::check_registers() {
       if (int(PMR_CODE_INDEX(code[pi])) != ref.work(pi) ||
           int(PMR_CODE_RAW(code[pi])) != t.code[ref.work(pi)] ||
           PMR_CODE_RESIDUE(code[pi]) != want_residue)
-        fail("CODE%d 0x%08x between windows, reference index %d raw %d "
+        fail_as("CODE", "CODE%d 0x%08x between windows, reference index %d raw %d "
              "residue %d",
              pi, code[pi], ref.work(pi), t.code[ref.work(pi)], want_residue);
     }
@@ -586,7 +713,7 @@ void MissionEnv::check_registers() {
         want[e] = int8_t(ref.trk_edge(l) >> (8 * e));
         got[e] = PMR_TRK_EDGE_EST(edges[l], e);
       }
-      fail("TRK_EDGE%d %d %d %d %d, reference %d %d %d %d (window %u)", l,
+      fail_as("TRK_EDGE", "TRK_EDGE%d %d %d %d %d, reference %d %d %d %d (window %u)", l,
            got[0], got[1], got[2], got[3], want[0], want[1], want[2], want[3],
            ref.n());
     }
@@ -598,34 +725,35 @@ void MissionEnv::check_registers() {
     bool tracked = !(ref.faulty() >> l & 1u);
     if (PMR_LANE_TRACKED(lane_state, l) != tracked ||
         PMR_LANE_FAULTY(lane_state, l) != (ref.faulty() >> l & 1u))
-      fail("LANE_STATE 0x%04x, lane %d tracked %d faulty %d expected",
+      fail_as("LANE_STATE", "LANE_STATE 0x%04x, lane %d tracked %d faulty %d expected",
            lane_state, l, tracked, ref.faulty() >> l & 1u);
   }
   if (ref.verdicts_known() &&
       ((lane_state >> 12) & 0xFu) != ref.center_fail())
-    fail("LANE_STATE.CENTER_FAIL 0x%x, reference 0x%x", (lane_state >> 12) & 0xF,
+    fail_as("CENTER_FAIL", "LANE_STATE.CENTER_FAIL 0x%x, reference 0x%x", (lane_state >> 12) & 0xF,
          ref.center_fail());
 
   // window status
   unsigned count = PMR_TRK_WINDOWS(trk_status);
   if (count != (falls_before & 0xFFFF) && count != (falls_after & 0xFFFF))
-    fail("TRK_STATUS.WINDOWS %u, %llu windows ended since init_done", count,
+    fail_as("WINDOWS", "TRK_STATUS.WINDOWS %u, %llu windows ended since init_done", count,
          (unsigned long long)falls_after);
   // the register table counts from the rise of maint_ack to the fall of
   // maint_req, the section Window status counts cycles with both high
   unsigned length = PMR_TRK_WIN_LEN_MAX(trk_status);
   if (length != longest && length + 1 != longest)
-    fail("TRK_STATUS.WIN_LEN_MAX %u, longest window %u cycles with maint_req "
+    fail_as("WIN_LEN_MAX", "TRK_STATUS.WIN_LEN_MAX %u, longest window %u cycles with maint_req "
          "and maint_ack high",
          length, longest);
 
   // sticky bits
   uint32_t allowed = PMR_STK_BOOT_DONE | sticky_allowed;
+  if (table_fail) allowed |= PMR_STK_TABLE_FAIL;
   if (ref.stats.dropped || ref.stats.restores) allowed |= PMR_STK_WIN_DROP;
   if (sticky & ~allowed & ~sticky_seen)
-    fail("STICKY 0x%04x, expected bits 0x%04x only", sticky, allowed);
+    fail_as("STICKY", "STICKY 0x%04x, expected bits 0x%04x only", sticky, allowed);
   if (ref.stats.dropped && !(sticky & PMR_STK_WIN_DROP))
-    fail("STICKY.WIN_DROP clear after %u early drops", ref.stats.dropped);
+    fail_as("STICKY", "STICKY.WIN_DROP clear after %u early drops", ref.stats.dropped);
   sticky_seen |= sticky;
 }
 

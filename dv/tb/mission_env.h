@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -17,16 +18,19 @@
 #include "bench.h"
 
 // DRIFT BUDGET
-// Allowance in steps above the half-gap floor. The design note does not
-// give the numbers yet, so these are the values that the tests use and
-// print. Lag covers write-edge estimates up to four windows old plus the
-// window before a decision acts, at one step per 20,000 cycles. The
-// estimate term covers half a probe spacing.
+// Allowance in steps above the half-gap floor, term by term as the design
+// note, section Drift tracking, budgets it for one step per 20,000 cycles
+// and a window every 1,000 cycles. The estimate term is the note's bound
+// for sharp edges.
 struct DriftBudget {
-  double lag = 0.25;
+  double lag_read = 0.075;
+  double lag_write = 0.1;
+  double delay = 0.05;
   double estimate = 0.5;
   double hysteresis = 32.0 / 512;
-  double total() const { return lag + estimate + hysteresis; }
+  double total(bool read) const {
+    return (read ? lag_read : lag_write) + delay + estimate + hysteresis;
+  }
 };
 
 // table that the calibration reference builds from noise-free counts
@@ -54,12 +58,9 @@ class WindowWatch : public Agent {
   explicit WindowWatch(Bench &bench);
 
   std::vector<track_ref::WindowLog> done;  // closed, not yet taken
-  std::vector<uint64_t> rises;             // every rise of maint_req
   uint64_t grants = 0;   // windows granted since init_done rose
   uint64_t falls = 0;    // falls of maint_req after a grant, the same
-  uint64_t cuts = 0;     // windows cut by a reset or the fall of init_done
   unsigned longest = 0;  // cycles with maint_req and maint_ack both high
-  uint64_t stray_moves = 0;  // code changes outside every window
   bool open() const { return is_open; }
   const track_ref::WindowLog &current() const { return log; }
   void clear_counts();
@@ -105,6 +106,7 @@ class MissionEnv {
   DramModel dram;
   CtrlModel ctrl;
   WindowWatch watch;
+  CalProbe probe;  // sweep counts, each against the code the model holds
   calref::Config cal;
   train_ref::TrainConfig train;
   std::vector<train_ref::Table> tables;
@@ -129,7 +131,7 @@ class MissionEnv {
   // from the first window on and once the tracker has had settle_windows
   // windows to move off its trained codes
   bool measuring = false;
-  unsigned settle_windows = 16;
+  unsigned settle_windows = 32;
   DriftRecord first[dram::kLanes][2];
   DriftRecord drift[dram::kLanes][2];
 
@@ -139,8 +141,9 @@ class MissionEnv {
   // CTRL.BOOT, DONE, tables and trained codes read back and checked, and
   // the reference started on them
   bool boot();
-  // TRK_INTERVAL and TRK_CFG with TRACK_EN, drift paths from this cycle
-  void start_tracking();
+  // TRK_INTERVAL and TRK_CFG, with TRACK_EN unless a stand-in tracks
+  // instead of the design, and drift paths from this cycle
+  void start_tracking(bool design_tracks = true);
   // runs with every window checked as it closes; stops early when until()
   // turns true between windows
   void run(uint64_t cycles, const std::function<bool()> &until = nullptr);
@@ -155,6 +158,7 @@ class MissionEnv {
   int finish();
 
   void fail(const char *fmt, ...);
+  void fail_as(const char *kind, const char *fmt, ...);
 
  private:
   size_t cmd_cursor = 0;
@@ -162,7 +166,8 @@ class MissionEnv {
   uint64_t last_close = 0;
   bool check_due = false;
   uint32_t sticky_seen = 0;
-  unsigned problem_count = 0;
+  bool table_fail = false;  // the calibration reference fails a table
+  std::map<std::string, unsigned> kinds;
   std::vector<std::string> messages;
 
   static BenchConfig bench_config(uint64_t seed, const MissionConfig &config);
@@ -171,6 +176,10 @@ class MissionEnv {
   void collect(track_ref::WindowLog &log);
   void process(track_ref::WindowLog &log);
   void measure(const track_ref::WindowLog &log, bool at_open);
+  unsigned plans_shown = 0;
+  bool trace = false;
+  void show_plan(const track_ref::WindowLog &log, const track_ref::Plan &p,
+                 const int estimates[][track_ref::kEdgeNum]);
   void check_registers();
   void check_interval();
 };

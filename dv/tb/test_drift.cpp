@@ -393,8 +393,8 @@ class FakeBlock : public Agent {
         if (now >= drain_until && settled) {
           if (faults.fall_pending) {
             faults.fall_pending = false;
-            code[0] = (code[0] + 1) & 0x7F;
-            pending = 0;
+            code[1] = (code[1] + 1) & 0x7F;
+            pending = 1;
             changed_at = now;
           }
           req = false;
@@ -483,11 +483,10 @@ struct HarnessEnv {
     bench.add_agent(&steps);
     bench.add_agent(&dram);
     bench.add_agent(&ctrl);
-    monitor.maint_allowed = true;
-    ctrl.cfg.app_rate = 0.05;
+      ctrl.cfg.app_rate = 0.05;
     ctrl.cfg.ack_long_prob = 0.2;
     ctrl.cfg.ack_long_max = 300;
-    fake.plan = {{{2, 1}, {5, -1}}, {{2, -1}}, {{12, -1}, {8, 1}}, {}};
+    fake.plan = {{{2, 1}, {5, -1}}, {{2, -1}}, {{11, -1}, {8, 1}}, {}};
     for (int pi = 0; pi < PiBank::kPiNum; pi++) steps.set_index(pi, 0);
   }
 
@@ -611,14 +610,14 @@ PMR_TEST(mission_harness) {
   for (const auto &w : env.steps.windows)
     if (!w.cut) moved.push_back(w.moved);
   const uint32_t want[3] = {(1u << 2) | (1u << 5), 1u << 2,
-                            (1u << 12) | (1u << 8)};
+                            (1u << 11) | (1u << 8)};
   for (int i = 0; i < 3 && i < int(moved.size()); i++)
     if (moved[i] != want[i])
       miss("clean window %d moved 0x%04x, planned 0x%04x", i, moved[i],
            want[i]);
-  int code12 = env.fake.code[12];
-  if (!env.steps.candidates(12)[code12])
-    miss("pi 12 on raw code %d is not among its candidates", code12);
+  int code11 = env.fake.code[11];
+  if (!env.steps.candidates(11)[code11])
+    miss("pi 11 on raw code %d is not among its candidates", code11);
   return int(harness_misses + b.errors());
 }
 
@@ -772,6 +771,10 @@ PMR_TEST(track_rules) {
   return bench.errors();
 }
 
+namespace {
+const double kDriftRate = 1.0 / 20000;  // steps per cycle, at most
+}  // namespace
+
 // TRACKER REFERENCE IN CLOSED LOOP
 // The reference plans each window, the models answer its commands at the
 // planned codes with no design in the loop, and the reference then checks
@@ -786,6 +789,7 @@ class ModelLoop {
       : bench(bench), bank(bank), dram(dram), ref(ref) {}
 
   unsigned problems = 0;
+  unsigned settle = 16;  // windows before the distances count
   double worst[dram::kLanes][2] = {};  // read DQS, write DQ
 
   void window(uint64_t cycle) {
@@ -854,6 +858,7 @@ class ModelLoop {
   track_ref::Tracker &ref;
 
   void measure() {
+    if (ref.n() < settle) return;
     for (int l = 0; l < dram::kLanes; l++) {
       double rd = std::fabs(dram::diff(bank.phase_steps(dram::pi_rdqs(l)),
                                        dram.rd_center_at(l, bench.clk_cycles)));
@@ -876,18 +881,14 @@ PMR_TEST(track_loop) {
   std::mt19937_64 rng(args.seed);
   const uint64_t kMission = args.quick ? 200000 : 800000;
   const unsigned kInterval = 1000;
-  const double kRate = 1.0 / 20000;
+  const int kLog2n = 10;
+  DriftBudget budget;
 
   for (int run = 0; run < 2; run++) {
     bool near_ideal = run == 1;
-    for (int pi = 0; pi < PiBank::kPiNum; pi++) {
-      if (near_ideal)
-        bank.make_near_ideal(pi, 0.1);
-      else
-        bank.make_random(pi, 4.0);
-      bank.set_offset(pi, double(rng() % 12800) / 100);
-      bank.hold(pi, 0);
-    }
+    int redraws = draw_models(bank, near_ideal ? 0.1 : 4.0, near_ideal,
+                              kLog2n, rng);
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) bank.hold(pi, 0);
     dram.randomize(16, 40, 16, 40);
     // the design is never clocked here, so its strobe outputs are cleared
     // for the settling rule of the DRAM model
@@ -898,7 +899,7 @@ PMR_TEST(track_loop) {
     track_ref::Tracker ref;
     ref.tables.resize(PiBank::kPiNum);
     for (int pi = 0; pi < PiBank::kPiNum; pi++)
-      ref.tables[pi] = to_train_table(noise_free_table(bank, pi, 10));
+      ref.tables[pi] = to_train_table(noise_free_table(bank, pi, kLog2n));
     train_ref::TrainConfig cfg;
     bench.clk_cycles = 0;
     train_ref::Prediction trained =
@@ -918,39 +919,53 @@ PMR_TEST(track_loop) {
 
     // drift from the first window on
     for (int l = 0; l < dram::kLanes; l++) {
-      dram.lane[l].rd_drift.origin = kInterval;
-      dram.lane[l].wr_drift.origin = kInterval;
-      dram.lane[l].rd_drift.randomize(rng, kMission, kRate, 20000, 200000);
-      dram.lane[l].wr_drift.randomize(rng, kMission, kRate, 20000, 200000);
+      DramLane &d = dram.lane[l];
+      d.rd_drift.origin = d.wr_drift.origin = kInterval;
+      d.rd_drift.randomize(rng, kMission, kDriftRate, 20000, 200000);
+      d.wr_drift.randomize(rng, kMission, kDriftRate, 20000, 200000);
     }
     ModelLoop loop(bench, bank, dram, ref);
     for (uint64_t t = kInterval; t <= kMission; t += kInterval) loop.window(t);
 
+    // the same judgement as the drift tests on the design
+    const char *label = near_ideal ? "near-ideal" : "INL up to 4 steps";
     double ck = bank.phase_steps(dram::kPiCkca);
     for (int l = 0; l < dram::kLanes; l++) {
       const DramLane &d = dram.lane[l];
-      double floor_rd = path_floor(bank, dram::pi_rdqs(l), d.rd_center,
-                                   d.rd_drift, kInterval, kMission);
-      double floor_wr = path_floor(bank, dram::pi_wdq(l),
-                                   dram.wr_center(l, ck), d.wr_drift,
-                                   kInterval, kMission);
-      bench.info("%s lane %d: read %.3f (floor %.3f), write %.3f (floor %.3f)",
-                 near_ideal ? "near-ideal" : "INL 4", l, loop.worst[l][0],
-                 floor_rd, loop.worst[l][1], floor_wr);
+      double floors[2] = {
+          path_floor(bank, dram::pi_rdqs(l), d.rd_center, d.rd_drift,
+                     kInterval, kMission),
+          path_floor(bank, dram::pi_wdq(l), dram.wr_center(l, ck), d.wr_drift,
+                     kInterval, kMission)};
+      for (int k = 0; k < 2; k++) {
+        const char *name = k == 0 ? "read DQS" : "write DQ";
+        double worst = loop.worst[l][k];
+        double bound = near_ideal ? 1.0 : floors[k] + budget.total(k == 0);
+        bench.info("%s lane %d %s: worst %.3f step, floor %.3f, bound %.3f",
+                   label, l, name, worst, floors[k], bound);
+        if (worst > 1.0)
+          bench.info("MISS track_loop seed %llu %s lane %d %s: %.3f step, "
+                     "floor %.3f",
+                     (unsigned long long)args.seed, label, l, name, worst,
+                     floors[k]);
+        if (worst > bound)
+          bench.error("%s lane %d %s: the note's rules leave it %.3f step "
+                      "from the eye center, above %.3f",
+                      label, l, name, worst, bound);
+      }
     }
     const track_ref::Tracker::Stats &s = ref.stats;
-    bench.info("%u windows, %u moves, probes %u %u %u %u, %u failed center "
-               "checks, %u decisions held by a neighbour within HYST",
-               s.tracking, s.moves, s.probes[0], s.probes[1], s.probes[2],
-               s.probes[3], s.center_fails, s.held);
+    bench.info("%s: %d models drawn again, %u windows, %u moves, probes %u %u "
+               "%u %u, %u failed center checks, %u decisions held by a "
+               "neighbour within HYST",
+               label, redraws, s.tracking, s.moves, s.probes[0], s.probes[1],
+               s.probes[2], s.probes[3], s.center_fails, s.held);
   }
   return bench.errors();
 }
 
 // DRIFT TESTS ON THE DESIGN
 namespace {
-
-const double kDriftRate = 1.0 / 20000;  // steps per cycle, at most
 
 MissionConfig precise_config() {
   MissionConfig cfg;
@@ -973,16 +988,17 @@ void random_paths(MissionEnv &env, uint64_t horizon) {
 void drift_report(MissionEnv &env, const char *label, uint64_t seed,
                   double limit, bool judged = true) {
   const DriftBudget &b = env.budget;
-  env.bench.info("budget above the floor: lag %.2f + estimate %.2f + "
-                 "hysteresis %.4f = %.4f step (provisional, the design note "
-                 "gives no numbers yet)",
-                 b.lag, b.estimate, b.hysteresis, b.total());
+  env.bench.info("budget above the floor: lag %.3f (read) or %.3f (write) + "
+                 "decision delay %.3f + estimate %.3f + hysteresis %.4f = "
+                 "%.4f or %.4f step",
+                 b.lag_read, b.lag_write, b.delay, b.estimate, b.hysteresis,
+                 b.total(true), b.total(false));
   static const char *names[2] = {"read DQS", "write DQ"};
   for (int l = 0; l < dram::kLanes; l++)
     for (int k = 0; k < 2; k++) {
       if (!env.ref.followed(l)) continue;
       const DriftRecord &r = env.drift[l][k];
-      double bound = r.floor + b.total();
+      double bound = r.floor + b.total(k == 0);
       env.bench.info("%s seed %llu lane %d %s: worst %.3f step at cycle %llu, "
                      "floor %.3f, bound %.3f (%.3f with the first %u windows)",
                      label, (unsigned long long)seed, l, names[k], r.worst,
@@ -1001,7 +1017,7 @@ void drift_report(MissionEnv &env, const char *label, uint64_t seed,
       if (r.worst > bound)
         env.fail("lane %d %s %.3f step from its eye center, above floor %.3f "
                  "plus budget %.3f",
-                 l, names[k], r.worst, r.floor, b.total());
+                 l, names[k], r.worst, r.floor, b.total(k == 0));
       if (limit > 0 && r.worst > limit)
         env.fail("lane %d %s %.3f step from its eye center, above %.2f", l,
                  names[k], r.worst, limit);
@@ -1042,13 +1058,12 @@ PMR_TEST(drift_target_ideal) { return drift_target_run(args, true); }
 // the eye center from the phase of raw code 0.
 PMR_TEST(drift_wrap) {
   MissionConfig cfg = precise_config();
-  cfg.sample_log2 = 8;
   MissionEnv env(args.seed, cfg);
   const double kWidth = 24.0;
   const double kOffsets[2][2][dram::kLanes] = {
       {{-13.5, -8.25, -4.0, -1.0}, {13.5, 8.25, 4.0, 1.0}},
       {{-11.0, -6.0, -2.5, 0.0}, {11.0, 6.0, 2.5, 0.5}}};
-  const uint64_t kMission = args.quick ? 80000 : 200000;
+  const uint64_t kMission = args.quick ? 80000 : 180000;
   int redraws = draw_models(env.bank, 2.0, false, cfg.sample_log2, env.rng);
   env.bench.info("%d models drawn again for a failing table", redraws);
 
@@ -1513,7 +1528,7 @@ PMR_TEST(mission_standin) {
                                     : unsigned(rng() % 2);
     env.ctrl.drops.push_back(p);
   }
-  env.start_tracking();
+  env.start_tracking(false);
   standin.start(env.bench);
   uint64_t from = env.enabled_at;
   env.run(mission);
