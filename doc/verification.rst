@@ -285,8 +285,12 @@ list once that RTL is in the design.
        in WL, against the leveling and eye commands of that boot and of the
        recalibration after it
    * - ``regs_settle_in_walk``
-     - ``SETTLE`` raised in a 64-step walk: every step takes ``SETTLE`` + 6
-       cycles, with the new value from the update after the write
+     - START walks of 64, 28 and 1 codes, up and down and across the wrap,
+       at ``SETTLE`` 4, 24, 0 and 2, each written to another value after
+       the tenth strobe: every code change comes at least ``SETTLE`` cycles
+       after the strobe before it, and the walk moves one code every
+       ``SETTLE`` + 2 cycles (3 at ``SETTLE`` 0) with the value it started
+       with
    * - ``regs_cfg_in_mission``
      - ``TRK_INTERVAL`` written between two window requests, and
        ``TRACK_EN`` cleared in an open window
@@ -295,9 +299,11 @@ list once that RTL is in the design.
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
        and with the tone present
    * - ``regs_apb_after_reset``
-     - a read and a write whose setup phase is the first cycle after the
-       release of each reset alone, and whose access phase starts inside
-       the reset
+     - a read and a write after each reset alone, begun inside the reset or
+       with the setup phase ending at edge 1, 2, 3 or 4 after the release:
+       ``pready`` low at every edge up to edge 3 after ``rst_n`` and
+       ``por_n``, completion at edge 4 or in the first access cycle after
+       that, and no wait state after ``tone_rst_n``
 
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
@@ -315,10 +321,10 @@ The interface note leaves some points open. We decided them as follows.
   the end of the setup phase or of the access phase. The tests accept
   either, so they read no register on the edge after an event and compare
   ``irq`` with read data at both ends of the setup phase.
-* ``pready`` after ``rst_n`` or ``por_n`` is read as low up to and
-  including the second rising edge after the release, which releases the
-  synchronized reset, and high on the third. An access whose setup phase is
-  the first cycle after the release therefore takes two access cycles.
+* An access held by ``rst_n`` or ``por_n`` must complete at edge 4 after the
+  release, although the note says only "at the earliest". A register
+  access has no other cause to wait, so a later completion is taken as an
+  error.
 * A short count too large for the 17 bits of ``TONE_SHORT`` must not read
   at or below ``BAND_MAX``.
 * Bit 17 of ``TBL_ENTRY`` is the even-parity check of the stored bit

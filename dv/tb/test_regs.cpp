@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <random>
@@ -26,7 +27,6 @@ const uint64_t kTrainBoot = 1500000;
 const uint64_t kCalBoot = 700000;
 const uint32_t kStateRecheck = 10;  // STATUS.STATE of RECHECK
 const uint32_t kNoRetries = 0x00048900;  // RETRY_CFG at reset with RETRY_MAX 0
-const uint64_t kStepCycles = 6;          // cycles of a walk step beyond SETTLE
 
 // REGISTER MAP OF THE INTERFACE NOTE
 enum Access { kRo, kRw, kW1c };
@@ -119,7 +119,7 @@ bool mapped(uint32_t addr) {
 // the registers that the boot path uses, the mission group the fields added
 // for drift tracking and recovery.
 uint32_t group_bits(const RegSpec &reg, bool mission) {
-  return mission ? reg.mission_bits : reg.mask & ~reg.mission_bits;
+  return reg.mask & (mission ? reg.mission_bits : ~reg.mission_bits);
 }
 
 bool in_group(const RegSpec &reg, bool mission) {
@@ -128,7 +128,8 @@ bool in_group(const RegSpec &reg, bool mission) {
 
 // unlisted bits belong to the group that owns the whole register
 bool owns_register(const RegSpec &reg, bool mission) {
-  return mission ? reg.mission_bits == reg.mask : reg.mission_bits != reg.mask;
+  bool mission_only = (reg.mission_bits & reg.mask) == reg.mask;
+  return mission == mission_only;
 }
 
 // APB AND IRQ OBSERVER
@@ -137,6 +138,7 @@ bool owns_register(const RegSpec &reg, bool mission) {
 struct ApbWatch : public Agent {
   bool access = false;  // an access phase ends at this edge
   bool ready = false;
+  bool pready_level = false;
   bool error = false;
   uint32_t data = 0;
   bool irq_at_setup = false;
@@ -148,6 +150,7 @@ struct ApbWatch : public Agent {
     Vpmr_top *top = bench.top;
     access = top->psel && top->penable;
     ready = access && top->pready;
+    pready_level = top->pready;
     error = top->pslverr;
     data = top->prdata;
     if (top->psel && !top->penable) irq_at_setup = top->irq;
@@ -1457,48 +1460,156 @@ PMR_TEST(regs_ctrl_requests) {
 }
 
 // SETTLE WRITTEN IN A WALK
-// Interpolator 0 walks 64 steps in START. SETTLE goes from 4 to 24 after its
-// tenth strobe, and every update from the first one after the write keeps
-// the new distance.
+// Every code change and strobe of every interpolator, per edge.
+struct WalkLog : public Agent {
+  std::vector<uint64_t> changes[13];
+  std::vector<int> codes[13];  // binary code after each change
+  std::vector<uint64_t> strobes[13];
+  int last_code[13] = {};
+  unsigned last_strobe = 0;
+
+  void clk_after_edge(Bench &bench) override {
+    Vpmr_top *top = bench.top;
+    unsigned strobe = top->pi_update;
+    for (int pi = 0; pi < 13; pi++) {
+      int code = gray_to_binary(pi_code_field(top->pi_code, pi));
+      if (code != last_code[pi]) {
+        changes[pi].push_back(bench.clk_cycles);
+        codes[pi].push_back(code);
+      }
+      last_code[pi] = code;
+      if ((strobe >> pi & 1u) && !(last_strobe >> pi & 1u))
+        strobes[pi].push_back(bench.clk_cycles);
+    }
+    last_strobe = strobe;
+  }
+  void restart(Bench &bench) {
+    for (int pi = 0; pi < 13; pi++) {
+      changes[pi].clear();
+      codes[pi].clear();
+      strobes[pi].clear();
+      last_code[pi] = gray_to_binary(pi_code_field(bench.top->pi_code, pi));
+    }
+    last_strobe = bench.top->pi_update;
+  }
+};
+
+struct WalkCase {
+  uint32_t settle;          // at the BOOT write
+  uint32_t settle_written;  // after the tenth strobe of interpolator 0
+  int target[13];           // start indices, raw codes of invalid tables
+};
+
+// One START walk with the window open. A code change comes at least SETTLE
+// cycles after the strobe of the change before it, and the walk advances
+// one code every SETTLE + 2 cycles (3 at SETTLE 0), both with the value
+// that SETTLE held when the walk started.
+void settle_walk(RegEnv &env, WalkLog &log, const WalkCase &walk) {
+  Bench &bench = env.bench;
+  int from[13];
+  for (int pi = 0; pi < 13; pi++)
+    from[pi] = gray_to_binary(pi_code_field(bench.top->pi_code, pi));
+  for (int word = 0; word < 4; word++) {
+    uint32_t value = 0;
+    for (int n = 0; n < 4 && 4 * word + n < 13; n++)
+      value |= static_cast<uint32_t>(walk.target[4 * word + n]) << (8 * n);
+    bench.apb_write(PMR_START_CODE(4 * word), value);
+  }
+  bench.apb_write(PMR_SETTLE, walk.settle);
+  log.restart(bench);
+  env.boot(0);
+  if (!bench.run_until([&]() { return log.strobes[0].size() >= 10; }, 20000))
+    bench.error("SETTLE %u: fewer than ten strobes of interpolator 0",
+                walk.settle);
+  bench.apb_write(PMR_SETTLE, walk.settle_written);
+  uint32_t read = bench.apb_read(PMR_SETTLE);
+  if (read != walk.settle_written)
+    bench.error("SETTLE reads %u right after a write of %u", read,
+                walk.settle_written);
+  if (log.strobes[0].size() >= 60)
+    bench.error("SETTLE %u: the walk of interpolator 0 ended before the write",
+                walk.settle);
+  env.wait_done(kQuickBoot);
+
+  const uint64_t settle = walk.settle;
+  const uint64_t period = (settle > 1 ? settle : 1) + 2;
+  for (int pi = 0; pi < 13; pi++) {
+    const std::vector<uint64_t> &change = log.changes[pi];
+    const std::vector<uint64_t> &strobe = log.strobes[pi];
+    int distance = (walk.target[pi] - from[pi] + 128) % 128;
+    int dir = distance <= 64 ? 1 : -1;
+    size_t steps = static_cast<size_t>(dir > 0 ? distance : 128 - distance);
+    if (change.size() != steps || strobe.size() != steps) {
+      bench.error("SETTLE %u: pi %d from %d to %d, %zu changes and %zu "
+                  "strobes for %zu codes",
+                  walk.settle, pi, from[pi], walk.target[pi], change.size(),
+                  strobe.size(), steps);
+      continue;
+    }
+    int code = from[pi];
+    for (size_t i = 0; i < steps; i++) {
+      code = (code + dir + 128) % 128;
+      if (log.codes[pi][i] != code) {
+        bench.error("SETTLE %u: pi %d change %zu to code %d, expected %d",
+                    walk.settle, pi, i, log.codes[pi][i], code);
+        break;
+      }
+      if (strobe[i] <= change[i] || (i + 1 < steps && strobe[i] >= change[i + 1]))
+        bench.error("SETTLE %u: pi %d strobe %zu at %llu outside its change",
+                    walk.settle, pi, i,
+                    static_cast<unsigned long long>(strobe[i]));
+      if (i + 1 == steps) break;
+      uint64_t quiet = change[i + 1] - strobe[i] - 1;
+      if (quiet < settle || quiet < 1)
+        bench.error("SETTLE %u: pi %d, %llu cycles from strobe %zu to the "
+                    "next code change",
+                    walk.settle, pi, static_cast<unsigned long long>(quiet),
+                    i);
+      uint64_t gap = change[i + 1] - change[i];
+      if (gap != period)
+        bench.error("SETTLE %u: pi %d codes %zu and %zu are %llu cycles "
+                    "apart, expected %llu",
+                    walk.settle, pi, i, i + 1,
+                    static_cast<unsigned long long>(gap),
+                    static_cast<unsigned long long>(period));
+    }
+  }
+  if (log.changes[0].size() > 1)
+    bench.info("SETTLE %u, %u written in the walk: %zu codes of pi 0 in "
+               "%llu cycles",
+               walk.settle, walk.settle_written, log.changes[0].size(),
+               static_cast<unsigned long long>(log.changes[0].back() -
+                                               log.changes[0].front()));
+}
+
+// Each walk starts from IDLE after rst_n, which keeps the codes, with the
+// tone held in reset so that the boot goes straight to START. Interpolator 0
+// walks 64 codes, 5 walks 28 and 12 one.
 PMR_TEST(regs_settle_in_walk) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(200000);
-  const uint32_t settle_old = 4, settle_new = 24;
+  WalkLog log;
+  bench.add_agent(&log);
+  pmr_set_watchdog(400000);
   env.reset_all();
   env.hold_tone_reset();
-  bench.apb_write(PMR_SETTLE, settle_old);
-  bench.apb_write(PMR_START_CODE(0), 64);
-  env.boot(0);
-  if (!bench.run_until([&]() { return env.log.strobes.size() >= 10; }, 20000))
-    bench.error("fewer than ten strobes in the walk");
-  bench.apb_write(PMR_SETTLE, settle_new);
-  uint64_t written = bench.clk_cycles;
-  env.wait_done(kQuickBoot);
 
-  // The first strobe after the write may follow an update that loaded the
-  // old value, so the new one holds from the gap after it.
-  const std::vector<uint64_t> &at = env.log.strobes;
-  if (at.size() != 64) bench.error("%zu strobes for 64 steps", at.size());
-  size_t first = 0;
-  while (first < at.size() && at[first] <= written) first++;
-  for (size_t i = 0; i + 1 < at.size(); i++) {
-    uint64_t gap = at[i + 1] - at[i];
-    uint64_t low = settle_old + kStepCycles, high = settle_new + kStepCycles;
-    if (at[i + 1] <= written) high = low;
-    if (i > first) low = high;
-    if (gap < low || gap > high)
-      bench.error("strobes %zu and %zu are %llu cycles apart, expected %llu "
-                  "to %llu",
-                  i, i + 1, static_cast<unsigned long long>(gap),
-                  static_cast<unsigned long long>(low),
-                  static_cast<unsigned long long>(high));
+  int up[13] = {64, 0, 0, 0, 0, 100, 0, 0, 0, 0, 0, 0, 1};
+  int back[13] = {};
+  int wrap[13] = {64, 0, 0, 0, 0, 100, 0, 0, 0, 0, 0, 0, 127};
+  std::vector<WalkCase> walks = {{4, 24, {}}, {24, 0, {}}, {0, 8, {}},
+                                 {2, 1, {}}};
+  const int *targets[] = {up, back, wrap, back};
+  for (size_t n = 0; n < walks.size(); n++) {
+    std::copy(targets[n], targets[n] + 13, walks[n].target);
+    if (n > 0) {
+      bench.set_rst_n(false);
+      bench.run_clk(4);
+      bench.set_rst_n(true);
+      bench.run_clk(8);
+    }
+    settle_walk(env, log, walks[n]);
   }
-  if (at.size() > 1)
-    bench.info("first gap %llu cycles, last gap %llu cycles",
-               static_cast<unsigned long long>(at[1] - at[0]),
-               static_cast<unsigned long long>(at[at.size() - 1] -
-                                               at[at.size() - 2]));
   return static_cast<int>(bench.errors());
 }
 
@@ -1545,10 +1656,11 @@ PMR_TEST(regs_cfg_in_mission) {
   return static_cast<int>(bench.errors());
 }
 
-// APB IN THE FIRST CYCLE AFTER EACH RESET
-// The bus is driven cycle by cycle. After rst_n or por_n the access phase
-// holds pready low on the two edges that release the synchronized reset and
-// completes on the next one. tone_rst_n does not touch the bus.
+// APB IN THE FIRST CYCLES AFTER EACH RESET
+// Edges are counted from the release, edge 1 being the first after it, and
+// edges inside the reset count up to 0. After rst_n or por_n pready is low at
+// every edge up to and including edge 3, and an access held by the reset
+// completes at edge 4. tone_rst_n does not touch the bus.
 PMR_TEST(regs_apb_after_reset) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
@@ -1564,57 +1676,71 @@ PMR_TEST(regs_apb_after_reset) {
 
   for (int kind = 0; kind < 3; kind++) {
     bool controller = kind != 2;
-    for (int variant = 0; variant < 4; variant++) {
+    for (int variant = 0; variant < 10; variant++) {
       bool write = variant & 1;
-      bool early = variant & 2;  // access phase starts inside the reset
+      int setup_end = variant / 2;  // 0: setup and first access edge inside
+      std::string what = std::string(names[kind]) +
+                         (write ? " write" : " read") +
+                         (setup_end == 0
+                              ? " begun inside the reset"
+                              : ", setup ending at edge " +
+                                    std::to_string(setup_end));
+      int edge = -4;
+      auto tick = [&]() {
+        bench.run_clk(1);
+        edge++;
+        if (controller && edge <= 3 && env.watch.pready_level)
+          bench.error("%s: pready high at edge %d", what.c_str(), edge);
+      };
+      auto setup = [&]() {
+        top->psel = 1;
+        top->penable = 0;
+        top->pwrite = write;
+        top->paddr = PMR_SETTLE;
+        top->pwdata = write ? 7 : 0;
+      };
+
       bench.apb_write(PMR_SETTLE, 9);
       bench.run_clk(5);
       set_reset(kind, false);
-      bench.run_clk(early ? 2 : 4);
-
-      // setup phase
-      top->psel = 1;
-      top->penable = 0;
-      top->pwrite = write;
-      top->paddr = PMR_SETTLE;
-      top->pwdata = write ? 7 : 0;
-      if (!early) set_reset(kind, true);
-      bench.run_clk(1);
-      top->penable = 1;
-
-      // access phase, released after its first edge when early
-      unsigned cycles = 0, low_after_release = 0;
-      bool released = !early;
-      while (cycles < 16) {
-        bench.run_clk(1);
-        cycles++;
-        if (env.watch.ready) break;
-        if (released) low_after_release++;
-        if (!released) {
-          set_reset(kind, true);
-          released = true;
-        }
+      bool ready = false;
+      if (setup_end == 0) {
+        tick();
+        tick();
+        setup();
+        tick();
+        top->penable = 1;
+        tick();
+        ready = env.watch.ready;
+        set_reset(kind, true);
+      } else {
+        while (edge < 0) tick();
+        set_reset(kind, true);
+        while (edge < setup_end - 1) tick();
+        setup();
+        tick();
+        top->penable = 1;
       }
-      if (!released) set_reset(kind, true);
-      bool ready = env.watch.ready;
+      while (!ready && edge < 16) {
+        tick();
+        ready = env.watch.ready;
+      }
+      bool error = env.watch.error;
+      uint32_t data = env.watch.data;
       top->psel = 0;
       top->penable = 0;
       top->pwrite = 0;
-      bool error = env.watch.error;
-      uint32_t data = env.watch.data;
       bench.run_clk(2);
 
-      std::string what = std::string(names[kind]) + (write ? " write" : " read") +
-                         (early ? " from inside the reset" : "");
-      bench.info("%s: %u access cycles, %u with pready low after the release",
-                 what.c_str(), cycles, low_after_release);
-      unsigned expect_low = controller ? (early ? 2 : 1) : 0;
+      int expect_edge = setup_end + 1;
+      if (controller && expect_edge < 4) expect_edge = 4;
+      if (!controller && setup_end == 0) expect_edge = 0;
+      bench.info("%s: completed at edge %d", what.c_str(), edge);
       if (!ready)
-        bench.error("%s: no pready in 16 cycles", what.c_str());
-      else if (low_after_release != expect_low)
-        bench.error("%s: pready low on %u access edges after the release, "
-                    "expected %u",
-                    what.c_str(), low_after_release, expect_low);
+        bench.error("%s: no pready up to edge 16", what.c_str());
+      else if (edge != expect_edge)
+        bench.error("%s: completed at edge %d, expected edge %d", what.c_str(),
+                    edge, expect_edge);
       if (error) bench.error("%s: pslverr", what.c_str());
       uint32_t expect = write ? 7 : (controller ? 4 : 9);
       if (!write && data != expect)
