@@ -10,9 +10,16 @@ pass_phrase=pamiers-mutants
 # A later draw only adds rows: "--add N" draws N new lines, about half in
 # control logic, from a source of its own, skips lines already in the table,
 # and appends them with the next unused numbers. It replaces rows whose lines
-# are gone, which stay in the table as comments starting with #left.
+# are gone, which stay in the table as comments starting with #left. Files
+# named after N restrict the draw to them, for units added since the last
+# draw.
+only_files=()
 if [[ ${1:-} == --add ]]; then
-  [[ ${2:-} =~ ^[0-9]+$ ]] || { echo "usage: $0 --add N" >&2; exit 2; }
+  [[ ${2:-} =~ ^[0-9]+$ ]] || { echo "usage: $0 --add N [FILE...]" >&2; exit 2; }
+  only_files=("${@:3}")
+  for file in "${only_files[@]}"; do
+    [[ -f $file ]] || { echo "no file $file" >&2; exit 2; }
+  done
   last_id=$(grep -oP '^(#left\t)?M\K[0-9]+' "$table" | sort -n | tail -n 1)
   first_id=$((10#$last_id + 1))
   pass_phrase=pamiers-mutants-add-$first_id
@@ -28,6 +35,10 @@ fi
 
 # Synchronizers, the top level and the SRAM wrapper carry no logic of their own.
 units=$(ls rtl/*/*.v | grep -v -e pmr_top.v -e pmr_table_ram.v -e pmr_sync_bit.v -e pmr_reset_sync.v)
+if ((${#only_files[@]} > 0)); then
+  units=$(printf '%s\n' "${only_files[@]}" | grep -xF -f <(printf '%s\n' $units) || true)
+  [[ -n $units ]] || { echo "none of the named files is a unit with logic" >&2; exit 2; }
+fi
 
 seeded_bytes() {
   openssl enc -aes-256-ctr -pass pass:$pass_phrase -nosalt -pbkdf2 </dev/zero 2>/dev/null

@@ -68,7 +68,7 @@ run_one() {
       return 0
       ;;
   esac
-  if ! make -C "$work" "$target" >"$work/build.log" 2>&1; then
+  if ! make -C "$work" NPROC="${NPROC:-$(nproc)}" "$target" >"$work/build.log" 2>&1; then
     verdict build-error "see $work/build.log"
     return 0
   fi
