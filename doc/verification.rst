@@ -252,8 +252,7 @@ from the interface note, not from the register header. Tests named
 ``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests`` and the
 tests of the watchdog, retry, fallback, recalibration, retrain, window and
 fault bits cover the tracking and recovery registers and the rules that
-came with them. They are written against the note and join the test
-list once that RTL is in the design.
+came with them.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +291,12 @@ list once that RTL is in the design.
        ``SETTLE`` + 2 cycles (3 at ``SETTLE`` 0) with the value it started
        with
    * - ``regs_cfg_in_mission``
-     - ``TRK_INTERVAL`` written between two window requests, and
-       ``TRACK_EN`` cleared in an open window
+     - ``TRK_INTERVAL`` written between two rises of ``maint_req``, which
+       keeps the old interval up to the next rise and takes the new one
+       after it, a rise delayed only by a window that has not ended,
+       ``TRACK_EN`` cleared in an open window, and ``TRK_STATUS`` against
+       the windows counted at the ports; no edge is probed, so every window
+       is shorter than the interval and than 255 cycles
    * - ``regs_ctrl_requests``
      - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost

@@ -171,18 +171,41 @@ struct ApbWatch : public Agent {
   void rearm() { irq_seen = false; }
 };
 
-// STROBES OF INTERPOLATOR 0 AND WINDOW REQUESTS
+// STROBES OF INTERPOLATOR 0 AND WINDOWS
+// Edges at which the block raises or drops maint_req, edges at which it
+// first sees maint_ack low after a window, and per window the edges at
+// which it sees maint_req and maint_ack both high.
 struct EdgeLog : public Agent {
   std::vector<uint64_t> strobes;
   std::vector<uint64_t> requests;
+  std::vector<uint64_t> ends;       // falls of maint_req after a grant
+  std::vector<uint64_t> ack_lows;   // maint_ack low again after a window
+  std::vector<unsigned> both_high;  // per window
   bool last_strobe = false;
   bool last_request = false;
+  bool granted = false;
+  bool ack_was_high = false;
 
+  void clk_before_edge(Bench &bench) override {
+    Vpmr_top *top = bench.top;
+    bool ack = top->maint_ack;
+    if (top->maint_req && ack) {
+      if (!granted) both_high.push_back(0);
+      granted = true;
+      both_high.back()++;
+    }
+    if (ack_was_high && !ack) ack_lows.push_back(bench.clk_cycles + 1);
+    ack_was_high = ack;
+  }
   void clk_after_edge(Bench &bench) override {
     bool strobe = bench.top->pi_update & 1u;
     bool request = bench.top->maint_req;
     if (strobe && !last_strobe) strobes.push_back(bench.clk_cycles);
     if (request && !last_request) requests.push_back(bench.clk_cycles);
+    if (!request && last_request && granted) {
+      ends.push_back(bench.clk_cycles);
+      granted = false;
+    }
     last_strobe = strobe;
     last_request = request;
   }
@@ -1431,13 +1454,16 @@ PMR_TEST(regs_ctrl_requests) {
   bool recheck = false, passed = false;
   limit = bench.clk_cycles + kTrainBoot;
   while (bench.clk_cycles < limit) {
+    // init_done is taken before the read, so a check that passes during
+    // the read cannot show as init_done low with TONE_OK clear
+    bool done_before = top->init_done;
     status = bench.apb_read(PMR_STATUS);
     uint32_t state = PMR_STATUS_STATE(status);
     if (state == kStateRecheck) {
       recheck = true;
       if (!(status & PMR_STATUS_BUSY))
         bench.error("RECHECK with BUSY low (STATUS 0x%08x)", status);
-      if (!(status & PMR_STATUS_TONE_OK) && !top->init_done)
+      if (!(status & PMR_STATUS_TONE_OK) && !done_before)
         bench.error("init_done low in RECHECK before the check passed");
     } else if (recheck) {
       passed = true;
@@ -1614,16 +1640,19 @@ PMR_TEST(regs_settle_in_walk) {
 }
 
 // TRACKING FIELDS WRITTEN IN MISSION
-// TRK_INTERVAL written between two requests times the requests from the next
-// rise on. TRACK_EN cleared in an open window lets that window end and
-// raises no further request.
+// TRK_INTERVAL written between two rises takes effect at the next rise,
+// which samples it for the time to the rise after. TRACK_EN cleared in an
+// open window lets that window end and raises no further request. No edge
+// is probed, so the windows hold only the center check and stay shorter
+// than the intervals, and TRK_STATUS can be counted exactly.
 PMR_TEST(regs_cfg_in_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   pmr_set_watchdog(3 * kTrainBoot);
   const uint32_t interval_a = 300, interval_b = 700;
+  const uint32_t no_probes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
   start_mission(env);
-  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  bench.apb_write(PMR_TRK_CFG, no_probes | PMR_TRK_TRACK_EN);
   std::vector<uint64_t> &rises = env.log.requests;
   if (!bench.run_until([&]() { return rises.size() >= 4; }, 20000)) {
     bench.error("fewer than four window requests");
@@ -1631,21 +1660,36 @@ PMR_TEST(regs_cfg_in_mission) {
   }
   bench.run_clk(interval_a / 2);
   bench.apb_write(PMR_TRK_INTERVAL, interval_b);
-  size_t before = rises.size();
-  bench.run_until([&]() { return rises.size() >= before + 3; }, 20000);
+  size_t written = rises.size();  // the next rise samples the new value
+  bench.run_until([&]() { return rises.size() >= written + 3; }, 20000);
+
+  // A rise falls due one interval after the one before. It is delayed when
+  // the window before it has not ended or maint_ack has not been seen low
+  // by then, to the first edge at which both hold.
   for (size_t i = 1; i < rises.size(); i++) {
-    uint64_t gap = rises[i] - rises[i - 1];
-    uint64_t want = i < before ? interval_a : interval_b;
-    if (gap != want)
-      bench.error("requests %zu and %zu are %llu cycles apart, interval %llu",
-                  i - 1, i, static_cast<unsigned long long>(gap),
-                  static_cast<unsigned long long>(want));
+    uint64_t due = rises[i - 1] + (i <= written ? interval_a : interval_b);
+    uint64_t clear = 0;
+    for (uint64_t low : env.log.ack_lows)
+      if (low > rises[i - 1] && low < rises[i]) clear = low;
+    for (uint64_t end : env.log.ends)
+      if (end > rises[i - 1] && end <= rises[i] && end > clear) clear = end;
+    bool late = clear >= due;
+    uint64_t first = late ? clear : due;
+    uint64_t last = late ? clear + 1 : due;
+    if (rises[i] < first || rises[i] > last)
+      bench.error("request %zu at edge %llu, %llu after the one before; due "
+                  "at %llu%s",
+                  i, static_cast<unsigned long long>(rises[i]),
+                  static_cast<unsigned long long>(rises[i] - rises[i - 1]),
+                  static_cast<unsigned long long>(due),
+                  late ? ", the last window ended after that" : "");
+    if (late) bench.info("request %zu delayed by its window", i);
   }
 
   // TRACK_EN cleared inside a window
   if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
     bench.error("no window opened");
-  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+  bench.apb_write(PMR_TRK_CFG, no_probes);
   size_t open = rises.size();
   if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
     bench.error("the open window did not end");
@@ -1653,6 +1697,18 @@ PMR_TEST(regs_cfg_in_mission) {
   if (rises.size() != open)
     bench.error("%zu requests after TRACK_EN was cleared",
                 rises.size() - open);
+
+  // windows ended and the longest, counted since init_done rose
+  uint32_t status = bench.apb_read(PMR_TRK_STATUS);
+  unsigned longest = 0;
+  for (unsigned cycles : env.log.both_high) longest = std::max(longest, cycles);
+  size_t windows = env.log.ends.size();
+  bench.info("%zu windows, the longest with %u cycles of maint_req and "
+             "maint_ack high", windows, longest);
+  if (PMR_TRK_WINDOWS(status) != (windows & 0xFFFF) ||
+      PMR_TRK_WIN_LEN_MAX(status) != std::min(longest, 255u))
+    bench.error("TRK_STATUS 0x%08x, expected WINDOWS %zu and WIN_LEN_MAX %u",
+                status, windows, std::min(longest, 255u));
   return static_cast<int>(bench.errors());
 }
 
