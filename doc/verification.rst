@@ -290,13 +290,16 @@ came with them.
        after the strobe before it, and the walk moves one code every
        ``SETTLE`` + 2 cycles (3 at ``SETTLE`` 0) with the value it started
        with
+   * - ``regs_windows_mission``
+     - window requests at a steady ``TRK_INTERVAL``, a rise delayed only by
+       a window that has not ended, ``TRACK_EN`` cleared in an open window,
+       and ``TRK_STATUS`` against the windows counted at the ports; no edge
+       is probed, so every window is shorter than the interval and than
+       255 cycles
    * - ``regs_cfg_in_mission``
-     - ``TRK_INTERVAL`` written between two rises of ``maint_req``, which
-       keeps the old interval up to the next rise and takes the new one
-       after it, a rise delayed only by a window that has not ended,
-       ``TRACK_EN`` cleared in an open window, and ``TRK_STATUS`` against
-       the windows counted at the ports; no edge is probed, so every window
-       is shorter than the interval and than 255 cycles
+     - ``TRK_INTERVAL`` written between two rises of ``maint_req``: the
+       next rise keeps the old interval and the one after takes the new
+       one
    * - ``regs_ctrl_requests``
      - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost

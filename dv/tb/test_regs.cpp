@@ -1639,35 +1639,20 @@ PMR_TEST(regs_settle_in_walk) {
   return static_cast<int>(bench.errors());
 }
 
-// TRACKING FIELDS WRITTEN IN MISSION
-// TRK_INTERVAL written between two rises takes effect at the next rise,
-// which samples it for the time to the rise after. TRACK_EN cleared in an
-// open window lets that window end and raises no further request. No edge
-// is probed, so the windows hold only the center check and stay shorter
-// than the intervals, and TRK_STATUS can be counted exactly.
-PMR_TEST(regs_cfg_in_mission) {
-  RegEnv env(args.seed, kToneMhz);
-  Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
-  const uint32_t interval_a = 300, interval_b = 700;
-  const uint32_t no_probes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
-  start_mission(env);
-  bench.apb_write(PMR_TRK_CFG, no_probes | PMR_TRK_TRACK_EN);
-  std::vector<uint64_t> &rises = env.log.requests;
-  if (!bench.run_until([&]() { return rises.size() >= 4; }, 20000)) {
-    bench.error("fewer than four window requests");
-    return static_cast<int>(bench.errors());
-  }
-  bench.run_clk(interval_a / 2);
-  bench.apb_write(PMR_TRK_INTERVAL, interval_b);
-  size_t written = rises.size();  // the next rise samples the new value
-  bench.run_until([&]() { return rises.size() >= written + 3; }, 20000);
+// WINDOWS IN MISSION
+// No edge is probed, so the windows hold only the center check and stay
+// shorter than the intervals and than 255 cycles.
+const uint32_t kNoProbes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
 
-  // A rise falls due one interval after the one before. It is delayed when
-  // the window before it has not ended or maint_ack has not been seen low
-  // by then, to the first edge at which both hold.
+// A rise falls due one interval after the one before, with the interval
+// sampled at that rise. It is delayed when the window before it has not
+// ended or maint_ack has not been seen low by then, to the first edge at
+// which both hold.
+void check_rises(RegEnv &env, const std::function<uint64_t(size_t)> &interval) {
+  Bench &bench = env.bench;
+  const std::vector<uint64_t> &rises = env.log.requests;
   for (size_t i = 1; i < rises.size(); i++) {
-    uint64_t due = rises[i - 1] + (i <= written ? interval_a : interval_b);
+    uint64_t due = rises[i - 1] + interval(i - 1);
     uint64_t clear = 0;
     for (uint64_t low : env.log.ack_lows)
       if (low > rises[i - 1] && low < rises[i]) clear = low;
@@ -1685,30 +1670,72 @@ PMR_TEST(regs_cfg_in_mission) {
                   late ? ", the last window ended after that" : "");
     if (late) bench.info("request %zu delayed by its window", i);
   }
+}
 
-  // TRACK_EN cleared inside a window
+// Requests at a steady interval, TRACK_EN cleared in an open window, which
+// ends and is the last, and TRK_STATUS against the windows counted at the
+// ports.
+PMR_TEST(regs_windows_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const uint32_t interval = 300;
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, interval);
+  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
+  std::vector<uint64_t> &rises = env.log.requests;
+  if (!bench.run_until([&]() { return rises.size() >= 6; }, 20 * interval))
+    bench.error("fewer than six window requests");
+  check_rises(env, [&](size_t) { return interval; });
+
   if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
     bench.error("no window opened");
-  bench.apb_write(PMR_TRK_CFG, no_probes);
+  bench.apb_write(PMR_TRK_CFG, kNoProbes);
   size_t open = rises.size();
   if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
     bench.error("the open window did not end");
-  bench.run_clk(3 * interval_b);
+  bench.run_clk(3 * interval);
   if (rises.size() != open)
     bench.error("%zu requests after TRACK_EN was cleared",
                 rises.size() - open);
 
-  // windows ended and the longest, counted since init_done rose
   uint32_t status = bench.apb_read(PMR_TRK_STATUS);
   unsigned longest = 0;
   for (unsigned cycles : env.log.both_high) longest = std::max(longest, cycles);
   size_t windows = env.log.ends.size();
   bench.info("%zu windows, the longest with %u cycles of maint_req and "
-             "maint_ack high", windows, longest);
+             "maint_ack high",
+             windows, longest);
   if (PMR_TRK_WINDOWS(status) != (windows & 0xFFFF) ||
       PMR_TRK_WIN_LEN_MAX(status) != std::min(longest, 255u))
     bench.error("TRK_STATUS 0x%08x, expected WINDOWS %zu and WIN_LEN_MAX %u",
                 status, windows, std::min(longest, 255u));
+  return static_cast<int>(bench.errors());
+}
+
+// TRK_INTERVAL written between two rises takes effect at the next rise,
+// which samples it for the time to the rise after.
+PMR_TEST(regs_cfg_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const uint32_t interval_a = 300, interval_b = 700;
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, interval_a);
+  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
+  std::vector<uint64_t> &rises = env.log.requests;
+  if (!bench.run_until([&]() { return rises.size() >= 4; }, 20000)) {
+    bench.error("fewer than four window requests");
+    return static_cast<int>(bench.errors());
+  }
+  bench.run_clk(interval_a / 2);
+  bench.apb_write(PMR_TRK_INTERVAL, interval_b);
+  size_t sampled = rises.size();  // the first rise that samples interval_b
+  if (!bench.run_until([&]() { return rises.size() >= sampled + 3; }, 20000))
+    bench.error("fewer than three requests after the write");
+  check_rises(env, [&](size_t rise) {
+    return rise < sampled ? interval_a : interval_b;
+  });
   return static_cast<int>(bench.errors());
 }
 
