@@ -561,7 +561,7 @@ module pmr_track_seq (
       end else if (state_q == ST_WRET && (state_d == ST_SLOT || state_d == ST_CLOSE)) begin
         completed_q <= 1'b1;
       end
-      if (save_pulse || (state_q == ST_RRET && state_d != ST_RRET)) begin
+      if (plan_pulse || (state_q == ST_RRET && state_d != ST_RRET)) begin
         visit_q <= {POINT_W{1'b0}};
       end else if (state_d == ST_RNEXT || state_d == ST_WNEXT) begin
         visit_q <= visit_q + 1'b1;
