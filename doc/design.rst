@@ -1203,10 +1203,12 @@ Rules kept from the review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Estimates are made in measured phase (grid point plus residue). Where the
-  neighbouring index holds the same raw code as the working index, the
-  tracker compares the center with the next index in that direction that
-  holds a different raw code, and still moves the working index by at most
-  one per window. Otherwise a run of repeated codes would hold the working
-  code for good.
+  neighbouring index holds the same raw code as the working index, or a
+  code whose phase lies within ``HYST`` of the working phase or behind it,
+  the tracker compares the center with the next index in that direction
+  that lies more than ``HYST`` beyond, and still moves the working index by
+  at most one per window. A neighbour within ``HYST`` can never pass the
+  move rule, so without this a run of repeated codes or a short raw step
+  would hold the working code for good while the eye drifts away.
 * Returns and fallbacks are raw moves to saved codes, so a parity error can
   fail a tracking step but never strand a probe.

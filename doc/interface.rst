@@ -806,8 +806,10 @@ finished wait for it.
   center, and ``C = sd(C_abs - P)``.
 * The direction s is +1 when C >= 0 and -1 otherwise.
 * The neighbour V is the first of ``W + s``, ``W + 2s``, ``W + 3s``,
-  ``W + 4s`` whose raw code differs from the raw code of W, or ``W + 4s``
-  when none does. ``D = sd(ph(V) - P)``.
+  ``W + 4s`` whose raw code differs from the raw code of W and whose phase
+  lies more than ``HYST`` beyond P in direction s, that is
+  ``s * sd(ph(V) - P) > HYST``, or ``W + 4s`` when none does.
+  ``D = sd(ph(V) - P)``.
 * The interpolator moves to index ``W + s`` (one index, even when V lies
   further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
   integers. Otherwise it stays.

@@ -172,6 +172,7 @@ module pmr_track_lane (
   // PLAN
   reg [SPAN_W-1:0] span_q;
   reg two_reads_q;
+  reg [HYST_W-1:0] hyst_q;
   reg [CODE_W-1:0] work_rd_q;
   reg [CODE_W-1:0] work_wr_q;
   reg rd_right_q;
@@ -285,12 +286,40 @@ module pmr_track_lane (
   reg rd_move_q;
   reg wr_move_q;
   wire [PHASE_W-1:0] item_phase;
+  wire [PHASE_W-1:0] rd_item_dist;
+  wire [PHASE_W-1:0] wr_item_dist;
   wire nb_rd_last;
   wire nb_wr_last;
+  wire nb_rd_taken;
+  wire nb_wr_taken;
 
   assign item_phase = phase_of(fetch_index, lk_residue);
+  assign rd_item_dist = item_phase - rd_wphase_q;
+  assign wr_item_dist = item_phase - wr_wphase_q;
   assign nb_rd_last = item == ITEM_NB_RD + NEIGHBOUR_NUM - 1;
   assign nb_wr_last = item == ITEM_NB_WR + NEIGHBOUR_NUM - 1;
+
+  // NEIGHBOUR CHOICE
+  // A neighbour counts only when its phase lies more than the hysteresis
+  // beyond the working phase toward the center. A nearer one could never
+  // win the move rule and would hold the code while the eye drifts away.
+  function beyond;
+    input [PHASE_W-1:0] distance;
+    input up;
+    input [HYST_W-1:0] hyst;
+    reg signed [PHASE_W:0] dist_signed;
+    reg signed [PHASE_W:0] hyst_signed;
+    begin
+      dist_signed = $signed({distance[PHASE_W-1], distance});
+      hyst_signed = $signed({{(PHASE_W + 1 - HYST_W) {1'b0}}, hyst});
+      beyond = up ? (dist_signed > hyst_signed) : (dist_signed < -hyst_signed);
+    end
+  endfunction
+
+  assign nb_rd_taken = nb_rd_last ||
+      (lk_code != rd_wcode_q && beyond(rd_item_dist, rd_up_q, hyst_q));
+  assign nb_wr_taken = nb_wr_last ||
+      (lk_code != wr_wcode_q && beyond(wr_item_dist, wr_up_q, hyst_q));
 
   // CENTER
   // The center is the left edge plus half the distance to the right edge
@@ -337,14 +366,15 @@ module pmr_track_lane (
   wire rd_better;
   wire wr_better;
 
-  assign rd_better = closer(rd_center_q, rd_dist_q, cfg_hyst);
-  assign wr_better = closer(wr_center_q, wr_dist_q, cfg_hyst);
+  assign rd_better = closer(rd_center_q, rd_dist_q, hyst_q);
+  assign wr_better = closer(wr_center_q, wr_dist_q, hyst_q);
 
   // PLAN AND FETCH RESULTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_q <= SPAN_MAX;
       two_reads_q <= 1'b0;
+      hyst_q <= {HYST_W{1'b0}};
       work_rd_q <= {CODE_W{1'b0}};
       work_wr_q <= {CODE_W{1'b0}};
       rd_right_q <= 1'b0;
@@ -372,6 +402,7 @@ module pmr_track_lane (
     end else if (plan_start) begin
       span_q <= cfg_span;
       two_reads_q <= cfg_two_reads;
+      hyst_q <= cfg_hyst;
       work_rd_q <= work_rd;
       work_wr_q <= work_wr;
       rd_right_q <= plan_rd_right;
@@ -397,15 +428,15 @@ module pmr_track_lane (
         wr_err_q    <= wr_err_q || lk_perr;
       end else if (item < ITEM_NB_WR) begin
         rd_err_q <= rd_err_q || lk_perr;
-        if (!rd_found_q && (lk_code != rd_wcode_q || nb_rd_last)) begin
+        if (!rd_found_q && nb_rd_taken) begin
           rd_found_q <= 1'b1;
-          rd_dist_q  <= item_phase - rd_wphase_q;
+          rd_dist_q  <= rd_item_dist;
         end
       end else if (item < ITEM_PT_RD) begin
         wr_err_q <= wr_err_q || lk_perr;
-        if (!wr_found_q && (lk_code != wr_wcode_q || nb_wr_last)) begin
+        if (!wr_found_q && nb_wr_taken) begin
           wr_found_q <= 1'b1;
-          wr_dist_q  <= item_phase - wr_wphase_q;
+          wr_dist_q  <= wr_item_dist;
         end
       end else if (item < ITEM_PT_WR) begin
         if (lk_perr) begin

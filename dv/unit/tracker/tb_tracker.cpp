@@ -107,7 +107,7 @@ struct Lookup {
 
 // Decision of one interpolator, and the lookups it makes.
 static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hyst,
-                         std::vector<Lookup> &phase_b, bool &err) {
+                         std::vector<Lookup> &phase_b, bool &err, unsigned &skipped) {
   int w = m.work[side];
   int p = t.phase(pi, w);
   int left = m.est[2 * side];
@@ -122,7 +122,10 @@ static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hys
     int k = wrap128(w + s * j);
     phase_b.push_back({pi, k});
     err = err || t.perr[pi][k];
-    if (!found && t.code[pi][k] != t.code[pi][w]) {
+    bool other = t.code[pi][k] != t.code[pi][w];
+    bool beyond = s * sd16(t.phase(pi, k) - p) > hyst;
+    if (!found && other && !beyond) skipped++;
+    if (!found && other && beyond) {
       found = true;
       v = k;
     }
@@ -314,6 +317,7 @@ struct Stats {
   unsigned probes = 0;
   unsigned parity = 0;
   unsigned dropped = 0;
+  unsigned skipped = 0;  // neighbours of another code within HYST or behind
 };
 
 static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], int &number, Stats &st,
@@ -429,7 +433,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       int pi = 3 * l + (side == 0 ? 2 : 1);
       m.move[side] = false;
       if (m.tracked[side]) {
-        model_decide(m, side, pi, t, hyst, lane_b[side], err[side]);
+        model_decide(m, side, pi, t, hyst, lane_b[side], err[side], st.skipped);
         if (t.perr[pi][m.work[side]]) expect_parity++;
         for (auto &lk : lane_b[side]) expect_parity += t.perr[lk.pi][lk.index];
       }
@@ -649,9 +653,12 @@ int main(int argc, char **argv) {
     if (b.failed > 40) break;
   }
 
-  printf("seed %llu, %u windows (%u dropped), %u probed edges, %u moves (%u across a repeated code), %u parity errors\n",
-         (unsigned long long)seed, st.windows, st.dropped, st.probes, st.moves, st.repeats_crossed, st.parity);
-  b.check(st.moves > 0 && st.repeats_crossed > 0 && st.parity > 0 && st.dropped > 0, "every case was reached");
+  printf("seed %llu, %u windows (%u dropped), %u probed edges, %u moves (%u across a repeated code), %u neighbours "
+         "skipped, %u parity errors\n",
+         (unsigned long long)seed, st.windows, st.dropped, st.probes, st.moves, st.repeats_crossed, st.skipped,
+         st.parity);
+  b.check(st.moves > 0 && st.repeats_crossed > 0 && st.skipped > 0 && st.parity > 0 && st.dropped > 0,
+          "every case was reached");
   if (b.ctx->gotError()) {
     b.failed++;
     printf("FAIL assertion or simulation error\n");
