@@ -139,7 +139,6 @@ module pmr_track_lane (
   localparam [MSUM_W:0] BITS_TWO_READS = 9'd128;
   localparam signed [EDGE_REG_W+1:0] FIELD_MAX = 10'sd127;
   localparam signed [EDGE_REG_W+1:0] FIELD_MIN = -10'sd128;
-  localparam signed [RECIP_SHIFT+MEAN_W+1:0] MEAN_ROUND = 38'sd32768;
 
   // PHASE OF AN ENTRY
   function [PHASE_W-1:0] phase_of;
@@ -576,8 +575,9 @@ module pmr_track_lane (
   localparam ACC_ADD = 3'd5;
   localparam ACC_FIELD = 3'd6;  // TRK_EDGE field
   localparam ACC_LOAD = 3'd7;  // multiplier operands
-  localparam PROD_W = RECIP_SHIFT + MEAN_W + 2;
   localparam MUL_STEPS = (RECIP_W + 1) / 2;
+  localparam LOW_W = 2 * MUL_STEPS;  // product bits shifted out
+  localparam HIGH_W = MEAN_W + 3;  // partial sum, up to four times the sum
   localparam MUL_COUNT_W = 4;
   localparam RAM_ADDR_W = EDGE_W + HIST_W;
   localparam [EDGE_W-1:0] EDGE_LAST = 2'd3;
@@ -591,15 +591,17 @@ module pmr_track_lane (
   reg signed [MEAN_W-1:0] acc_sum_q;
   reg read_pend_q;
   reg read_valid_q;
-  reg signed [RECIP_SHIFT+MEAN_W+1:0] mean_product_q;
   // The sum times the reciprocal is too deep for one cycle at 80 MHz, so
-  // the product is built two reciprocal bits a cycle from shifted addends.
-  reg [PROD_W-1:0] addend_q;
-  reg [PROD_W-1:0] addend3_q;
+  // the product is built two reciprocal bits a cycle. The partial sum is
+  // shifted right each cycle, which keeps its adder narrow.
+  reg [HIGH_W-1:0] prod_high_q;
+  reg [LOW_W-1:0] prod_low_q;
+  reg [HIGH_W-1:0] sum3_q;
   reg [RECIP_W:0] recip_q;
   reg [MUL_COUNT_W-1:0] mul_count_q;
-  wire [PROD_W-1:0] sum_ext;
-  wire [PROD_W-1:0] mul_term;
+  wire [HIGH_W-1:0] sum_ext;
+  wire [HIGH_W-1:0] mul_term;
+  wire [HIGH_W-1:0] prod_next;
   reg [TRK_EDGE_NUM*EDGE_REG_W-1:0] field_q;
   wire edge_wr;
   wire edge_tracked;
@@ -615,7 +617,6 @@ module pmr_track_lane (
   wire read_last;
   // Only the rounded phase bits of the mean and the field are kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [RECIP_SHIFT+MEAN_W+1:0] mean_round;
   wire signed [PHASE_W:0] field_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHASE_W-1:0] mean_units;
@@ -636,12 +637,15 @@ module pmr_track_lane (
   assign slot_diff = ram_rdata - edge_est;
   assign read_last = acc_read_q == acc_depth_q - 1'b1;
   assign recip = recip_of(acc_count_q);
-  assign sum_ext = {{(PROD_W - MEAN_W) {acc_sum_q[MEAN_W-1]}}, acc_sum_q};
-  assign mul_term = (recip_q[1:0] == 2'd3) ? addend3_q :
-      (recip_q[1:0] == 2'd2) ? {addend_q[PROD_W-2:0], 1'b0} :
-      (recip_q[1:0] == 2'd1) ? addend_q : {PROD_W{1'b0}};
-  assign mean_round = mean_product_q + MEAN_ROUND;
-  assign mean_units = mean_round[RECIP_SHIFT+:PHASE_W];
+  assign sum_ext = {{(HIGH_W - MEAN_W) {acc_sum_q[MEAN_W-1]}}, acc_sum_q};
+  assign mul_term = (recip_q[1:0] == 2'd3) ? sum3_q :
+      (recip_q[1:0] == 2'd2) ? {sum_ext[HIGH_W-2:0], 1'b0} :
+      (recip_q[1:0] == 2'd1) ? sum_ext : {HIGH_W{1'b0}};
+  assign prod_next = prod_high_q + mul_term;
+
+  // Product bits 31:16, rounded at bit 15
+  assign mean_units = {prod_high_q[PHASE_W-LOW_W+RECIP_SHIFT-1:0], prod_low_q[LOW_W-1:RECIP_SHIFT]} +
+      {{(PHASE_W - 1) {1'b0}}, prod_low_q[RECIP_SHIFT-1]};
   assign edge_work = edge_wr ? work_wr : work_rd;
   assign field_diff = edge_est - {edge_work, {STEP_SHIFT{1'b0}}};
   assign field_sum = $signed({field_diff[PHASE_W-1], field_diff}) + 17'sd64;
@@ -671,9 +675,9 @@ module pmr_track_lane (
       acc_sum_q <= {MEAN_W{1'b0}};
       read_pend_q <= 1'b0;
       read_valid_q <= 1'b0;
-      mean_product_q <= {(RECIP_SHIFT + MEAN_W + 2) {1'b0}};
-      addend_q <= {PROD_W{1'b0}};
-      addend3_q <= {PROD_W{1'b0}};
+      prod_high_q <= {HIGH_W{1'b0}};
+      prod_low_q <= {LOW_W{1'b0}};
+      sum3_q <= {HIGH_W{1'b0}};
       recip_q <= {(RECIP_W + 1) {1'b0}};
       mul_count_q <= {MUL_COUNT_W{1'b0}};
       field_q <= {(TRK_EDGE_NUM * EDGE_REG_W) {1'b0}};
@@ -709,17 +713,16 @@ module pmr_track_lane (
           acc_state_q <= ACC_LOAD;
         end
         ACC_LOAD: begin
-          addend_q <= sum_ext;
-          addend3_q <= sum_ext + {sum_ext[PROD_W-2:0], 1'b0};
+          sum3_q <= sum_ext + {sum_ext[HIGH_W-2:0], 1'b0};
           recip_q <= {1'b0, recip};
           mul_count_q <= MUL_STEPS[MUL_COUNT_W-1:0];
-          mean_product_q <= {PROD_W{1'b0}};
+          prod_high_q <= {HIGH_W{1'b0}};
+          prod_low_q <= {LOW_W{1'b0}};
           acc_state_q <= ACC_MUL;
         end
         ACC_MUL: begin
-          mean_product_q <= mean_product_q + mul_term;
-          addend_q <= {addend_q[PROD_W-3:0], 2'b00};
-          addend3_q <= {addend3_q[PROD_W-3:0], 2'b00};
+          prod_high_q <= {{2{prod_next[HIGH_W-1]}}, prod_next[HIGH_W-1:2]};
+          prod_low_q <= {prod_next[1:0], prod_low_q[LOW_W-1:2]};
           recip_q <= {2'b00, recip_q[RECIP_W:2]};
           mul_count_q <= mul_count_q - 1'b1;
           if (mul_count_q == 4'd1) begin
