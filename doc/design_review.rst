@@ -43,10 +43,10 @@ First review
    * - Edges and center in index units add table error at both edges and
        at the center, about 1.9 steps against a target of one.
      - high
-     - Every entry stores its residue and the eye center is computed in
-       measured phase. Drift tracking is not built yet.
-     - center formula checked in ``boot_train_full`` and ``eye_wrap``; the
-       drift test does not exist yet
+     - Every entry stores its residue, and the eye center and the tracked
+       edges are computed in measured phase.
+     - center formula checked in ``boot_train_full`` and ``eye_wrap``;
+       ``drift_target``, ``drift_repeated_codes``, ``unit:tracker``
    * - ``init_done`` raised as the last walk starts lets its strobes land
        with no window open.
      - medium
@@ -66,8 +66,8 @@ First review
      - Working and last-good codes are held as raw codes, so returns and
        fallbacks need no lookup, and a parity error fails the step.
      - ``parity_start`` (parity error on a start-code lookup);
-       ``unit:stepper`` (``work_good``). Returns from probes and fallbacks
-       after retries are not built yet.
+       ``unit:stepper`` (``work_good``); ``fault_parity`` (a tracking
+       lookup, a retrain lookup and a fallback)
    * - One lost or extra ``smp_valid`` shifts the pairing of every later
        burst.
      - high
@@ -78,9 +78,10 @@ First review
        closed.
      - medium
      - A strobe rises only if the window was open in the cycle before, and
-       a withheld strobe waits for the next window. The restore window is
-       part of the drift tracker, which is not built yet.
-     - ``unit:stepper`` (``window``); ``pmr_pi_checker``
+       a withheld strobe waits for the next window. The block then asks for
+       a restore window that only returns every probe to its working code.
+     - ``unit:stepper`` (``window``); ``pmr_pi_checker``;
+       ``maint_ack_drop``; ``track_drop``; ``pmr_track_checker``
    * - A 0.8-step backward step at a quadrant boundary fails a half-step
        tolerance and leaves the interpolator unlinearized.
      - high
@@ -105,13 +106,13 @@ First review
      - medium
      - Every window runs the center check of every lane, and the error
        supervisor watches every lane that is not faulty or in retrain.
-     - ``unit:recovery`` (``second_fault``)
+     - ``fault_second_lane``; ``unit:recovery``
    * - A lost tone that froze all codes would let drift break the one-step
        bound.
      - low
      - A lost tone only blocks recalibration. No code moves and tracking
        goes on.
-     - none yet; the lost-tone fault test is in the test plan
+     - ``fault_tone_lost``
 
 Second review
 -------------
@@ -128,16 +129,16 @@ Second review
        the center only with the next index, whose phase is the same, so it
        never moves past the repeated code and drift goes unfollowed.
      - high
-     - The design note requires the tracker to compare with the next index
-       of a different raw code. The tracker is not built yet.
-     - drift test with repeated codes at the eye center, in the test plan
+     - The tracker compares the center with the next index of a different
+       raw code and still moves by one index a window.
+     - ``drift_repeated_codes``; ``unit:tracker``
    * - Pattern writes carry no address, so a controller may map them onto
        application data, which mission windows would then overwrite.
      - high
      - The interface note requires the controller to map pattern writes
        and reads to a reserved location.
      - the DRAM model's application region is checked unchanged in every
-       training test; mission windows are not built yet
+       training test and after every window of every mission test
    * - An ``rst_n`` that asserts as the step request falls reaches the code
        flop but not the pending flop, so the bus changes with no strobe and
        the next update skips a code.
@@ -151,9 +152,10 @@ Second review
    * - A tracking window at reset settings takes longer than the
        1,000-cycle interval.
      - high
-     - The design note sets the window budget rule for the tracker. Not
-       built yet.
-     - window length report of the drift test, in the test plan
+     - Windows are cut to a center check and one or two edges, in a fixed
+       rotation, and the design note derives their length.
+     - ``window_budget``, ``track_window_budget``; the 300-cycle limit of
+       the third review is missed, a known issue
    * - Skipping raw codes that run backwards discards the codes nearest the
        grid (codes 30 to 34 at 30.0, 32.9, 31.0, 32.0 and 33.0 steps).
      - medium
@@ -167,3 +169,53 @@ Second review
      - The long check tests orders up to 256, and the limit at each order
        is widened by the change that one count makes there.
      - ``tone_ratio_exact`` (orders 13, 31, 45, 64 and 67)
+
+Third review, mission part
+--------------------------
+
+One reader worked the mission cases through the revised plan before the
+tracker and the error supervisor were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Left edges only, a 40-step eye, five points per edge and 8 reads
+       per point take about 410 cycles against a 300-cycle window.
+     - high
+     - One read per point counted by bits and accumulated over windows,
+       read and write transfers kept apart, a rotation through the edges,
+       probe entries fetched ahead, and a walk of one code every
+       ``SETTLE`` + 2 cycles.
+     - ``window_budget``; the limit is still missed, a known issue with
+       its figure
+   * - A 40-step eye centered at index 4 has its edges near 57,344 and
+       12,288 units, and their mean lies on the far side of the circle.
+     - high
+     - All tracker phase arithmetic is modulo 2^16 and relative to the
+       working code's phase.
+     - ``drift_wrap``; ``unit:tracker``
+   * - A retrain cannot fit one window, suspending the other lanes lets
+       them drift, and a fallen-back lane is retrained for ever.
+     - high
+     - Retrains run in slices of eight points in window slots, the other
+       lanes track on, and a fallen-back lane is latched out of automatic
+       retrains.
+     - ``fault_permanent``, ``fault_isolation``, ``fault_second_lane``
+   * - Half a raw gap, near-binary pass fractions and a long accumulation
+       add up to more than a step.
+     - high
+     - The design note adds up the budget, the DRAM model has jittered
+       edges, and the test computes each model's half-gap floor.
+     - ``drift_target``, ``drift_target_ideal``, ``track_loop``
+   * - ``rst_n`` or an early drop of ``maint_ack`` in the read-eye part of
+       a retrain leaves the DRAM in MPR mode.
+     - medium
+     - Every training run, restore window and retrain slice begins with
+       MPR_EXIT and WL_EXIT, and the DRAM model fails any application
+       command in MPR or leveling mode.
+     - ``fault_resets``, ``maint_ack_drop``, ``unit:engines``
