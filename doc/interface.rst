@@ -579,8 +579,9 @@ Window protocol
   ``WINDOW_INTERVAL`` cycles after the previous one (a rise at edge t is
   followed by a rise at edge t + ``WINDOW_INTERVAL``), however long the
   controller takes to grant. A rise that falls due while a window is still
-  requested or open, or before ``maint_ack`` has been seen low after the
-  last window, is delayed until the first edge at which both hold again. A
+  requested or open, before ``maint_ack`` has been seen low after the last
+  window, or before the next tracking window is prepared (section Decision),
+  is delayed until the first edge at which none of these holds. A
   ``WINDOW_INTERVAL`` of 0 acts as 1.
 * The controller raises ``maint_ack`` to open the window and must hold it
   until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
@@ -798,8 +799,11 @@ A tracking window is prepared after the previous window has ended, or
 after tracking has been enabled for the first window. Preparation arms and
 disarms lanes, makes the decisions from the estimates and the working index
 W of each tracked interpolator as they stand then, and looks up the probe
-points. The commands of a window that is granted before its preparation has
-finished wait for it.
+points. ``maint_req`` rises only once it has finished, so a granted
+tracking window never waits for it. Preparation finishes at most 420 cycles
+after the fall of ``maint_req`` that ended the previous window, or after
+tracking became enabled with no preparation running, when no ``TBL_ENTRY``
+read is made meanwhile.
 
 * ``P = ph(W)``.
 * ``C_abs = (E_left + ((E_right - E_left) mod 2^16 >> 1)) mod 2^16``, the
@@ -1572,7 +1576,11 @@ the write. When the engines see it depends on the field.
      - sampled when tracking becomes enabled and at each rise of
        ``maint_req``, for the time to the next rise
    * - TRK_CFG (other fields), ``RETRY_CFG.SPAN``
-     - at the next rise of ``maint_req``, at which the tracker samples them
+     - sampled for the next tracking window when its preparation starts:
+       at the edge after each fall of ``maint_req`` that ends a window while
+       ``init_done`` is high, and at the first edge at which tracking is
+       enabled and no preparation is running. ``ACC`` sampled after a window
+       also acts on the accumulation of that window.
    * - RETRY_CFG (other fields)
      - at the start of the next retry
    * - WDOG0 to 6

@@ -14,7 +14,9 @@ module pmr_track_checker (
     input logic [12:0] trk_mv_valid,
     input logic [12:0] trk_mv_ready,
     input logic [12:0] save_work,
-    input logic [90:0] st_work_index
+    input logic [90:0] st_work_index,
+    input logic seq_ready,
+    input logic fetch_busy
 );
 
   localparam int PI_NUM = 13;
@@ -76,6 +78,14 @@ module pmr_track_checker (
       (&st_settled) && !(|out_pending) && tp_idle
   ))
   else $error("maint_req fell with a stepper moving, a strobe pending or the port busy");
+
+  a_rise_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(maint_req) |-> $past(seq_ready))
+  else $error("maint_req rose before the next tracking window was prepared");
+
+  a_no_fetch_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_req && maint_ack |-> !fetch_busy)
+  else $error("table lookups of a preparation ran inside a granted window");
 
   a_restore_request :
   assert property (@(posedge clk) disable iff (!rst_n) drop |=> maint_req || !init_done)
@@ -144,5 +154,7 @@ bind pmr_drift_tracker pmr_track_checker u_track_checker (
     .trk_mv_valid(trk_mv_valid),
     .trk_mv_ready(trk_mv_ready),
     .save_work(save_work),
-    .st_work_index(st_work_index)
+    .st_work_index(st_work_index),
+    .seq_ready(seq_ready),
+    .fetch_busy(fetch_busy)
 );

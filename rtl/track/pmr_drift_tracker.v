@@ -167,12 +167,39 @@ module pmr_drift_tracker (
   assign reads = (cfg_trk_reads > 4'd1) ? 2'd2 : 2'd1;
   assign acc = (cfg_acc == 4'd0) ? 4'd1 : (cfg_acc > ACC_MAX) ? ACC_MAX : cfg_acc;
 
+  // SETTINGS OF THE NEXT WINDOW
+  // Sampled when its preparation starts. ACC is taken by the lanes at the
+  // same edge, with the accumulation of the window that ended.
+  wire prep_start;
+  reg [SPAN_W-1:0] span_normal_q;
+  reg [SPAN_W-1:0] span_wide_q;
+  reg [TRK_READS_W-1:0] reads_q;
+  reg [TRK_EDGE_NUM-1:0] edge_set_q;
+  reg [HYST_W-1:0] hyst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_normal_q <= SPAN_MAX;
+      span_wide_q <= SPAN_MAX;
+      reads_q <= 2'd1;
+      edge_set_q <= {TRK_EDGE_NUM{1'b0}};
+      hyst_q <= {HYST_W{1'b0}};
+    end else if (prep_start) begin
+      span_normal_q <= span_normal;
+      span_wide_q <= span_wide;
+      reads_q <= reads;
+      edge_set_q <= cfg_edge_set;
+      hyst_q <= cfg_hyst;
+    end
+  end
+
   // WINDOW PROTOCOL
   wire track_on;
   wire win_live;
   wire win_restore;
   wire win_end;
   wire seq_close;
+  wire seq_ready;
   wire close_ok;
   wire moves_busy;
 
@@ -187,6 +214,7 @@ module pmr_drift_tracker (
       .maint_req      (maint_req),
       .maint_ack      (maint_ack),
       .seq_close      (seq_close),
+      .seq_ready      (seq_ready),
       .close_ok       (close_ok),
       .track_on       (track_on),
       .win_open       (win_open),
@@ -259,8 +287,8 @@ module pmr_drift_tracker (
       .rst_n           (rst_n),
       .init_done       (init_done),
       .track_on        (track_on),
-      .cfg_edge_set    (cfg_edge_set),
-      .cfg_reads       (reads),
+      .cfg_edge_set    (edge_set_q),
+      .cfg_reads       (reads_q),
       .maint_req       (maint_req),
       .win_open        (win_open),
       .win_live        (win_live),
@@ -268,6 +296,8 @@ module pmr_drift_tracker (
       .win_drop        (win_drop),
       .win_end         (win_end),
       .seq_close       (seq_close),
+      .seq_ready       (seq_ready),
+      .prep_start      (prep_start),
       .rc_track_lanes  (rc_track_lanes),
       .rc_trk_abort    (rc_trk_abort),
       .win_slot_req    (win_slot_req),
@@ -385,10 +415,10 @@ module pmr_drift_tracker (
       pmr_track_lane u_lane (
           .clk          (clk),
           .rst_n        (rst_n),
-          .cfg_span     (rc_wide_lanes[lane] ? span_wide : span_normal),
-          .cfg_two_reads(reads[1]),
+          .cfg_span     (rc_wide_lanes[lane] ? span_wide_q : span_normal_q),
+          .cfg_two_reads(reads_q[1]),
           .cfg_acc      (acc),
-          .cfg_hyst     (cfg_hyst),
+          .cfg_hyst     (hyst_q),
           .arm          (arm[lane]),
           .disarm       (disarm[lane]),
           .armed        (armed[lane]),

@@ -63,7 +63,6 @@ module pmr_track_fetch (
   reg [ITEM_W-1:0] item_q;
   reg second_q;  // items after the working entries
   reg [LANE_NUM-1:0] ack;
-  reg calc_q;
   reg decide_q;
   reg fail_q;
   reg [LANE_NUM-1:0] fail_lanes_q;
@@ -135,13 +134,11 @@ module pmr_track_fetch (
   // PULSES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calc_q <= 1'b0;
       decide_q <= 1'b0;
       fail_q <= 1'b0;
       fail_lanes_q <= {LANE_NUM{1'b0}};
       parity_q <= {PI_NUM{1'b0}};
     end else begin
-      calc_q <= state_q == ST_CALC;
       decide_q <= state_q == ST_DECIDE;
       fail_q <= taken && lk_perr;
       fail_lanes_q <= (taken && lk_perr) ? ({{(LANE_NUM - 1) {1'b0}}, 1'b1} << lane_q) :
@@ -160,9 +157,11 @@ module pmr_track_fetch (
   assign fetch_busy = state_q != ST_IDLE;
   assign item = item_q;
   assign fetch_ack = ack;
-  assign center_calc = calc_q;
+  // The lanes take their directions at the end of the calc cycle, so the
+  // neighbour lookup requested in the next cycle already uses them.
+  assign center_calc = state_q == ST_CALC;
   assign decide = decide_q;
-  assign lk_req = state_q == ST_WAIT;
+  assign lk_req = (state_q == ST_WAIT) || (state_q == ST_SCAN && need);
   assign lk_pi = pi;
   assign lk_index = item_index[lane_q*CODE_W+:CODE_W];
   assign fail = fail_q;

@@ -171,7 +171,6 @@ module pmr_track_lane (
   // PLAN
   reg [SPAN_W-1:0] span_q;
   reg two_reads_q;
-  reg [HYST_W-1:0] hyst_q;
   reg [CODE_W-1:0] work_rd_q;
   reg [CODE_W-1:0] work_wr_q;
   reg rd_right_q;
@@ -316,9 +315,9 @@ module pmr_track_lane (
   endfunction
 
   assign nb_rd_taken = nb_rd_last ||
-      (lk_code != rd_wcode_q && beyond(rd_item_dist, rd_up_q, hyst_q));
+      (lk_code != rd_wcode_q && beyond(rd_item_dist, rd_up_q, cfg_hyst));
   assign nb_wr_taken = nb_wr_last ||
-      (lk_code != wr_wcode_q && beyond(wr_item_dist, wr_up_q, hyst_q));
+      (lk_code != wr_wcode_q && beyond(wr_item_dist, wr_up_q, cfg_hyst));
 
   // CENTER
   // The center is the left edge plus half the distance to the right edge
@@ -365,15 +364,14 @@ module pmr_track_lane (
   wire rd_better;
   wire wr_better;
 
-  assign rd_better = closer(rd_center_q, rd_dist_q, hyst_q);
-  assign wr_better = closer(wr_center_q, wr_dist_q, hyst_q);
+  assign rd_better = closer(rd_center_q, rd_dist_q, cfg_hyst);
+  assign wr_better = closer(wr_center_q, wr_dist_q, cfg_hyst);
 
   // PLAN AND FETCH RESULTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_q <= SPAN_MAX;
       two_reads_q <= 1'b0;
-      hyst_q <= {HYST_W{1'b0}};
       work_rd_q <= {CODE_W{1'b0}};
       work_wr_q <= {CODE_W{1'b0}};
       rd_right_q <= 1'b0;
@@ -401,7 +399,6 @@ module pmr_track_lane (
     end else if (plan_start) begin
       span_q <= cfg_span;
       two_reads_q <= cfg_two_reads;
-      hyst_q <= cfg_hyst;
       work_rd_q <= work_rd;
       work_wr_q <= work_wr;
       rd_right_q <= plan_rd_right;

@@ -14,6 +14,8 @@ module pmr_track_seq (
     win_drop,
     win_end,
     seq_close,
+    seq_ready,
+    prep_start,
     rc_track_lanes,
     rc_trk_abort,
     win_slot_req,
@@ -96,6 +98,8 @@ module pmr_track_seq (
   input win_drop;  // pulse
   input win_end;  // pulse
   output seq_close;
+  output seq_ready;
+  output prep_start;  // pulse
   // ERROR SUPERVISOR
   input [LANE_NUM-1:0] rc_track_lanes;
   input rc_trk_abort;  // pulse
@@ -218,6 +222,7 @@ module pmr_track_seq (
   reg completed_q;
   reg want_mpr_q;
   reg want_wl_q;
+  reg track_lost_q;  // tracking was disabled since the last stop
 
   // STEP CONDITIONS
   wire step_end;
@@ -358,7 +363,7 @@ module pmr_track_seq (
         if (win_open && !win_restore) begin
           batch   = BATCH_MOVE;
           state_d = ST_MOVE;
-        end else if (!track_on && !maint_req) begin
+        end else if ((!track_on || track_lost_q) && !maint_req) begin
           state_d = ST_OFF;
         end
       end
@@ -545,8 +550,10 @@ module pmr_track_seq (
       completed_q <= 1'b0;
       want_mpr_q <= 1'b0;
       want_wl_q <= 1'b0;
+      track_lost_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      track_lost_q <= (state_q != ST_OFF) && (track_lost_q || !track_on);
       if (state_q == ST_OFF) begin
         number_q <= {HIST_W{1'b0}};
       end else if (acc_pulse) begin
@@ -678,6 +685,9 @@ module pmr_track_seq (
 
   // OUTPUTS
   assign seq_close = state_q == ST_CLOSE;
+  assign seq_ready = (state_q == ST_READY) && track_on && !track_lost_q;
+  assign prep_start = init_done && (((state_q == ST_OFF) && track_on) ||
+      ((state_q == ST_CLOSE) && win_end));
   assign arm = (arm_pulse && track_on) ? rc_track_lanes & ~armed : {LANE_NUM{1'b0}};
   assign disarm = (state_q == ST_OFF) ? {LANE_NUM{1'b1}} :
       arm_pulse ? (track_on ? armed & ~rc_track_lanes : {LANE_NUM{1'b1}}) : {LANE_NUM{1'b0}};

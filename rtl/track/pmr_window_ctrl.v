@@ -9,6 +9,7 @@ module pmr_window_ctrl (
     maint_req,
     maint_ack,
     seq_close,
+    seq_ready,
     close_ok,
     track_on,
     win_open,
@@ -38,6 +39,7 @@ module pmr_window_ctrl (
   input maint_ack;
   // SEQUENCER
   input seq_close;  // level, the window's work is done
+  input seq_ready;  // level, the next tracking window is prepared
   input close_ok;  // steppers settled, nothing pending, port idle
   output track_on;
   output win_open;  // request and grant seen at the last edge
@@ -69,7 +71,8 @@ module pmr_window_ctrl (
   assign interval = (cfg_interval == {INTERVAL_W{1'b0}}) ? COUNT_ONE : cfg_interval;
   assign drop = req_q && ack_q && !maint_ack;
   assign close = req_q && ack_q && maint_ack && seq_close && close_ok;
-  assign rise = track_en_now && !req_q && !wait_low_q && !maint_ack && (count_q >= interval);
+  assign rise = track_en_now && !req_q && !wait_low_q && !maint_ack && seq_ready &&
+      (count_q >= interval);
 
   // A rise at edge t is followed by the next one at edge t + interval, so
   // the count reads 1 after the rise and the interval just before the next.
