@@ -1001,23 +1001,34 @@ Units
 Between windows
 ~~~~~~~~~~~~~~~
 
-Once a window has ended, the lanes first fold its window estimates into
-their histories and update their estimates. This is serial per lane, one
-history slot per cycle, with one multiply by the reciprocal of the slot
-count, about 50 cycles for the four edges. The sequencer then arms or
-disarms lanes, latches the plan (rotation, probe bases, spans, working
-indices) and starts the fetch.
+Once a window has ended, the lanes fold its window estimates into their
+histories and update their estimates. This is serial per lane, one history
+slot per cycle, then a multiply by the reciprocal of the slot count at two
+reciprocal bits a cycle, 14 + ``ACC`` cycles an edge and 72 cycles for the
+four edges at reset. The sequencer then arms or disarms lanes, latches the
+plan (rotation, probe bases, spans, working indices) and starts the fetch.
+The ``TRK_CFG`` fields of the window are sampled in registers when this
+preparation starts, so a write during it changes nothing until the next.
 
 The fetch looks up, lane by lane, the working entry of each tracked
-interpolator, waits one cycle for the lanes to compute their centers and
-directions, then looks up the four neighbours in that direction and every
-probe point. The count of lookups is fixed by the plan, never by what the
-table holds, so no lookup waits on the result of another beyond the
-direction. A lane needs at most 26 entries, 12 at reset settings in a window
-with a write edge, and the table grants one lookup of a requester every
-three cycles, so a fetch takes about 150 cycles at reset. Decisions are
-registered when the last entry is in. A window granted before this is done
-waits for it.
+interpolator, lets the lanes compute their centers and directions in one
+cycle, then looks up the four neighbours in that direction and every probe
+point. The count of lookups is fixed by the plan, never by what the table
+holds, so no lookup waits on the result of another beyond the direction.
+The table grants a requester one lookup every three cycles, and the fetch
+raises its next request in the cycle after an acknowledge, so an entry
+costs three cycles and an item that a lane does not need one cycle. A lane
+needs at most 26 entries, 20 at reset settings in a window with a write
+edge. At reset the fetch takes about 280 cycles and the whole preparation
+about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
+410 cycles.
+
+``maint_req`` rises only once the preparation has finished. A window never
+waits for its lookups, so its length is its own content. When a window
+outlasts the gap to the next due rise, that rise is held until the
+preparation has finished, at most 360 cycles after the fall at reset
+settings. A ``TBL_ENTRY`` read during the preparation delays it, because
+the debug port wins over lookups in the table's arbiter.
 
 Probe points are walked with raw moves to the raw codes fetched here, so the
 walk needs no lookup and a parity error is known before the window. The
@@ -1143,47 +1154,124 @@ stepper gives about 700 and 1,400 cycles.
 Drift budget
 ~~~~~~~~~~~~
 
-The target is a read DQS within one step of its eye center. We budget it
-for a drift of 0.05 step per window (one step per 20,000 cycles with a
-window every 1,000), in steps.
+The target is a read DQS within one step of its eye center, for a drift of
+one step per 20,000 cycles with a window every 1,000 cycles (0.05 step per
+window) and an estimate lag of at most 0.1 step. The budget below is in
+steps above the half-gap floor, at reset settings (``SPAN`` 3,
+``TRK_READS`` 2, ``ACC`` 4, ``HYST`` 32), for eye edges with 1 step rms of
+jitter on every bit and 0.12 step rms of interpolator jitter on every burst,
+as in the DRAM model.
 
 .. list-table::
    :header-rows: 1
 
    * - term
-     - steps
+     - read DQS
+     - write DQ
      - reason
-   * - half the local raw gap
-     - 0.5, up to 1.5
-     - the code can only sit on a raw code, 0.5 for an even interpolator
-       and up to 1.5 next to a three-step gap; no estimate can do better
-   * - lag of the estimates
-     - 0.075 (read), 0.1 (write)
-     - the mean age of the history within ``ACC`` = 4 windows, an edge
-       probed every second (read) or fourth (write) window, both edges of
-       a center
+   * - half the local raw gap (floor)
+     - 0.5 to 1.5
+     - 0.5 to 1.5
+     - the code can only sit on a raw code
+   * - hysteresis
+     - 0.03
+     - 0.03
+     - the code moves once the center lies (D + ``HYST``)/2 from it
+   * - lag
+     - 0.075
+     - 0.1
+     - mean age of the estimates of the two edges, 1.5 windows for a read
+       center and up to 2 for a write center
    * - decision delay
      - 0.05
+     - 0.05
      - a decision uses the estimates of the window before
-   * - edge-estimate error
-     - up to 0.5 on the center
-     - with a sharp edge every probe point passes or fails outright, so
-       an edge is found only to the middle of the two points that straddle
-       it; rms jitter of 0.3 step or more makes the fractions at those
-       points partial and brings this under 0.1
-   * - hysteresis
-     - 0.06
-     - ``HYST`` = 32 units
+   * - estimate noise
+     - 0.28
+     - 0.56
+     - four standard deviations of the center estimate, below
+   * - uneven probe points
+     - up to 0.3
+     - up to 0.3
+     - raw gaps of up to three steps between probe points, 0 for an even
+       interpolator
+   * - **total above the floor**
+     - **0.44, up to 0.74**
+     - **0.74, up to 1.04**
+     - even interpolator, raw gaps up to three steps
 
-For an even interpolator the raw gap and the estimate error are not
-independent. The estimated center then steps by half steps, the code
-settles on the raw code below it, and the code can trail the true center by
-up to one step before the next step of the estimate. Adding lag, delay and
-hysteresis, the worst distance is about 1.2 steps for a sharp eye whose
-width is a whole number of steps, and about 0.8 step once jitter smears the
-edges over a third of a step. The smoke test measures up to 1.2 steps on such
-eyes (80 windows, four lanes). The target is therefore met only with smeared edges, and the drift
-test decides it.
+An even interpolator therefore keeps its read DQS within 0.94 step of the
+center, and meets the target. Where the local raw gap exceeds about 1.1
+steps, floor and budget together pass one step, and the target is out of
+reach for that interpolator.
+
+Estimate noise
+^^^^^^^^^^^^^^
+
+A failing bit reads a random value, so it matches the pattern half the
+time. For a bit that passes with probability q, the chance-corrected count
+of a point gives the pass fraction ``g = G/(64R)`` with a variance of
+``(1 - q^2)/(64R)``, 1/64 per read far outside the eye. The trapezoid weighs
+the points by 0.5, 1, ..., 1, 0.5 step. With q from a Gaussian edge of 1
+step rms, six points a step apart give an edge estimate whose standard
+deviation is 0.196 step with one read per point and 0.142 with two, taken
+as rms over the position of the edge between grid points.
+
+The second read of a point halves the variance only for read edges. A write
+probe writes its pattern once, and both reads return the same stored word,
+so a write edge keeps 0.196.
+
+With ``ACC`` 4 an estimate is the mean of the slots of the last four
+windows, which hold two probes of a read edge and one of a write edge. The
+center is the mean of two edges, so its standard deviation is 0.071 step
+for a read DQS and 0.139 for a write DQ. A run of 800 windows makes 800
+decisions, and the largest error among them grows with the number of runs.
+We checked the budget against the rules of the interface note run in
+closed loop on exact tables at these settings (``track_loop``, 100 seeds of
+four lanes and two model sets, 800 windows each). The largest excess over
+the floor was 0.43 (read) and 0.66 (write) for even interpolators, and 0.70
+and 0.92 with raw gaps of up to three steps, all within the budget. The
+noise term is four standard deviations because 3.3, the usual largest of
+800 draws, was exceeded in these runs.
+
+Two biases are left out of the table. The count ``G = max(0, 2M - 64R)``
+averages 3.2 per read at a fully failing point instead of 0, so such a point
+reads 0.035 (two reads) to 0.05 (one read) as passing. This moves both edges
+outward by up to 0.1 step and cancels in the center. The points of a span of
+3 reach at least two steps past the edge on either side, so the tails that
+the trapezoid leaves out move an edge by at most 0.01 step.
+
+With a sharp edge (no jitter) every point passes or fails outright. The
+estimate has no noise, but an edge is found only to the middle of the two
+points that straddle it, up to 0.5 step, and the center of an eye whose
+width is a whole number of steps settles half a step off.
+
+Reset settings
+^^^^^^^^^^^^^^
+
+``SPAN`` must be at least 3. Every entry of a valid table lies within 1.5
+steps of its grid point, because raw gaps are at most three steps. With b =
+``E >> 9`` and a span of 3, the innermost point therefore lies at least half
+a step inside the estimate and the outermost at least half a step outside
+it. When the edge has left the probe range, all points fail or all pass and
+the window estimate moves by at least half a step toward it, so the edge is
+found again. With a span of 2, a raw gap of more than two steps beside the
+edge can place the innermost point on the estimate itself. The window
+estimate cannot move past that point, so the estimate stays there while the
+edge drifts away. The closed loop lost a read DQS by 8 steps in this way
+(``track_loop`` seed 22 at ``SPAN`` 2). Larger spans only add points that
+fail or pass outright, which adds noise and length.
+
+``TRK_READS`` 2 takes the worst read DQS of an even interpolator in the
+same closed loop from 0.99 to 0.95 step, and the 99th percentile of its
+excess over the floor from 0.46 to 0.39, which keeps a margin to the
+target. It costs about 7 cycles per read point and 40 per read edge, and
+gains nothing on write edges.
+
+``ACC`` 4 keeps two probes of each read edge. The lag of a read center is
+0.025 (A' - 1) step, so 4 gives 0.075 and 5 reaches the limit of 0.1 for
+about 9 % less noise, which is no net gain. The lag of a write center is up
+to 0.1 at 4 and grows past the limit above it.
 
 The estimator also assumes that a failing bit matches by chance. A burst
 that fails on one to three bits out of 64 counts as 95 % matching, and a

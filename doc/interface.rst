@@ -1429,8 +1429,8 @@ these bits and only writes and resets clear them, so a boot clears none.
      - TRK_CFG
      - RW
      - [0] TRACK_EN (0); [1] RECOVER_EN, automatic retrain of a faulty
-       lane (1); [7:4] SPAN, probe points either side of an edge (2);
-       [11:8] TRK_READS, reads per probe point in a window (1), 0 acts as
+       lane (1); [7:4] SPAN, probe points either side of an edge (3);
+       [11:8] TRK_READS, reads per probe point in a window (2), 0 acts as
        1; [15:12] EDGE_SET, bit 0 read left, 1 read right, 2 write left,
        3 write right (0xF); [23:16] HYST in phase units (32, 1/16 step);
        [27:24] ACC, accumulation depth of the pass fractions (4)
