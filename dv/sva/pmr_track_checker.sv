@@ -16,7 +16,8 @@ module pmr_track_checker (
     input logic [12:0] save_work,
     input logic [90:0] st_work_index,
     input logic seq_ready,
-    input logic fetch_busy
+    input logic fetch_busy,
+    input logic [3:0] rc_track_lanes
 );
 
   localparam int PI_NUM = 13;
@@ -113,8 +114,20 @@ module pmr_track_checker (
 
   // ONE LINEAR STEP PER WINDOW
   // The working index of each lane interpolator may move by one index at
-  // most from the rise of maint_req to its fall.
+  // most from the rise of maint_req to its fall. A lane that is out of
+  // tracking at any point of the window is exempt, because a passing retrain
+  // step sets a new working code of its own.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic retrain_q;
+
+    always_ff @(posedge clk) begin
+      if (!maint_req) begin
+        retrain_q <= !rc_track_lanes[lane];
+      end else if (!rc_track_lanes[lane]) begin
+        retrain_q <= 1'b1;
+      end
+    end
+
     for (genvar ofs = 1; ofs < 3; ofs++) begin : g_pi
       localparam int PI = 3 * lane + ofs;
       logic [CODE_W-1:0] start_q;
@@ -133,7 +146,7 @@ module pmr_track_checker (
       a_one_step :
       assert property (@(posedge clk) disable iff (!rst_n || !init_done) maint_req && $past(
           maint_req
-      ) |-> step == 7'd0 || step == 7'd1 || step == 7'd127)
+      ) && !retrain_q && rc_track_lanes[lane] |-> step == 7'd0 || step == 7'd1 || step == 7'd127)
       else $error("interpolator %0d working index moved by more than one in a window", PI);
     end
   end
@@ -156,5 +169,6 @@ bind pmr_drift_tracker pmr_track_checker u_track_checker (
     .save_work(save_work),
     .st_work_index(st_work_index),
     .seq_ready(seq_ready),
-    .fetch_busy(fetch_busy)
+    .fetch_busy(fetch_busy),
+    .rc_track_lanes(rc_track_lanes)
 );
