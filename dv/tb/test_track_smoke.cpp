@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "../../sw/pmr_regs.h"
@@ -25,86 +26,56 @@ const unsigned kInterval = 1000;
 const double kDriftPerCycle = 1.0 / 20000;  // steps
 const unsigned kSettleWindows = 12;   // before the distances count
 const unsigned kWindowBudget = 300;
+// longest preparation of a window after the fall of maint_req, with the
+// slack of the controller's release of maint_ack (interface note, section
+// Mission, Decision)
+const unsigned kPrepMax = 420 + 4;
 // The target is one step from the eye center. A sharp eye of a whole number
 // of steps gives edge estimates on half steps and puts the worst distance
 // near 1.2 steps, so the smoke tests only check that the codes follow the
 // drift and leave the target to the drift tests.
 const double kFollowLimit = 1.5;
 
-// CONTROLLER SIDE OF THE WINDOW PROTOCOL
-// Grants after a random delay, sometimes long, holds the grant until
-// maint_req falls, and can drop it early.
-class MaintAgent : public Agent {
+// WINDOW WATCH
+// The controller model grants and drops the windows. This agent only
+// records the rises and falls of maint_req and the cycles of each window
+// with maint_req and maint_ack both high.
+class MaintWatch : public Agent {
  public:
-  explicit MaintAgent(uint64_t seed) : rng(seed ^ 0x6d61696eull) {}
-
-  unsigned delay_max = 60;
-  double long_delay_prob = 0.1;
-  double drop_prob = 0.0;  // chance that a window is dropped early
-
-  // figures
   std::vector<uint64_t> rises;
   std::vector<unsigned> lengths;  // cycles with maint_req and maint_ack high
   std::vector<uint64_t> ends;     // cycle of each fall of maint_req
-  std::vector<bool> dropped;      // the window of that fall was dropped early
+  std::vector<bool> dropped;      // an early drop came before that fall
   unsigned drops = 0;
-
-  void clk_before_edge(Bench &b) override {
-    Vpmr_top *top = b.top;
-    bool req = top->maint_req;
-    if (!ack) {
-      if (req && !req_fell_pending) {
-        if (wait < 0) {
-          wait = int(rng() % (delay_max + 1));
-          if (std::uniform_real_distribution<double>(0, 1)(rng) < long_delay_prob) wait += 400;
-          drop_after = -1;
-          if (std::uniform_real_distribution<double>(0, 1)(rng) < drop_prob)
-            drop_after = int(rng() % 500);
-        }
-        if (wait == 0) {
-          ack = true;
-          wait = -1;
-        } else {
-          wait--;
-        }
-      }
-    } else if (!req) {
-      ack = false;
-    } else if (drop_after == 0) {
-      ack = false;
-      drops++;
-    } else if (drop_after > 0) {
-      drop_after--;
-    }
-    req_fell_pending = false;
-    top->maint_ack = ack;
-  }
 
   void clk_after_edge(Bench &b) override {
     cycle++;
     bool req = b.top->maint_req;
+    bool ack = b.top->maint_ack;
     if (req && !last_req) {
       rises.push_back(cycle);
       length = 0;
+      early = false;
     }
-    if (req && b.top->maint_ack) length++;
+    if (req && ack) length++;
+    if (req && last_req && last_ack && !ack) {
+      drops++;
+      early = true;
+    }
     if (!req && last_req) {
       lengths.push_back(length);
       ends.push_back(cycle);
-      dropped.push_back(!b.top->maint_ack);
-      req_fell_pending = true;
+      dropped.push_back(early);
     }
     last_req = req;
+    last_ack = ack;
   }
 
  private:
-  std::mt19937_64 rng;
   uint64_t cycle = 0;
-  bool ack = false;
-  int wait = -1;
-  int drop_after = -1;
   bool last_req = false;
-  bool req_fell_pending = false;
+  bool last_ack = false;
+  bool early = false;
   unsigned length = 0;
 };
 
@@ -123,8 +94,7 @@ class TrackEnv {
         bank(bench, seed * 3 + 1),
         monitor(bench),
         dram(bench, bank, seed * 5 + 2),
-        ctrl(bench, dram, CtrlConfig(), seed * 7 + 3),
-        maint(seed * 11 + 5) {
+        ctrl(bench, dram, CtrlConfig(), seed * 7 + 3) {
     for (int pi = 0; pi < PiBank::kPiNum; pi++) bank.make_ideal(pi);
     bench.add_agent(&bank);
     bench.add_agent(&monitor);
@@ -142,7 +112,7 @@ class TrackEnv {
   PiMonitor monitor;
   DramModel dram;
   CtrlModel ctrl;
-  MaintAgent maint;
+  MaintWatch maint;
   double worst_rd = 0.0;
   double worst_wr = 0.0;
   unsigned distances = 0;
@@ -239,17 +209,22 @@ void TrackEnv::check_working_codes() {
 }
 
 // A rise comes exactly one interval after the one before, unless the
-// window before it was still open or its grant still high then.
+// window before it was still open or its grant still high then, or the
+// preparation of the next window had not finished.
 void TrackEnv::check_intervals() {
   Bench &b = bench;
+  uint64_t held = 0;
   for (size_t n = 1; n < maint.rises.size() && n <= maint.ends.size(); n++) {
-    uint64_t gap = maint.rises[n] - maint.rises[n - 1];
-    bool delayed = maint.ends[n - 1] + 2 >= maint.rises[n - 1] + kInterval;
-    bool restore = maint.ends[n - 1] + 1 == maint.rises[n];
-    if (restore) continue;
-    if (gap < kInterval || (!delayed && gap != kInterval))
-      b.error("window %zu rose %llu cycles after the one before", n, (unsigned long long)gap);
+    uint64_t due = maint.rises[n - 1] + kInterval;
+    uint64_t free_at = maint.ends[n - 1] + kPrepMax;
+    if (maint.rises[n] > due) held = std::max(held, maint.rises[n] - maint.ends[n - 1]);
+    if (maint.rises[n] < due || maint.rises[n] > std::max(due, free_at))
+      b.error("window %zu rose %llu cycles after the one before, %llu after the last fall", n,
+              (unsigned long long)(maint.rises[n] - maint.rises[n - 1]),
+              (unsigned long long)(maint.rises[n] - maint.ends[n - 1]));
   }
+  b.info("longest time from a fall of maint_req to a rise held past its interval: %llu cycles",
+         (unsigned long long)held);
 }
 
 unsigned TrackEnv::window_max() const {
@@ -292,7 +267,15 @@ PMR_TEST(track_smoke) {
 PMR_TEST(track_drop) {
   TrackEnv env(args.seed);
   if (!env.boot()) return env.bench.errors();
-  env.maint.drop_prob = 0.3;
+  std::mt19937_64 rng(args.seed * 13 + 7);
+  for (unsigned w = 0; w < 90; w++) {
+    if (rng() % 10 >= 3) continue;
+    DropPlan plan;
+    plan.window = w;
+    plan.event = DROP_CYCLE;
+    plan.delay = 1 + unsigned(rng() % 500);
+    env.ctrl.drops.push_back(plan);
+  }
   env.enable_tracking();
   env.run_windows(args.quick ? 30 : 60);
   env.check_working_codes();
@@ -307,20 +290,38 @@ PMR_TEST(track_drop) {
 }
 
 // The window budget at reset settings with 40-step eyes: at most 300 cycles
-// from the rise of maint_ack to the fall of maint_req. SETTLE is set to 0
-// because that walks one code every 6 cycles, the pace of a stepper that
-// takes SETTLE + 2 cycles per code at the reset SETTLE of 4.
+// from the rise of maint_ack to the fall of maint_req.
 PMR_TEST(track_window_budget) {
   TrackEnv env(args.seed);
   if (!env.boot()) return env.bench.errors();
-  env.bench.apb_write(PMR_SETTLE, 0);
   env.enable_tracking();
   env.run_windows(args.quick ? 12 : 24);
+  env.check_intervals();
   std::vector<unsigned> sorted = env.maint.lengths;
   std::sort(sorted.begin(), sorted.end());
   env.bench.info("window lengths: shortest %u, median %u, longest %u cycles over %zu windows",
                  sorted.empty() ? 0 : sorted.front(), sorted.empty() ? 0 : sorted[sorted.size() / 2],
                  env.window_max(), sorted.size());
+  // commands of the shortest and the longest window, in cycles from the grant
+  const WindowRecord *shortest = nullptr;
+  const WindowRecord *longest = nullptr;
+  for (const WindowRecord &w : env.ctrl.windows) {
+    if (!w.mission || w.early || !w.req_fall) continue;
+    if (!shortest || w.length() < shortest->length()) shortest = &w;
+    if (!longest || w.length() > longest->length()) longest = &w;
+  }
+  for (const WindowRecord *w : {shortest, longest}) {
+    if (!w) continue;
+    std::string text;
+    for (const CmdRecord &c : env.ctrl.cmds) {
+      if (c.cycle < w->ack_rise || c.cycle > w->req_fall) continue;
+      char item[24];
+      std::snprintf(item, sizeof item, " %s@%llu", (c.cmd & 0xF) == 7 ? "W" : "R",
+                    (unsigned long long)(c.cycle - w->ack_rise));
+      text += item;
+    }
+    env.bench.info("window of %llu cycles, commands:%s", (unsigned long long)w->length(), text.c_str());
+  }
   if (env.window_max() > kWindowBudget)
     env.bench.error("longest window %u cycles, budget %u", env.window_max(), kWindowBudget);
   return env.bench.errors();
