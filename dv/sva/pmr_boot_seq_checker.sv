@@ -134,8 +134,10 @@ module pmr_boot_seq_checker (
       sv_state == BOOT_FINE && !tm_lost
   ));
 
+  // The valid flags leave one cycle after FINE, when a retry may already
+  // have narrowed the mask.
   a_valid_in_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) (tv_set & ~tw_mask) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (tv_set & ~$past(tw_mask)) == 0);
 
   a_mask_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
