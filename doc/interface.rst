@@ -610,9 +610,12 @@ An early drop is an edge at which ``maint_ack`` is low while ``maint_req``
 is high and ``maint_ack`` was high at the edge before. From that edge the
 block sends no further command and starts no move of its own until the
 restore window is granted, and no strobe can rise because the window is
-closed. ``WIN_DROP`` is raised, ``maint_req`` is low for exactly one cycle
-and then rises again for the restore window. This rise counts as a rise for
-the interval.
+closed. ``WIN_DROP`` is raised and ``maint_req`` stays high: from the drop
+on it is the request of the restore window, and the controller grants it
+again by raising ``maint_ack``. So ``maint_req`` never falls between the
+dropped window and its restore window, and the controller has no cycle in
+which it may start traffic while a probe is out or a mode is entered. The
+interval goes on counting from the rise of the dropped window.
 
 A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
@@ -828,12 +831,14 @@ signed 8-bit value. Fields of a lane that is not armed keep their value.
 Window status
 ~~~~~~~~~~~~~
 
-``TRK_STATUS.WINDOWS`` counts the falls of ``maint_req`` after a grant,
-including dropped and restore windows, and is held at 0 while ``init_done``
-is low. ``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
+``TRK_STATUS.WINDOWS`` counts the windows that ended, by a fall of
+``maint_req`` after a grant or by an early drop, so a dropped window and its
+restore window count two. It is held at 0 while ``init_done`` is low.
+``TRK_STATUS.WIN_LEN_MAX`` is the largest number of cycles in which
 ``maint_req`` and ``maint_ack`` were both high within one window since
 ``init_done`` rose, saturating at 255, and is held at 0 while ``init_done``
-is low. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
+is low. A window runs from the rise of ``maint_req``, or from an early drop
+for a restore window, to the next fall or early drop. ``LANE_STATE.CENTER_FAIL`` shows the center-check verdicts of the
 last tracking window that reached step 3.
 
 Errors and recovery
@@ -916,7 +921,8 @@ counts as failed.
 
 On a tracker abort the tracker issues no further probe, lets its reads
 drain, returns its lanes to their working codes and ends the window with
-no slot. A command that waits for its grant is never withdrawn, because
+no slot. Apart from the withdrawal on an early drop of a window (section
+Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
 drained. The budget of watchdog 6 must cover the longest walk, 64 codes
@@ -927,8 +933,8 @@ Retries
 
 A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
 run and each later attempt is a retry, which raises ``RETRY`` at its start.
-``RECOV_STATUS.ATTEMPT`` shows the attempt of the step in progress, and
-after it ends that of the last step. A retry runs only on what failed, and
+``RECOV_STATUS.ATTEMPT`` shows the attempt of the boot step or retrain step
+in progress, and after it ends that of the last one. A retry runs only on what failed, and
 every retry is widened as below.
 
 .. list-table::
@@ -974,8 +980,9 @@ and a lost tone are verdicts on the tone, not failures of a step. They are
 not retried and end calibration as in the Boot section.
 
 A lane's tracking attempt count returns to 0, and its probe span to
-``SPAN``, after a window in which the lane was tracked and its step did not
-fail.
+``SPAN``, after a window that reported its center checks and in which the
+lane was tracked and its step did not fail. The step of a lane is judged
+when the window ends, and only for a lane that is still tracked then.
 
 A retry runs within its boot state, and lanes outside it keep the results
 and codes of their last attempt. The boot time limits of the Boot section
@@ -1028,15 +1035,18 @@ being retrained or fallen back. ``LANE_STATE.CENTER_FAIL`` shows the last
 report. A lane whose center check fails in two reports in a row becomes
 faulty: ``LANE_STATE.FAULTY`` is set and ``LANE_FAULT`` is raised. A
 restore window does not break a row. The rule applies to every lane that is
-neither faulty nor queued for a retrain nor being retrained. A lane stays
-faulty until a retrain of it passes or a new boot starts.
+neither faulty nor queued for a retrain nor being retrained, but every
+report counts for the row whatever the lane was doing. A lane whose last
+report during its retrain failed therefore becomes faulty at once when the
+first report after the retrain fails too. A lane stays faulty until a
+retrain of it passes or a new boot starts.
 
 A fault that fails the center check is therefore flagged in the second
 window with a center check after the fault appears, which covers a stuck
 sampler bit and a vanished eye. ``RECOV_STATUS.DETECT`` counts the windows
-opened after the window of the first failed check, up to and including the
-window of ``LANE_FAULT``. It is 1 when no restore window comes between, and
-saturates at 255.
+opened after the window of the first failed check of the row, up to and
+including the window of ``LANE_FAULT``. It is 1 for a lane that was watched
+through the row with no restore window between, and saturates at 255.
 
 Retrain in mission
 ~~~~~~~~~~~~~~~~~~
@@ -1212,8 +1222,7 @@ Resets
        pending strobe once the window is open (``init_done`` low opens it
        two cycles after reset). The tone side sees the request fall and
        returns to idle. The table SRAM keeps its contents but no table is
-       valid. ``pready`` is low while the synchronized reset is asserted
-       and for the two cycles of its release.
+       valid. ``pready`` is low as given below the table.
    * - ``tone_rst_n``
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or
@@ -1225,6 +1234,14 @@ Resets
 The tone is lost while its activity toggle (one edge every 8 tone cycles)
 has not changed for more than ``LOST_LIMIT`` cycles, or while the tone
 domain is in reset.
+
+Count the rising edges of ``clk`` from the rise of ``rst_n`` or ``por_n``,
+edge 1 being the first edge after it. The reset synchronizer releases the
+controller reset after edge 2, so the APB slave takes its first decision at
+edge 3. ``pready`` is low at every edge from the fall of the reset up to and
+including edge 3. An access phase that is under way at edge 3, or that
+began inside the reset, completes at edge 4 at the earliest. A transfer
+whose setup phase ends at edge 3 or later has no wait state.
 
 Shared resources
 ----------------

@@ -132,10 +132,11 @@ with a probability of 0.1 up to 600), holds ``maint_ack`` until
 ``maint_req`` falls and drops it 0 to 3 cycles later. A drop plan takes the
 grant back early at a chosen point of a chosen window: a number of cycles
 after the grant, with a code change waiting for its strobe, after a strobe
-(a step in flight), in MPR or leveling mode, or with a read in flight. Every
-grant is recorded with the rise of ``maint_req``, the rise and fall of
-``maint_ack``, the fall of ``maint_req`` and the window length from the rise
-of ``maint_ack`` to the fall of ``maint_req``. In cycles with ``init_done``
+(a step in flight), in MPR or leveling mode, or with a read in flight. The
+controller then grants the restore window on the same ``maint_req``. Every
+grant is recorded with the rise of ``maint_req`` (the drop for a restore
+window), the rise and fall of ``maint_ack``, the fall of ``maint_req`` and the
+window length from the rise of ``maint_ack`` to the fall of ``maint_req``. In cycles with ``init_done``
 high and both ``maint_req`` and ``maint_ack`` low, the controller reads and
 writes the application region at a random rate with its own data.
 
@@ -197,8 +198,9 @@ The controller model and ``StepMonitor`` add these checks to those above.
   ``maint_ack`` low. A request may fall without its grant only at an early
   drop or at the fall of ``init_done``.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
-  before its grant unless the grant was taken back early. After an early
-  drop it is low for exactly one cycle, and only that new rise is granted.
+  before its grant. After an early drop it stays high as the request of the
+  restore window, which the controller grants again, and it must not fall
+  before that grant.
 * When ``maint_req`` falls, except after an early drop or the fall of
   ``init_done``, no command request is up, no read or write burst is in
   flight, no strobe is pending, the last strobe is at least ``SETTLE``
@@ -224,9 +226,8 @@ reading given here.
 * MPR_EXIT and WL_EXIT are taken in any mode and each leaves only its own
   mode, because a retrain slice sends both whatever mode was left entered.
 * The controller runs application traffic in every cycle that the rule
-  allows, including the one cycle with ``maint_req`` low between an early
-  drop and its restore window. An application command that finds the DRAM
-  still in MPR mode there is reported.
+  allows. An application command that finds the DRAM in MPR or leveling
+  mode is reported.
 
 Top-level tests
 ---------------
@@ -328,8 +329,8 @@ Top-level tests
        two windows, retrained after the first, never two lanes in retrain
    * - ``fault_isolation``
      - a fault on one lane with the other eyes still (no working code of
-       another lane moves) and with them drifting (each within one step of
-       its drift)
+       another lane moves) and with them drifting (each working code within
+       one step of its eye center)
    * - ``fault_permanent``
      - a fault that never clears: one fallback, no retrain for 30 windows
        or after the fault is gone, until ``LANE_FALLBACK`` is cleared
@@ -401,9 +402,10 @@ Tracking tests
 
 The tracking tests boot the block on the mission models, enable tracking
 and let the controller grant windows while the eyes drift. Every window is
-collected from the ports as it closes: the rise and fall of ``maint_req``,
-the grant and an early drop, every code change, and every command taken with
-the raw codes on the bus and, for a read, its bursts. The tracking reference
+collected from the ports as it ends, from the rise of ``maint_req``, or from
+an early drop for its restore window, to the next fall or early drop: the
+grant, every code change, and every command taken with the raw codes on the
+bus and, for a read, its bursts. The tracking reference
 then plans the window from its own state and checks it. It is started on
 each boot from the tables read back over APB, the trained edges and the
 trained working indices. The calibration and training references check
@@ -519,7 +521,7 @@ here.
   ``maint_req``, because the note gives no latency. The check is skipped
   when the next window has taken its center-check read by then.
 * ``WIN_LEN_MAX`` is accepted as the count from the rise of ``maint_ack`` to
-  the fall of ``maint_req`` (register table) or as the count of cycles with
+  the end of the window (register table) or as the count of cycles with
   both high (section Window status), which is one more.
 * A code change on an edge after an early drop, before the restore window
   is granted, is a move started after the drop.
@@ -625,6 +627,15 @@ requests forced into the stage over a strobe, and that its own checks catch
 a forced bad step. Its model of the output stage and of the stepper's
 timing rules predicts every code change, strobe, ``mv_done``, end of an
 abort and ``st_settled`` to the cycle.
+
+``unit:recovery`` runs the error supervisor alone against models of the
+window side of the tracker, the eye trainer, the steppers and the
+``LANE_FALLBACK`` register. It checks the detection window and ``DETECT``,
+the number of slots and eye runs of a retrain against the slice rule, the
+retry and fallback counts and the fallback interpolators, that no
+interpolator of another lane leaves the tracker, a second fault during a
+retrain, a tracking fallback, a dropped window in a slot, expiries of the
+eye and window watchdogs, and a boot in the middle of a retrain.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,

@@ -4,13 +4,17 @@ rtl/common/pmr_reset_sync.v
 rtl/cal/pmr_cal_counter.v
 rtl/cal/pmr_cal_ctrl.v
 rtl/cal/pmr_tone_mon.v
+rtl/table/pmr_lin_merge.v
 rtl/table/pmr_lin_builder.v
 rtl/table/pmr_table_ram.v
 rtl/table/pmr_table.v
 rtl/step/pmr_stepper.v
 rtl/step/pmr_pi_out.v
 rtl/ctrl/pmr_move_mux.v
-rtl/ctrl/pmr_supervisor.v
+rtl/ctrl/pmr_wdog_count.v
+rtl/ctrl/pmr_watchdog.v
+rtl/ctrl/pmr_boot_seq.v
+rtl/ctrl/pmr_recovery.v
 rtl/ctrl/pmr_reg_config.v
 rtl/ctrl/pmr_reg_status.v
 rtl/ctrl/pmr_apb_regs.v

@@ -15,6 +15,7 @@ namespace {
 
 const uint64_t kPollCycles = 256;     // STATUS poll period away from FINE
 const int kBootStartPolls = 8;
+const uint64_t kRecheckCycles = 400000;  // short window of a tone at 20 MHz
 const double kMeasureSteps = 0.25;
 const double kSpanSteps = 2.0;
 const int kFreqCountSlack = 2;
@@ -47,6 +48,8 @@ void CalEnv::configure(int settle) {
   bench.apb_write(PMR_RATIO_QMAX, PMR_RATIO_QMAX_F(ref.qmax) |
                                       PMR_RATIO_QMAX_SHORT_F(ref.qmax_short));
   bench.apb_write(PMR_RATIO_LIMIT, ref.ratio_limit);
+  // the reference models one calibration attempt; retries have tests of their own
+  bench.apb_write(PMR_RETRY_CFG, PMR_RETRY_CFG_RESET & ~PMR_RETRY_MAX_MASK);
   write_start_codes();
 }
 
@@ -67,8 +70,17 @@ void CalEnv::start_boot(uint32_t ctrl_enables) {
   bench.apb_write(PMR_CTRL, ctrl_enables | PMR_CTRL_BOOT);
   boot_tone_start = bench.tone_cycles;
   bench.run_clk(1);
-  if (was_done && bench.top->init_done)
-    bench.error("init_done still high in the cycle after the BOOT write");
+  if (was_done) {
+    // a recalibration runs its tone check in RECHECK with init_done high,
+    // and drops init_done in the cycle after the check has passed
+    uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
+    if (state != PMR_BOOT_RECHECK || !bench.top->init_done)
+      bench.error("state %u init_done %d after a BOOT write in DONE, expected RECHECK",
+                  state, bench.top->init_done);
+    uint64_t limit = bench.clk_cycles + kRecheckCycles;
+    while (bench.top->init_done && bench.clk_cycles < limit) bench.run_clk(1);
+    if (bench.top->init_done) bench.error("init_done still high after RECHECK");
+  }
 
   // wait for BUSY, so that a poll never sees the DONE of the last boot
   for (int poll = 0; poll < kBootStartPolls; poll++)
@@ -91,7 +103,7 @@ bool CalEnv::wait_done(uint64_t max_clk_cycles) {
   uint64_t limit = bench.clk_cycles + max_clk_cycles;
   while (bench.clk_cycles < limit) {
     uint32_t now = state();
-    if (!cal_end_seen && now > PMR_BOOT_FINE) {
+    if (!cal_end_seen && now > PMR_BOOT_FINE && now != PMR_BOOT_RECHECK) {
       cal_end_seen = true;
       cal_end_tone = bench.tone_cycles;
     }

@@ -83,7 +83,7 @@ WindowWatch::WindowWatch(Bench &bench) {
 }
 
 void WindowWatch::clear_counts() {
-  grants = falls = 0;
+  grants = ends = 0;
   longest = 0;
 }
 
@@ -114,19 +114,30 @@ void WindowWatch::clk_after_edge(Bench &bench) {
       log.grant = now;
       if (init) grants++;
     }
-    if (!ack && ack_level && req_level && !log.drop) log.drop = now;
     for (int pi = 0; pi < track_ref::kPiNum; pi++)
       if (code[pi] != codes[pi]) log.changes.push_back({now, pi, code[pi]});
-    if (!req) {
+
+    // A window ends at a fall of maint_req or at an early drop. After a
+    // drop maint_req stays up and the restore window starts there.
+    bool drop = !ack && ack_level && req_level;
+    if (drop || !req) {
       log.close = now;
+      if (drop) log.drop = now;
       for (int pi = 0; pi < track_ref::kPiNum; pi++)
         log.code_close[pi] = code[pi];
       if (log.grant && init) {
-        falls++;
+        ends++;
         longest = std::min(255u, std::max(longest, both_high));
       }
       done.push_back(log);
       is_open = false;
+    }
+    if (drop && req) {
+      is_open = true;
+      log = track_ref::WindowLog();
+      log.open = now;
+      for (int pi = 0; pi < track_ref::kPiNum; pi++) log.code_open[pi] = code[pi];
+      both_high = 0;
     }
   }
 
@@ -641,7 +652,7 @@ void MissionEnv::drift_floors(uint64_t from, uint64_t to) {
 // REGISTERS BETWEEN WINDOWS
 void MissionEnv::check_registers() {
   Bench &b = bench;
-  uint64_t falls_before = watch.falls;
+  uint64_t ends_before = watch.ends;
   uint32_t work[PiBank::kPiNum] = {};
   for (int pi = 0; pi < PiBank::kPiNum; pi++)
     if (ref.owned(pi)) work[pi] = b.apb_read(PMR_WORK(pi));
@@ -649,7 +660,7 @@ void MissionEnv::check_registers() {
   for (int l = 0; l < dram::kLanes; l++) edges[l] = b.apb_read(PMR_TRK_EDGE(l));
   uint32_t lane_state = b.apb_read(PMR_LANE_STATE);
   uint32_t trk_status = b.apb_read(PMR_TRK_STATUS);
-  uint64_t falls_after = watch.falls;
+  uint64_t ends_after = watch.ends;
   unsigned longest = watch.longest;
   uint32_t sticky = b.apb_read(PMR_STICKY);
   bool codes_now = register_checks % kCodeCheckEvery == 0;
@@ -735,9 +746,9 @@ void MissionEnv::check_registers() {
 
   // window status
   unsigned count = PMR_TRK_WINDOWS(trk_status);
-  if (count != (falls_before & 0xFFFF) && count != (falls_after & 0xFFFF))
+  if (count != (ends_before & 0xFFFF) && count != (ends_after & 0xFFFF))
     fail_as("WINDOWS", "TRK_STATUS.WINDOWS %u, %llu windows ended since init_done", count,
-         (unsigned long long)falls_after);
+         (unsigned long long)ends_after);
   // the register table counts from the rise of maint_ack to the fall of
   // maint_req, the section Window status counts cycles with both high
   unsigned length = PMR_TRK_WIN_LEN_MAX(trk_status);
@@ -759,8 +770,8 @@ void MissionEnv::check_registers() {
 
 // WINDOW INTERVAL
 // Every rise comes WINDOW_INTERVAL cycles after the one before, unless the
-// last window was still requested or open or its grant not yet seen low
-// then, and a restore rise comes one cycle after the fall of an early drop.
+// last window, or its restore window, was still requested or open or its
+// grant not yet seen low then.
 void MissionEnv::check_interval() {
   if (!tracking) return;
   std::vector<const WindowRecord *> grants;
@@ -782,14 +793,13 @@ void MissionEnv::check_interval() {
          (long long)first, (unsigned long long)interval);
   unsigned late = 0;
   for (size_t i = 1; i < rises.size(); i++) {
-    const WindowRecord *last = nullptr;
-    for (const WindowRecord *w : grants)
-      if (w->req_rise == rises[i - 1]) last = w;
-    if (last && last->early) continue;  // the restore rise, checked by ctrl
     uint64_t due = rises[i - 1] + interval;
     if (rises[i] == due) continue;
+    // the windows since the last rise, a restore window included
     uint64_t free_at = 0;
-    if (last) free_at = std::max(last->req_fall, last->ack_fall);
+    for (const WindowRecord *w : grants)
+      if (w->req_rise >= rises[i - 1] && w->req_rise < rises[i])
+        free_at = std::max(free_at, std::max(w->req_fall, w->ack_fall));
     if (rises[i] < due || rises[i] > std::max(due, free_at + 2)) {
       if (late++ < 5)
         fail("maint_req rose at cycle %llu, due at %llu after the rise at "
@@ -799,3 +809,4 @@ void MissionEnv::check_interval() {
     }
   }
 }
+

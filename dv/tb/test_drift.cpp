@@ -321,14 +321,12 @@ class FakeBlock : public Agent {
     }
 
     // An early drop withdraws a waiting command and ends the window, and
-    // maint_req rises again one cycle later for the restore window. A
-    // launched step stays pending.
+    // maint_req stays up as the request of the restore window. A launched
+    // step stays pending.
     if (running && req && ack_level && !ack && phase != IDLE) {
-      req = false;
       trn_req = false;
-      phase = REARM;
+      phase = WAIT;
       restore = true;
-      dropped_at = now;
     }
     ack_level = ack;
     bool settled = now >= settle_until;
@@ -347,13 +345,6 @@ class FakeBlock : public Agent {
           faults.request_outside = false;
           trn_req = true;
           trn_cmd = ctrl::kPatRead;
-        }
-        break;
-      case REARM:
-        if (now > dropped_at) {
-          req = true;
-          next_request = now + interval;
-          phase = WAIT;
         }
         break;
       case WAIT:
@@ -424,14 +415,13 @@ class FakeBlock : public Agent {
   }
 
  private:
-  enum Phase { IDLE, REARM, WAIT, STEPS, COMMANDS, DRAIN };
+  enum Phase { IDLE, WAIT, STEPS, COMMANDS, DRAIN };
   Phase phase = IDLE;
   unsigned drain;
   bool req = false, ack_level = false, restore = false;
   bool trn_req = false;
   uint8_t trn_cmd = 0;
   uint64_t next_request = 0;
-  uint64_t dropped_at = 0;
   uint64_t changed_at = 0, settle_until = 0, drain_until = 0;
   int pending = -1;
   int start[PiBank::kPiNum] = {};

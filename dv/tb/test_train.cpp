@@ -235,7 +235,9 @@ PMR_TEST(wl_no_edge) {
     CodeSnapshot wdqs[dram::kLanes], wdq[dram::kLanes];
     uint32_t lane_rd[dram::kLanes], lane_wr[dram::kLanes];
     env.on_state = [&](uint32_t state) {
-      if (taken || state <= PMR_BOOT_WL || state == PMR_BOOT_DONE) return;
+      if (taken || state <= PMR_BOOT_WL || state == PMR_BOOT_DONE ||
+          state == PMR_BOOT_RECHECK)
+        return;
       taken = true;
       state_seen = state;
       for (int l = 0; l < dram::kLanes; l++) {
@@ -459,6 +461,7 @@ PMR_TEST(train_rules) {
   cfg.retry_max = 1;
   cfg.rd_en = false;
   cfg.wr_en = false;
+  cfg.exit_commands = false;
   auto leveling = [&](CtrlModel &log, int points,
                       const std::function<bool(int, int)> &one) {
     if (cfg.exit_commands) {
