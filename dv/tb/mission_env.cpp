@@ -127,7 +127,7 @@ void WindowWatch::clk_after_edge(Bench &bench) {
         log.code_close[pi] = code[pi];
       if (log.grant && init) {
         ends++;
-        longest = std::min(255u, std::max(longest, both_high));
+        longest = std::min(65535u, std::max(longest, both_high));
       }
       done.push_back(log);
       is_open = false;
