@@ -405,9 +405,8 @@ and let the controller grant windows while the eyes drift. Every window is
 collected from the ports as it ends, from the rise of ``maint_req``, or from
 an early drop for its restore window, to the next fall or early drop: the
 grant, every code change, and every command taken with the raw codes on the
-bus and, for a read, its bursts. The tracking reference
-then plans the window from its own state and checks it. It is started on
-each boot from the tables read back over APB, the trained edges and the
+bus and, for a read, its bursts. The tracking reference then plans the
+window from its own state and checks it. It is started on each boot from the tables read back over APB, the trained edges and the
 trained working indices. The calibration and training references check
 those first, on the boot's own counts, commands and bursts, so nothing the
 tracking reference starts from is taken from the design unchecked.
@@ -429,8 +428,8 @@ Each tracking window is checked for these.
 * A restore window sends only the exits of the modes left open and walks
   the tracker's interpolators to their working codes.
 
-A hundred cycles after each fall of ``maint_req`` the registers are read and
-compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
+A hundred cycles after each window that ends with a fall of ``maint_req``
+the registers are read and compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
 lane, ``LANE_STATE``, ``TRK_STATUS`` and ``STICKY``, and every eighth time
 ``CODE``. ``TRK_INTERVAL`` is checked on the rises of ``maint_req``: each
 comes one interval after the one before, or as soon as the last window has
@@ -442,9 +441,9 @@ DQS and the read eye center of the model, and between write DQ and the
 write eye center, at the open of every tracking window and at the close of
 every window that ends normally, from window 32 on. The first windows are
 left out, because a lane starts from its trained codes, which can lie
-several steps from the drifting center. Each distance is
-printed with the half-gap floor of the model along the drift path and the
-bound, and every one over a step is listed as a miss. A distance fails
+several steps from the drifting center. Each distance is printed with the
+half-gap floor of the model along the drift path and the bound, and every
+one over a step is listed as a miss. A distance fails
 above the floor plus the budget of the design note, section Drift tracking:
 lag 0.075 step for read and 0.1 for write, decision delay 0.05, estimate
 error 0.5 and hysteresis ``HYST`` (0.0625 at reset). Near-ideal
@@ -500,13 +499,12 @@ interpolators fail above one step.
 
 The boots use 64 samples and a long-window ``QMAX`` of 16 on a 77.3 MHz
 tone, and 1,024 samples with ``QMAX`` 32 where the distance is measured, so
-that the residues are fine enough for it.
-A model whose table fails its checks on noise-free counts is drawn again,
+that the residues are fine enough for it. A model whose table fails its checks on noise-free counts is drawn again,
 because with an invalid table the tracker works in raw codes and the floor
 does not apply. The calibration verdict and entries of every boot are
 checked against the calibration reference on the counts that the bound
 probe saw, so a short calibration may fail a table without failing a test.
-A drift run takes about 45 seconds.
+A drift run takes 30 to 45 seconds.
 
 The note leaves these points open, and the tests take the reading given
 here.
