@@ -132,10 +132,11 @@ with a probability of 0.1 up to 600), holds ``maint_ack`` until
 ``maint_req`` falls and drops it 0 to 3 cycles later. A drop plan takes the
 grant back early at a chosen point of a chosen window: a number of cycles
 after the grant, with a code change waiting for its strobe, after a strobe
-(a step in flight), in MPR or leveling mode, or with a read in flight. Every
-grant is recorded with the rise of ``maint_req``, the rise and fall of
-``maint_ack``, the fall of ``maint_req`` and the window length from the rise
-of ``maint_ack`` to the fall of ``maint_req``. In cycles with ``init_done``
+(a step in flight), in MPR or leveling mode, or with a read in flight. The
+controller then grants the restore window on the same ``maint_req``. Every
+grant is recorded with the rise of ``maint_req`` (the drop for a restore
+window), the rise and fall of ``maint_ack``, the fall of ``maint_req`` and the
+window length from the rise of ``maint_ack`` to the fall of ``maint_req``. In cycles with ``init_done``
 high and both ``maint_req`` and ``maint_ack`` low, the controller reads and
 writes the application region at a random rate with its own data.
 
@@ -197,8 +198,9 @@ The controller model and ``StepMonitor`` add these checks to those above.
   ``maint_ack`` low. A request may fall without its grant only at an early
   drop or at the fall of ``init_done``.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
-  before its grant unless the grant was taken back early. After an early
-  drop it is low for exactly one cycle, and only that new rise is granted.
+  before its grant. After an early drop it stays high as the request of the
+  restore window, which the controller grants again, and it must not fall
+  before that grant.
 * When ``maint_req`` falls, except after an early drop or the fall of
   ``init_done``, no command request is up, no read or write burst is in
   flight, no strobe is pending, the last strobe is at least ``SETTLE``
@@ -224,9 +226,8 @@ reading given here.
 * MPR_EXIT and WL_EXIT are taken in any mode and each leaves only its own
   mode, because a retrain slice sends both whatever mode was left entered.
 * The controller runs application traffic in every cycle that the rule
-  allows, including the one cycle with ``maint_req`` low between an early
-  drop and its restore window. An application command that finds the DRAM
-  still in MPR mode there is reported.
+  allows. An application command that finds the DRAM in MPR or leveling
+  mode is reported.
 
 Top-level tests
 ---------------
@@ -401,11 +402,11 @@ Tracking tests
 
 The tracking tests boot the block on the mission models, enable tracking
 and let the controller grant windows while the eyes drift. Every window is
-collected from the ports as it closes: the rise and fall of ``maint_req``,
-the grant and an early drop, every code change, and every command taken with
-the raw codes on the bus and, for a read, its bursts. The tracking reference
-then plans the window from its own state and checks it. It is started on
-each boot from the tables read back over APB, the trained edges and the
+collected from the ports as it ends, from the rise of ``maint_req``, or from
+an early drop for its restore window, to the next fall or early drop: the
+grant, every code change, and every command taken with the raw codes on the
+bus and, for a read, its bursts. The tracking reference then plans the
+window from its own state and checks it. It is started on each boot from the tables read back over APB, the trained edges and the
 trained working indices. The calibration and training references check
 those first, on the boot's own counts, commands and bursts, so nothing the
 tracking reference starts from is taken from the design unchecked.
@@ -427,8 +428,8 @@ Each tracking window is checked for these.
 * A restore window sends only the exits of the modes left open and walks
   the tracker's interpolators to their working codes.
 
-A hundred cycles after each fall of ``maint_req`` the registers are read and
-compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
+A hundred cycles after each window that ends with a fall of ``maint_req``
+the registers are read and compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
 lane, ``LANE_STATE``, ``TRK_STATUS`` and ``STICKY``, and every eighth time
 ``CODE``. ``TRK_INTERVAL`` is checked on the rises of ``maint_req``: each
 comes one interval after the one before, or as soon as the last window has
@@ -440,9 +441,9 @@ DQS and the read eye center of the model, and between write DQ and the
 write eye center, at the open of every tracking window and at the close of
 every window that ends normally, from window 32 on. The first windows are
 left out, because a lane starts from its trained codes, which can lie
-several steps from the drifting center. Each distance is
-printed with the half-gap floor of the model along the drift path and the
-bound, and every one over a step is listed as a miss. A distance fails
+several steps from the drifting center. Each distance is printed with the
+half-gap floor of the model along the drift path and the bound, and every
+one over a step is listed as a miss. A distance fails
 above the floor plus the budget of the design note, section Drift tracking:
 lag 0.075 step for read and 0.1 for write, decision delay 0.05, estimate
 error 0.5 and hysteresis ``HYST`` (0.0625 at reset). Near-ideal
@@ -498,13 +499,12 @@ interpolators fail above one step.
 
 The boots use 64 samples and a long-window ``QMAX`` of 16 on a 77.3 MHz
 tone, and 1,024 samples with ``QMAX`` 32 where the distance is measured, so
-that the residues are fine enough for it.
-A model whose table fails its checks on noise-free counts is drawn again,
+that the residues are fine enough for it. A model whose table fails its checks on noise-free counts is drawn again,
 because with an invalid table the tracker works in raw codes and the floor
 does not apply. The calibration verdict and entries of every boot are
 checked against the calibration reference on the counts that the bound
 probe saw, so a short calibration may fail a table without failing a test.
-A drift run takes about 45 seconds.
+A drift run takes 30 to 45 seconds.
 
 The note leaves these points open, and the tests take the reading given
 here.
@@ -519,7 +519,7 @@ here.
   ``maint_req``, because the note gives no latency. The check is skipped
   when the next window has taken its center-check read by then.
 * ``WIN_LEN_MAX`` is accepted as the count from the rise of ``maint_ack`` to
-  the fall of ``maint_req`` (register table) or as the count of cycles with
+  the end of the window (register table) or as the count of cycles with
   both high (section Window status), which is one more.
 * A code change on an edge after an early drop, before the restore window
   is granted, is a move started after the drop.

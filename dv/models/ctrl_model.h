@@ -111,6 +111,7 @@ struct WindowRecord {
   uint64_t ack_fall = 0;  // 0 while open
   bool mission = false;   // granted with init_done high
   bool early = false;     // maint_ack dropped before maint_req fell
+  bool restore = false;   // granted after an early drop, req_rise the drop
   bool cut = false;       // ended by a reset
   int drop = -1;          // index of the plan that fired in it
   unsigned commands = 0;
@@ -203,9 +204,9 @@ class CtrlModel : public Agent {
   bool req_level = false;
   uint64_t req_since = 0;
   uint64_t ack_at = 0;
-  bool dropped = false;  // maint_ack dropped early, maint_req not yet low
-  bool restore_wait = false;  // from an early drop to the next grant
-  uint64_t drop_fall = 0;     // fall of maint_req after an early drop
+  bool dropped = false;        // from an early drop to the restore grant
+  bool restore_wait = false;  // the same, cleared by the fall of init_done
+  uint64_t drop_edge = 0;     // edge of the last early drop
 
   // events of the open window, for the drop plans
   unsigned window_changes = 0;

@@ -76,10 +76,10 @@ void TrackStandIn::clk_after_edge(Bench &bench) {
   bool dropped = req && ack_level && !ack;
   if (!ack) ack_low_seen = true;
   ack_level = ack;
+  // maint_req stays up as the request of the restore window
   if (dropped && (phase == RUN || phase == RESTORE)) {
-    req = false;
     trn_req = false;
-    phase = REARM;
+    phase = WAIT;
     for (int pi = 0; pi < track_ref::kPiNum; pi++) target[pi] = code[pi];
     walk(now, update);
     drive(bench, update);
@@ -94,12 +94,6 @@ void TrackStandIn::clk_after_edge(Bench &bench) {
         next_rise = now + env->cfg.interval;
         phase = WAIT;
       }
-      break;
-    case REARM:
-      req = true;
-      ack_low_seen = false;
-      next_rise = now + env->cfg.interval;
-      phase = WAIT;
       break;
     case WAIT:
       if (!ack) break;
