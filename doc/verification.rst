@@ -130,7 +130,8 @@ Top-level tests
    * - ``eye_wrap``
      - read and write eyes straddling the wrap
    * - ``bursts``, ``gnt_stall``
-     - dropped, extra and late bursts; ``trn_gnt`` low for long stretches
+     - dropped, extra and late bursts; ``trn_gnt`` low for long stretches,
+       with the port watchdog set above the longest stall
    * - ``resets``
      - ``rst_n`` and ``por_n`` alone in mid-training, APB access after each
    * - ``seeds``
@@ -216,7 +217,8 @@ Fault tests
 -----------
 
 Faults are injected through the models between two windows, never through
-a switch in the design. Each fault test prints the detection latency of
+a switch in the design. A failing read returns random data in these tests,
+as the tracker's match counts expect. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
 window in which the sticky bit was set, and the worst latency of each fault
 kind. A latency above two windows fails the test. The recovery reference

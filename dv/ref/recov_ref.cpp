@@ -221,6 +221,15 @@ void Supervisor::new_boot() {
   update();
 }
 
+void Supervisor::boot_fallback(unsigned lane_mask) {
+  for (int l = 0; l < kLanes; l++) {
+    if (!(lane_mask >> l & 1u)) continue;
+    lanes[l].fallen = true;
+    lanes[l].fallback = true;
+  }
+  update();
+}
+
 uint32_t Supervisor::lane_state() const {
   uint32_t value = 0;
   for (int l = 0; l < kLanes; l++) {
@@ -331,6 +340,14 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
     for (const ReadRecord &r : ctrl.reads)
       if (r.opcode == opcode && r.taken > first->cycle && r.taken <= w.end)
         reads.push_back(&r);
+
+    // slices of another lane's retrain before this one's first slice
+    int swept = ea.write ? wdq : rdqs;
+    bool started = !out.attempts.empty() || position > 0;
+    if (!started &&
+        (reads.empty() ||
+         reads[0]->codes[swept] != tables[swept].code[ea.settings.sweep.point(0)]))
+      continue;
     unsigned per_point = ea.settings.reads;
     int count = ea.settings.sweep.count;
     int expected = std::min(kSlicePoints, count - position);

@@ -118,6 +118,8 @@ class Supervisor {
   void clear_fallback(unsigned lanes);
   void request_retrain(unsigned lanes);
   void new_boot();
+  // lanes that fell back in the boot before tracking began
+  void boot_fallback(unsigned lanes);
 
   LaneView lane(int l) const { return lanes[l]; }
   uint32_t lane_state() const;  // LANE_STATE

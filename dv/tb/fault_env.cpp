@@ -11,7 +11,6 @@
 namespace {
 
 const double kCenterSteps = 1.5;  // trained center from the true center
-const double kIsolationSteps = 1.0;
 const unsigned kDriftPeriod = 64;
 
 double phase_of_index(const TrainEnv &t, int pi, int index) {
@@ -143,6 +142,8 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
       drift(train.dram) {
   // 128 samples, so that a table rarely needs a retry
   train.sample_log2 = 7;
+  // a failing read returns random data, as the tracker's counts expect
+  train.dram.fail_random = true;
   bench.add_agent(&sram);
   bench.add_agent(&windows);
   bench.add_agent(&codes);
@@ -209,11 +210,11 @@ void FaultEnv::start_mission() {
 Poll FaultEnv::poll() {
   size_t ended = windows.ends.size();
   Poll p;
+  p.cycle = bench.clk_cycles;
   p.sticky = bench.apb_read(PMR_STICKY);
   p.lane_state = bench.apb_read(PMR_LANE_STATE);
   p.lane_fallback = bench.apb_read(PMR_LANE_FALLBACK);
   p.recov = bench.apb_read(PMR_RECOV_STATUS);
-  p.cycle = bench.clk_cycles;
   for (int bit = 0; bit < 16; bit++)
     if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
   last = p;
@@ -374,8 +375,7 @@ double FaultEnv::center_distance(int pi, int index) const {
 
 // Write DQS and CK/CA are never moved in mission. With still eyes no working
 // code of read DQS or write DQ may move, and with drifting eyes each must
-// stay within a step of its eye center, which a tracker that follows the
-// drift keeps to about half a step.
+// stay within drift_bound of its eye center.
 void FaultEnv::check_isolation(const char *when) {
   uint64_t now = bench.clk_cycles;
   for (int l = 0; l < dram::kLanes; l++) {
@@ -395,7 +395,7 @@ void FaultEnv::check_isolation(const char *when) {
       }
       double off = center_distance(pi, index);
       worst_isolation = std::max(worst_isolation, std::fabs(off));
-      if (std::fabs(off) > kIsolationSteps)
+      if (std::fabs(off) > drift_bound)
         fail("%s: pi %d of lane %d on index %d, %.2f steps from its "
              "drifting eye center",
              when, pi, l, index, off);

@@ -130,6 +130,10 @@ class FaultEnv {
   uint32_t wdog[recov_ref::kWatchdogs];
   uint32_t irq_en = 0;
   uint32_t lost_limit = PMR_LOST_LIMIT_RESET;
+  // distance in steps that a drifting lane outside a fault may keep from its
+  // eye center; the isolation test holds it to one step, the others only
+  // catch a lane dragged off its eye
+  double drift_bound = 3.0;
 
   void fail(const char *fmt, ...);
   int finish();
@@ -162,6 +166,9 @@ class FaultEnv {
   void report_latency(const std::string &kind, unsigned windows);
 
   // LANE CHECKS
+  // signed distance in steps from an index of read DQS or write DQ to the
+  // noise-free center of its eye
+  double center_distance(int pi, int index) const;
   // noise-free center check of a lane at the codes its interpolators hold
   bool center_ok(int l) const;
   unsigned center_fail_mask() const;
@@ -188,9 +195,6 @@ class FaultEnv {
   uint64_t isolation_cycle = 0;
   int isolation_index[PiBank::kPiNum] = {};
   double worst_isolation = 0.0;
-  // signed distance in steps from an index of read DQS or write DQ to the
-  // noise-free center of its eye
-  double center_distance(int pi, int index) const;
   unsigned windows_seen = 0;
 };
 

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <string>
 #include <vector>
@@ -95,8 +96,13 @@ class Mission {
   // that stops a run on purpose (a parity error) clears this.
   bool exact_retrain = true;
   int parked_rdqs[dram::kLanes] = {};
+  bool trace = std::getenv("PMR_TRACE") != nullptr;
 
   void start(unsigned drift_lanes);
+  // installs the window and poll checks on a bench already in mission
+  void attach();
+  // waits for tracking to settle and checks that every lane is tracked
+  void settle();
   // injects between windows and waits for LANE_FAULT of the lane
   bool detect(LaneFault &f, const std::string &kind);
   // waits for the retrain of a lane to end
@@ -110,6 +116,7 @@ class Mission {
  private:
   uint32_t last_faulty = 0;
   uint64_t slots_from = 0;  // windows before this hold no slice to check
+  uint64_t retrain_from[dram::kLanes] = {};
   void window_end(unsigned number);
   void check_retrain(int lane, bool passed);
 };
@@ -121,11 +128,30 @@ void Mission::start(unsigned drift_lanes) {
   for (int l = 0; l < dram::kLanes; l++)
     if (drift_lanes >> l & 1u)
       env.drift.rate[l] = (b.rng() & 1 ? 1.0 : -1.0) * kDriftStepsPerCycle;
+  attach();
+  settle();
+}
+
+// Hooks of the mission checks. The first poll that shows a lane in retrain
+// marks where its slices may start: after the window before the last one
+// that ended, because the first slice can run in the window of LANE_FAULT.
+void Mission::attach() {
   env.on_window_end = [this](unsigned number) { window_end(number); };
   env.on_poll = [this](const Poll &p) {
+    uint32_t before = history.empty() ? 0 : history.back().lane_state;
+    for (int l = 0; l < dram::kLanes; l++) {
+      if (!PMR_LANE_RETRAINING(p.lane_state, l) ||
+          PMR_LANE_RETRAINING(before, l))
+        continue;
+      size_t ended = env.windows.ends.size();
+      retrain_from[l] = ended >= 2 ? env.windows.ends[ended - 2] : 0;
+    }
     if (history.empty() || history.back().lane_state != p.lane_state)
       history.push_back(p);
   };
+}
+
+void Mission::settle() {
   if (!env.wait_windows(kSettleWindows))
     env.fail("no maintenance window in %u intervals", kSettleWindows + 2);
   for (int l = 0; l < dram::kLanes; l++)
@@ -164,6 +190,22 @@ void Mission::window_end(unsigned number) {
   last_faulty = 0;
   for (int l = 0; l < dram::kLanes; l++)
     last_faulty |= uint32_t(PMR_LANE_FAULTY(state, l)) << l;
+  if (trace) {
+    std::string text;
+    for (int l = 0; l < dram::kLanes; l++) {
+      char item[80];
+      int rdqs = env.working(dram::pi_rdqs(l));
+      int wdq = env.working(dram::pi_wdq(l));
+      std::snprintf(item, sizeof item, " | %d: rd %3d %+5.2f wr %3d %+5.2f", l,
+                    rdqs, env.center_distance(dram::pi_rdqs(l), rdqs), wdq,
+                    env.center_distance(dram::pi_wdq(l), wdq));
+      text += item;
+    }
+    env.bench.info("window %u %llu..%llu state 0x%04x center fail 0x%x%s",
+                   number, (unsigned long long)span.start,
+                   (unsigned long long)span.end, state, check.fail,
+                   text.c_str());
+  }
 }
 
 bool Mission::detect(LaneFault &f, const std::string &kind) {
@@ -181,6 +223,7 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
   apply(env, f);
   env.mark_isolation(1u << f.lane);
 
+  // other lanes can raise LANE_FAULT too, so the lane's own bit times it
   bool seen = env.run_until(
       [&](const Poll &p) { return PMR_LANE_FAULTY(p.lane_state, f.lane); },
       uint64_t(kDetectLimit + 4) * 2 * env.interval);
@@ -191,11 +234,9 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
     env.report_latency(kind, 99);
     return false;
   }
-  if (!rise || !env.first_seen[kStickyLaneFault]) {
+  if (!rise || !env.first_seen[kStickyLaneFault])
     env.fail("%s: LANE_FAULT or its irq missing", describe(f).c_str());
-    rise = env.first_seen[kStickyLaneFault];
-  }
-  env.report_latency(kind, env.latency(injected, rise));
+  env.report_latency(kind, env.latency(injected, env.last.cycle));
   unsigned detect = PMR_RECOV_DETECT(env.last.recov);
   if (detect != 1)
     env.fail("%s: RECOV_STATUS.DETECT %u, expected 1", describe(f).c_str(),
@@ -208,39 +249,85 @@ unsigned Mission::recovery_windows() const {
   return 2 * (slice_count(count) + 16 * env.retry.retry_max) + 2;
 }
 
+// The lane's own bits tell its outcome, because another lane's retrain can
+// raise RETRAIN_OK or FALLBACK in the meantime.
 Mission::Outcome Mission::recover(int lane) {
-  uint32_t done = PMR_STK_RETRAIN_OK | PMR_STK_FALLBACK;
-  size_t first = env.windows.ends.size();
   unsigned bound = recovery_windows();
-  bool ended = env.run_until(
+  uint64_t limit = uint64_t(4 * bound + 8) * 3 * env.interval;
+  uint32_t fallback_before = env.poll().lane_fallback;
+  if (!env.run_until(
+          [&](const Poll &p) { return PMR_LANE_RETRAINING(p.lane_state, lane); },
+          limit)) {
+    env.fail("lane %d: retrain never started", lane);
+    return OUTCOME_NONE;
+  }
+  size_t ended = env.windows.ends.size();
+  slots_from = retrain_from[lane];
+  bool over = env.run_until(
       [&](const Poll &p) {
-        return (p.sticky & done) && !PMR_LANE_RETRAINING(p.lane_state, lane);
+        return !PMR_LANE_RETRAINING(p.lane_state, lane);
       },
-      uint64_t(bound + 2) * 3 * env.interval);
-  unsigned used = unsigned(env.windows.ends.size() - first);
+      uint64_t(bound + 4) * 3 * env.interval);
+  unsigned used = unsigned(env.windows.ends.size() - ended);
   env.bench.info("lane %d recovery took %u windows (bound %u)", lane, used,
                  bound);
-  if (!ended) {
-    env.fail("lane %d: recovery did not end", lane);
+  if (!over) {
+    env.fail("lane %d: retrain did not end", lane);
     return OUTCOME_NONE;
   }
   if (used > bound)
     env.fail("lane %d: recovery took %u windows, bound %u", lane, used, bound);
-  bool ok = env.last.sticky & PMR_STK_RETRAIN_OK;
-  bool fell = env.last.sticky & PMR_STK_FALLBACK;
-  if (ok && fell) env.fail("lane %d: RETRAIN_OK and FALLBACK both set", lane);
+
+  Poll p = env.last;
+  bool fell = (p.lane_fallback & ~fallback_before) >> lane & 1u;
+  bool ok = !fell && !PMR_LANE_FAULTY(p.lane_state, lane);
+  uint32_t want = ok ? PMR_STK_RETRAIN_OK : PMR_STK_FALLBACK;
+  if (!(p.sticky & want))
+    env.fail("lane %d %s: STICKY 0x%04x", lane,
+             ok ? "retrained" : "fallen back", p.sticky);
+  if (!ok && !fell)
+    env.fail("lane %d left its retrain faulty without a fallback", lane);
+  if (fell && (env.irq_en & PMR_STK_FALLBACK) && !env.bench.top->irq)
+    env.fail("irq low with FALLBACK raised and enabled");
+
   // the window of the last slice ends before the log is read
   env.wait_between_windows();
   env.poll();
   check_retrain(lane, ok);
-  env.clear_sticky(done);
-  if (!env.windows.ends.empty()) slots_from = env.windows.ends.back();
+  env.clear_sticky(PMR_STK_RETRAIN_OK | PMR_STK_FALLBACK);
   return ok ? OUTCOME_RETRAINED : OUTCOME_FELL_BACK;
+}
+
+// commands of each window since a cycle, with the lane's codes at reads
+void trace_windows(FaultEnv &env, uint64_t from, int lane) {
+  const CtrlModel &ctrl = env.train.ctrl;
+  size_t read = 0;
+  for (const recov_ref::WindowSpan &w : env.windows.spans(from)) {
+    std::string text;
+    for (const CmdRecord &c : ctrl.cmds) {
+      if (c.cycle < w.start || c.cycle > w.end) continue;
+      int op = c.cmd & 0xF;
+      text += " " + std::to_string(op);
+      if (op == ctrl::kMprRead || op == ctrl::kPatRead) {
+        while (read < ctrl.reads.size() && ctrl.reads[read].taken < c.cycle)
+          read++;
+        if (read < ctrl.reads.size()) {
+          const ReadRecord &r = ctrl.reads[read];
+          text += "/" + std::to_string(r.codes[3 * lane + 2]) + "," +
+                  std::to_string(r.codes[3 * lane + 1]) +
+                  (r.matched[lane] && r.pass[lane] ? "p" : "f");
+        }
+      }
+    }
+    env.bench.info("window %llu..%llu:%s", (unsigned long long)w.start,
+                   (unsigned long long)w.end, text.c_str());
+  }
 }
 
 // Slices, results and codes of a retrain against the log reference
 void Mission::check_retrain(int lane, bool passed) {
   Bench &b = env.bench;
+  if (std::getenv("PMR_TRACE")) trace_windows(env, slots_from, lane);
   recov_ref::RetrainLog log = recov_ref::retrain_from_log(
       env.train.ctrl, env.windows.spans(slots_from), lane, env.train.cfg,
       env.retry, env.train.tables, parked_rdqs[lane]);
@@ -261,11 +348,12 @@ void Mission::check_retrain(int lane, bool passed) {
     env.fail("lane %d: retrain %s, log reference %s", lane,
              passed ? "passed" : "fell back",
              log.passed ? "passes" : "falls back");
+  // tracking retries of other lanes raise RETRY too, so only its absence
+  // after a retried step is a failure
   bool retried = false;
   for (const recov_ref::EyeAttempt &a : log.attempts) retried |= a.attempt > 0;
-  if (bool(env.last.sticky & PMR_STK_RETRY) != retried)
-    env.fail("lane %d: STICKY.RETRY %d, log reference %s retry", lane,
-             bool(env.last.sticky & PMR_STK_RETRY), retried ? "has a" : "has no");
+  if (retried && !(env.last.sticky & PMR_STK_RETRY))
+    env.fail("lane %d: STICKY.RETRY clear after a retried step", lane);
 
   uint32_t rd = b.apb_read(PMR_LANE_RD(lane));
   uint32_t wr = b.apb_read(PMR_LANE_WR(lane));
@@ -336,8 +424,6 @@ void expect_fallback(FaultEnv &env, Mission &m, int lane, bool write_only) {
   if (PMR_LANE_TRACKED(p.lane_state, lane) ||
       PMR_LANE_RETRAINING(p.lane_state, lane))
     env.fail("lane %d fallen back: LANE_STATE 0x%04x", lane, p.lane_state);
-  if ((env.irq_en & PMR_STK_FALLBACK) && !env.bench.top->irq)
-    env.fail("irq low with FALLBACK enabled");
   env.check_parked(lane, "after the fallback");
   env.check_isolation("after the fallback");
 }
@@ -471,11 +557,18 @@ PMR_TEST(fault_tone_lost) {
                    20000))
     env.fail("STATUS.TONE_LOST still set after the tone returned");
   env.clear_sticky(PMR_STK_ALL);
+  // The training checks compare the new boot with still eyes and read only
+  // its own commands, so the drift stops and tracking is switched off once
+  // the recalibration has passed RECHECK.
+  for (int l = 0; l < dram::kLanes; l++) env.drift.rate[l] = 0.0;
   bool recheck = false;
+  bool calibrating = false;
   env.train.on_state = [&](uint32_t state) {
     if (state == kBootRecheck) recheck = true;
-    // the training checks read only the commands of the new boot
-    if (state == PMR_BOOT_CAL) env.train.ctrl.clear_log();
+    if (state != PMR_BOOT_CAL || calibrating) return;
+    calibrating = true;
+    b.apb_write(PMR_TRK_CFG, env.trk_cfg & ~PMR_TRK_TRACK_EN);
+    env.train.ctrl.clear_log();
   };
   b.apb_write(PMR_CTRL, PMR_CTRL_BOOT | PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN |
                             PMR_CTRL_WREYE_EN);
@@ -489,6 +582,8 @@ PMR_TEST(fault_tone_lost) {
              sticky);
   if (!(b.apb_read(PMR_STATUS) & PMR_STATUS_TONE_OK))
     env.fail("STATUS.TONE_OK clear after the recalibration");
+  b.apb_write(PMR_TRK_CFG, env.trk_cfg);
+  env.wait_windows(kSettleWindows);
   return env.finish();
 }
 
@@ -550,6 +645,7 @@ PMR_TEST(fault_second_lane) {
 PMR_TEST(fault_isolation) {
   FaultEnv env(args.seed);
   Bench &b = env.bench;
+  env.drift_bound = 1.0;
   Mission m(env);
   m.start(0);
   for (int run = 0; run < 2; run++) {
@@ -1070,6 +1166,8 @@ PMR_TEST(wdog_bursts) {
                            env.retry.retry_max * env.retry.wl_votes_wide);
   for (unsigned n = 0; n < pulses; n++)
     ctrl.faults.push_back({FAULT_DROP, ctrl::kWlPulse, n, lane, 0});
+  // the noise-free rule knows nothing of the lost bursts
+  env.train.ideal_skip = 1u << lane;
   b.power_on();
   env.configure();
   env.train.start_boot();
@@ -1096,9 +1194,10 @@ PMR_TEST(wdog_bursts) {
 
   // every read of another lane lost from now on
   Mission m(env);
-  env.on_window_end = nullptr;
+  m.ref.boot_fallback(1u << lane);
   env.start_mission();
   clear_status(env);
+  m.attach();
   env.wait_windows(kSettleWindows);
   int target = other_lane(b, lane);
   unsigned base_pat = unsigned(count_reads(ctrl, ctrl::kPatRead));
@@ -1116,7 +1215,7 @@ PMR_TEST(wdog_bursts) {
           8 * env.interval))
     env.fail("lane %d with no bursts never marked faulty", target);
   env.report_latency("missing bursts",
-                     env.latency(injected, env.first_seen[kStickyLaneFault]));
+                     env.latency(injected, env.last.cycle));
   expect_fallback(env, m, target, false);
   expect_watchdogs(env, 0, "mission");
   return env.finish();
@@ -1494,4 +1593,5 @@ PMR_TEST(fault_resets) {
   }
   return env.finish();
 }
+
 

@@ -131,7 +131,13 @@ PMR_TEST(gnt_stall) {
   TrainEnv env(args.seed, config);
   env.enforce_time = false;
   env.dram.randomize(16, 40, 16, 40);
-  env.power_on_and_boot();
+  // the port watchdog is set above the longest stall, which the fault tests
+  // cover past its budget
+  env.bench.power_on();
+  env.configure();
+  env.bench.apb_write(PMR_WDOG(PMR_WDOG_PORT), 4 * config.stall_max);
+  env.start_boot();
+  env.check(env.wait_done());
   env.bench.info("%llu cycles of requests held in stalls",
                  (unsigned long long)env.ctrl.stalled_requests);
   if (env.ctrl.stalled_requests < 10000)

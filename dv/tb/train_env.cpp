@@ -257,7 +257,7 @@ void TrainEnv::check(const BootFigures &figures) {
   }
   for (int l = 0; l < dram::kLanes; l++) {
     compare(l, seen[l], exact.lane[l], true);
-    compare(l, seen[l], ideal.lane[l], false);
+    if (!(ideal_skip >> l & 1u)) compare(l, seen[l], ideal.lane[l], false);
   }
   for (const train_ref::RunRecord &run : exact.runs)
     if (run.attempt > 0 || run.aborted)

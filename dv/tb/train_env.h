@@ -59,6 +59,7 @@ class TrainEnv {
   unsigned sample_log2 = kSampleLog2;
   unsigned retry_span = 4;  // RETRY_CFG.SPAN, which training does not use
   bool states_seen = true;  // wait_done must see WL and the end of WREYE
+  unsigned ideal_skip = 0;  // lanes left out of the noise-free comparison
   train_ref::LaneResult seen[dram::kLanes];  // results of the last boot
   std::vector<std::string> messages;
   std::function<void(uint32_t)> on_state;  // called with every STATUS.STATE
