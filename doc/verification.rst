@@ -188,6 +188,9 @@ Top-level tests
    * - ``wdog_gnt``
      - grants withheld for three port budgets in leveling, in the read eye
        and in a window: ``WDOG`` bit 5, a retry that passes
+   * - ``wdog_engines``
+     - leveling and eye budgets of 3,000 cycles for the first runs: both
+       runs aborted, the retries on every lane pass
    * - ``wdog_bursts``
      - no bursts from one lane: reads expire, no watchdog, the lane falls
        back in leveling (boot) and in its retrain (mission)

@@ -1152,6 +1152,46 @@ PMR_TEST(wdog_gnt) {
   return env.finish();
 }
 
+// Leveling and eye budgets too short for one run: each first run is
+// aborted, the budget is put back, and the retry on every lane passes.
+PMR_TEST(wdog_engines) {
+  FaultEnv env(args.seed);
+  Bench &b = env.bench;
+  env.train.dram.randomize(20, 36, 20, 36);
+  env.wdog[PMR_WDOG_WL] = 3000;
+  env.wdog[PMR_WDOG_EYE] = 3000;
+  env.train.states_seen = false;
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  const unsigned engines[2] = {PMR_WDOG_WL, PMR_WDOG_EYE};
+  for (unsigned n : engines) {
+    if (!b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) &
+                                  PMR_WDOG_BIT(n); },
+                     kBootTimeout)) {
+      env.fail("watchdog %u never expired on a budget of 3,000 cycles", n);
+      break;
+    }
+    b.apb_write(PMR_WDOG(n), PMR_WDOG_RESET(n));
+  }
+  env.train.check(env.train.wait_done());
+  expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_WL) | PMR_WDOG_BIT(PMR_WDOG_EYE),
+                   "engine budgets");
+  expect_sticky_bits(env, PMR_STK_RETRY, PMR_STK_FALLBACK, "engine budgets");
+  expect_trained(env, 0xF, "engine budgets");
+  unsigned aborted = 0;
+  std::vector<std::string> problems;
+  train_ref::Prediction plan = train_ref::predict_from_log(
+      env.train.cfg, env.train.tables, env.train.ctrl, problems);
+  for (const train_ref::RunRecord &run : plan.runs) aborted += run.aborted;
+  if (aborted < 2)
+    env.fail("%u aborted runs in the log, expected one in leveling and one "
+             "in the read eye",
+             aborted);
+  return env.finish();
+}
+
 // A DRAM that never returns the bursts of one lane: its leveling pulses in
 // the boot, then every read of another lane in mission. Expired reads
 // retire as fails, so no watchdog expires and the lanes fall back.
