@@ -178,3 +178,63 @@ PMR_TEST(tone_fast_restart) {
   }
   return static_cast<int>(bench.errors());
 }
+
+// LONG VERDICT OF EACH BOOT
+// One tone whose long count passes the ratio check at a QMAX of 16 and
+// fails it at 256, at 1,024 samples, where the tables pass their checks. Three boots, the second and third recalibrations with no reset
+// between, take 256, 8 and 256, and each must follow its own long verdict
+// however the boot before it ended.
+PMR_TEST(long_verdict_change) {
+  std::mt19937_64 rng(args.seed);
+  calref::Config pass_cfg;
+  pass_cfg.sample_log2 = kFastLog2;
+  pass_cfg.qmax = 16;
+  calref::Config fail_cfg = pass_cfg;
+  fail_cfg.qmax = 256;
+  int long_log2 = calref::effective_log2(kFastLog2) + calref::kLongExtraLog2;
+  double tone = 0.0;
+  for (int attempt = 0; attempt < 1000 && tone == 0.0; attempt++) {
+    double candidate = pick_tone(pass_cfg, 80.0, rng);
+    long ideal = std::lround(std::ldexp(80.0 / candidate, long_log2));
+    bool fails = true;
+    for (long d = -kFreqCountSlack; d <= kFreqCountSlack; d++)
+      fails = fails && !calref::long_ratio_ok(ideal + d, fail_cfg);
+    if (fails) tone = candidate;
+  }
+  BenchConfig cfg;
+  cfg.seed = args.seed;
+  cfg.tone_mhz = tone > 0.0 ? tone : 77.0;
+  CalEnv env(cfg, rng());
+  Bench &bench = env.bench;
+  if (tone == 0.0) {
+    bench.error("no tone passes the long check at QMAX 16 and fails at 256");
+    return static_cast<int>(bench.errors());
+  }
+  random_models(env.bank, 0.25, rng);
+  double ideal = ideal_count(bench, calref::kShortLog2);
+  uint64_t budget = static_cast<uint64_t>(ideal) +
+                    128ull * ((1ull << kFastLog2) + 200) * 4 + 100000;
+  pmr_set_watchdog(3 * budget + 100000);
+  bench.info("tone %.3f MHz", tone);
+
+  bench.power_on();
+  const unsigned qmax[3] = {256, 16, 256};
+  for (int n = 0; n < 3; n++) {
+    env.ref = n == 1 ? pass_cfg : fail_cfg;
+    env.configure();
+    bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+    env.start_boot(0);
+    env.wait_done(budget);
+    BootExpect expect;
+    BootOutcome out;
+    env.check_boot(expect, out);
+    bench.info("boot %d at QMAX %u: TONE_LONG %u, TABLE_VALID 0x%04x", n,
+               qmax[n], out.long_count, out.valid);
+    if (n == 1 && out.valid == 0)
+      bench.error("boot 1: no table valid, so the valid flags show nothing");
+    if (out.long_ok != (n == 1))
+      bench.error("boot %d: the long count %u %s the check at QMAX %u", n,
+                  out.long_count, out.long_ok ? "passes" : "fails", qmax[n]);
+  }
+  return static_cast<int>(bench.errors());
+}

@@ -634,6 +634,41 @@ int test_boot_cancel(uint64_t seed) {
   return b.report.errors;
 }
 
+// Lanes queued by CTRL.RETRAIN are not watched while they wait, so failed
+// center checks of a waiting lane raise no LANE_FAULT. Its row starts
+// again once its checks pass.
+int test_queued_not_watched(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int first = static_cast<int>(rng() % (kLanes - 1));
+  int waiting = first + 1 + static_cast<int>(rng() % (kLanes - 1 - first));
+  b.run(kInterval + 50);
+  b.dut->ctrl_retrain_lanes = (1 << first) | (1 << waiting);
+  b.dut->ctrl_retrain = 1;
+  b.tick();
+  b.dut->ctrl_retrain = 0;
+  if (!b.run_until([&] { return b.slots > 0; }, 4 * kInterval)) b.report.error("no slot for the retrain");
+  if (b.dut->recov_lane != first) b.report.error("RECOV_LANE %d, expected %d", b.dut->recov_lane, first);
+
+  b.center_bad[waiting] = true;
+  b.run(4 * kInterval);
+  if (b.retrain_oks != 0) b.report.error("the first retrain ended within four windows");
+  if (b.dut->rc_track_lanes >> waiting & 1) b.report.error("queued lane %d tracked", waiting);
+  if (b.lane_faults != 0 || (b.dut->lane_faulty >> waiting & 1))
+    b.report.error("LANE_FAULT %d, FAULTY 0x%x for queued lane %d", b.lane_faults, b.dut->lane_faulty,
+                   waiting);
+
+  b.center_bad[waiting] = false;
+  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
+  b.run_until([&] { return b.retrain_oks == 2; }, (2 * expect_slots + 8) * kInterval);
+  if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
+  if (b.lane_faults != 0) b.report.error("%d LANE_FAULT events", b.lane_faults);
+  b.run(20);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  return b.report.errors;
+}
+
 struct TestCase {
   const char *name;
   int (*run)(uint64_t);
@@ -643,6 +678,7 @@ const TestCase kTests[] = {
     {"detect_retrain", test_detect_retrain},   {"retrain_fallback", test_retrain_fallback},
     {"second_fault", test_second_fault},       {"tracking_fallback", test_tracking_fallback},
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
+    {"queued_not_watched", test_queued_not_watched},
 };
 
 }  // namespace
