@@ -29,7 +29,8 @@ Models
      - behaviour
    * - interpolator
      - a phase per raw code, random INL of up to four steps from low
-       harmonics with optional backward steps at quadrant boundaries, or an
+       harmonics with optional backward steps at quadrant boundaries, a
+       near-ideal curve with 0.1 step of INL, a repeated-code curve, or an
        explicit table; takes ``pi_code`` on the rising edge of ``pi_update``;
        reset to code 0 by ``por_n`` only; 3 ps rms jitter
    * - phase detector
@@ -38,13 +39,18 @@ Models
    * - DRAM, per lane
      - leveling feedback from write DQS against CK/CA with chatter near the
        edge; MPR and pattern data through a read eye and a write eye of
-       random center and width, evaluated when the burst is sampled; an
+       random center and width, evaluated when the burst is sampled, with
+       jittered edges and centers that drift; MPR and leveling modes; an
        application region that training must leave alone; faults of stuck
-       leveling feedback, empty eyes and a stuck sampler bit
+       leveling feedback, empty and vanished eyes and a stuck sampler bit
    * - controller
      - grants commands with random and long backpressure, returns one burst
        per lane per read at a latency within the arrival window, and can
-       drop, add or delay bursts
+       drop, add or delay bursts; grants maintenance windows and can take
+       a grant back early; runs its own application traffic between windows
+   * - drift path and floor
+     - piecewise linear center offsets; the half-gap floor of an
+       interpolator model along a path, from the model alone
    * - calibration reference
      - phase from counts, unwrap, nearest-of-all-codes table with residues,
        the three table checks, band and ratio verdicts, valid flags; the
@@ -57,6 +63,13 @@ Models
        attempt on every lane, each retry on the lanes that failed before
        with the widened sweep, votes and reads, and a run cut short taken
        as failed on all its lanes
+   * - tracking reference
+     - the tracker of the interface note, section Mission, bit for bit:
+       arming, probe points, window estimates, accumulation, centers and
+       move decisions, the command list of each window with the raw code
+       of every interpolator at each command, the walks between them,
+       center-check verdicts, saves, ``TRK_EDGE`` fields and restore
+       windows, from what the ports show and the tables read back
    * - table SRAM
      - the macro's behaviour, plus read and write counts per word, so that a
        test can flip a stored bit for a given number of reads, until it
@@ -84,6 +97,136 @@ Checks on every test
   ``init_done`` is high, and the DRAM's application region unchanged.
 * The bound checkers of every unit (handshakes, one SRAM access per cycle,
   APB protocol, boot ownership rules) with assertions on.
+
+Mission models
+--------------
+
+The eye edges carry Gaussian jitter of ``edge_jitter`` steps rms (1.0 by
+default), drawn once per bit, per beat or per burst when a burst is sampled.
+A bit sampled outside its eye, by a read or by a pattern write, takes a
+random value, as the data of a neighbouring bit time would. It matches by
+chance half the time, which is what the window estimate of the interface
+note corrects for. Pass fractions fall gradually across an edge. The boot
+tests set the jitter to 0, because their noise band assumes sharp edges.
+
+Each lane has a read and a write drift path, added to its eye centers from
+the path origin on. A random path alternates direction, with runs of random
+length at a random rate up to the given maximum (one step per 20,000 cycles
+for the drift target). ``rd_center_at`` and ``wr_center_at`` give the exact
+center at any cycle, and the tests measure the tracking error against them
+rather than against the design.
+
+The half-gap floor of an interpolator along a path is the largest distance,
+over every center the path visits, to the nearest raw code phase of the
+model. It is exact, because the distance to the nearest code peaks at the
+middle of a gap, and ``mission_models`` checks it against dense sampling.
+
+The repeated-code model places two or more codes within 0.02 step of each
+other, a quarter step off the grid, with the next code 2.8 steps away. Indices
+64 and 65 then hold one raw code, and the table still passes its gap check.
+The grid point of index 64 is placed on a given phase, so the pair can be put
+at or next to an eye center.
+
+The controller grants a window after a random delay (1 to 40 cycles, and
+with a probability of 0.1 up to 600), holds ``maint_ack`` until
+``maint_req`` falls and drops it 0 to 3 cycles later. A drop plan takes the
+grant back early at a chosen point of a chosen window: a number of cycles
+after the grant, with a code change waiting for its strobe, after a strobe
+(a step in flight), in MPR or leveling mode, or with a read in flight. Every
+grant is recorded with the rise of ``maint_req``, the rise and fall of
+``maint_ack``, the fall of ``maint_req`` and the window length from the rise
+of ``maint_ack`` to the fall of ``maint_req``. In cycles with ``init_done``
+high and both ``maint_req`` and ``maint_ack`` low, the controller reads and
+writes the application region at a random rate with its own data.
+
+Model hooks
+~~~~~~~~~~~
+
+The hooks are public members that a test sets directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hook
+     - use
+   * - ``DramModel::edge_jitter``, ``grain``, ``eye_errors``
+     - edge jitter in steps rms, whether it is drawn per bit, beat or burst,
+       and the failing bits of one sample
+   * - ``DramLane::rd_drift``, ``wr_drift``, ``DramModel::start_drift``
+     - drift paths of a lane (``DriftPath::add``, ``randomize``) and their
+       common origin
+   * - ``DramModel::rd_center_at``, ``wr_center_at``
+     - exact eye center of a lane at a cycle, in steps
+   * - ``DramLane::rd_vanished``, ``wr_vanished``
+     - every bit of every read, or of every pattern write, is random until
+       the flag is cleared
+   * - ``DramLane::dq_stuck_bit``, ``dq_stuck_value``, ``feedback_stuck``
+     - stuck sampler bit and stuck leveling feedback
+   * - ``DramModel::mode``
+     - MPR or leveling mode as the commands left it
+   * - ``CtrlConfig::ack_min`` to ``release_max``, ``app_rate``
+     - grant delays, release delay and application traffic rate
+   * - ``CtrlModel::drops``
+     - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
+       ``cycle`` once done)
+   * - ``CtrlModel::windows``, ``req_rises``
+     - every grant (``WindowRecord``) and every rise of ``maint_req``
+   * - ``CtrlModel::check_app``
+     - compares the application region with the controller's own data
+   * - ``StepMonitor::set_table``, ``set_index``, ``unchecked``
+     - raw code of every index, as read over APB, a known working index,
+       and interpolators left out of the step check
+   * - ``StepMonitor::windows``, ``moved_between``
+     - raw code of every interpolator at the open and close of each window,
+       and the interpolators that changed code or moved
+   * - ``PiBank::hold``
+     - sets the code an interpolator holds, for runs of the models without
+       the design
+   * - ``PiBank::make_near_ideal``, ``make_repeated``
+     - interpolator curves for the drift tests
+   * - ``half_gap_floor``, ``path_floor``
+     - half-gap floor of a model over an arc or along a drift path
+
+Checks in mission
+~~~~~~~~~~~~~~~~~
+
+The controller model and ``StepMonitor`` add these checks to those above.
+
+* After ``init_done``, training commands are granted only while
+  ``maint_ack`` is high, and ``trn_req`` must be low at every edge with
+  ``maint_ack`` low. A request may fall without its grant only at an early
+  drop or at the fall of ``init_done``.
+* ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
+  before its grant unless the grant was taken back early. After an early
+  drop it is low for exactly one cycle, and only that new rise is granted.
+* When ``maint_req`` falls, except after an early drop or the fall of
+  ``init_done``, no command request is up, no read or write burst is in
+  flight, no strobe is pending, the last strobe is at least ``SETTLE``
+  cycles old and the DRAM is in neither MPR nor leveling mode.
+* After ``init_done``, codes change only while ``maint_req`` is high, and
+  never from an early drop until the restore window is granted.
+* An application command that finds the DRAM in MPR or leveling mode is an
+  error, every application read must return the controller's data, and the
+  whole region is compared after every window.
+* Each window that ends normally leaves every interpolator on a raw code at
+  most one linear step from its working index before the window. The monitor
+  follows the working index as the set of indices that the codes seen at
+  window ends allow. A repeated raw code widens the set until a later code
+  narrows it, and a window cut short widens it by one step. Interpolators
+  named in ``unchecked`` (a lane in a retrain, for example) are left out.
+
+Readings of the interface note
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface note leaves these points open, and the models take the
+reading given here.
+
+* MPR_EXIT and WL_EXIT are taken in any mode and each leaves only its own
+  mode, because a retrain slice sends both whatever mode was left entered.
+* The controller runs application traffic in every cycle that the rule
+  allows, including the one cycle with ``maint_req`` low between an early
+  drop and its restore window. An application command that finds the DRAM
+  still in MPR mode there is reported.
 
 Top-level tests
 ---------------
@@ -147,6 +290,15 @@ Top-level tests
        that bit
    * - ``train_rules``
      - the training reference against cases worked by hand
+   * - ``mission_models``
+     - drift paths, the half-gap floor, the near-ideal and repeated-code
+       curves, pass fractions across jittered edges, drift, vanished eyes and
+       modes against cases worked by hand
+   * - ``mission_harness``
+     - the controller model and the monitors driven by a scripted stand-in
+       for the block: windows, every kind of early drop with its restore
+       pass, application traffic, and five planted faults that must each be
+       reported
    * - ``tone_count_wrap``
      - tones of 26.25 and 40.5 MHz, whose short count passes or nearly
        fills the 17 bits of ``TONE_SHORT``; the band verdict follows the
@@ -243,6 +395,138 @@ Where the interface note leaves a reading open, the tests take these.
   watchdog.
 * With still eyes, "no code moves" means that no working code moves.
   Probe moves within a window are the lane's own tracking.
+
+Tracking tests
+--------------
+
+The tracking tests boot the block on the mission models, enable tracking
+and let the controller grant windows while the eyes drift. Every window is
+collected from the ports as it closes: the rise and fall of ``maint_req``,
+the grant and an early drop, every code change, and every command taken with
+the raw codes on the bus and, for a read, its bursts. The tracking reference
+then plans the window from its own state and checks it. It is started on
+each boot from the tables read back over APB, the trained edges and the
+trained working indices. The calibration and training references check
+those first, on the boot's own counts, commands and bursts, so nothing the
+tracking reference starts from is taken from the design unchecked.
+
+Each tracking window is checked for these.
+
+* The command list: a PAT_WRITE and a PAT_READ of pattern n mod 4, the read
+  probes and the write probes with their patterns, in that order. Commands
+  after the tracker's own are allowed only while a lane is in a retrain.
+* The raw code of all 13 interpolators at every command: the decided moves,
+  the probe points of every edge probed, the returns, and no change on
+  write DQS, CK/CA or an untracked interpolator.
+* Every code change between commands: it must be the next code of the walk
+  toward the interpolator's current target, the shorter way round. A
+  complete window leaves each interpolator on its working code.
+* The center-check verdict of each lane, the saves that follow it and the
+  fault rule, then the window estimates from the match counts of the probe
+  reads, the accumulation, and the estimates that the next window uses.
+* A restore window sends only the exits of the modes left open and walks
+  the tracker's interpolators to their working codes.
+
+A hundred cycles after each fall of ``maint_req`` the registers are read and
+compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
+lane, ``LANE_STATE``, ``TRK_STATUS`` and ``STICKY``, and every eighth time
+``CODE``. ``TRK_INTERVAL`` is checked on the rises of ``maint_req``: each
+comes one interval after the one before, or as soon as the last window has
+ended and its grant is low. The first few mismatches of each kind are
+printed and the others counted.
+
+The drift tests measure the distance in steps between the phase of read
+DQS and the read eye center of the model, and between write DQ and the
+write eye center, at the open of every tracking window and at the close of
+every window that ends normally, from window 32 on. The first windows are
+left out, because a lane starts from its trained codes, which can lie
+several steps from the drifting center. Each distance is
+printed with the half-gap floor of the model along the drift path and the
+bound, and every one over a step is listed as a miss. A distance fails
+above the floor plus the budget of the design note, section Drift tracking:
+lag 0.075 step for read and 0.1 for write, decision delay 0.05, estimate
+error 0.5 and hysteresis ``HYST`` (0.0625 at reset). Near-ideal
+interpolators fail above one step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``track_rules``
+     - the tracking reference against cases worked by hand: phases,
+       probe points across the wrap, window estimates with one and two
+       reads and rounding toward minus infinity, accumulation, decisions
+       with hysteresis, repeated codes and the wrap, ``TRK_EDGE`` fields
+   * - ``track_loop``
+     - the reference's own plans run against the models without the
+       design for 800 windows, on random INL of up to four steps and on
+       near-ideal interpolators, with exact tables; the reference must
+       agree with itself, and the distances are judged as on the design
+   * - ``mission_standin``
+     - the harness and the reference end to end on a scripted stand-in
+       for the tracker with twelve early drops; every check must stay quiet
+   * - ``drift_target``
+     - random INL of up to four steps, read and write centers drifting at
+       up to one step per 20,000 cycles in runs of 20,000 to 200,000
+       cycles in both directions, a window every 1,000 cycles, 800,000
+       cycles after ``init_done``, at 1,024 samples
+   * - ``drift_target_ideal``
+     - as ``drift_target`` on near-ideal interpolators, within one step
+   * - ``drift_wrap``
+     - eye centers from 13.5 steps below raw code 0 to 13.5 above it in
+       two boots, eyes straddling the wrap, and drift that carries the
+       centers within five steps of it across
+   * - ``drift_repeated_codes``
+     - two or three repeated raw codes at the read and write centers and
+       0.5, 1 and 1.5 steps off them, the centers drifting four steps up,
+       eight down and four up again
+   * - ``window_budget``
+     - the longest window at reset settings with 40-step eyes against 300
+       cycles, with the shortest length that the window content of the
+       note allows
+   * - ``maint_ack_drop``
+     - sixteen early drops at random cycles, between a code change and its
+       strobe, after a strobe with steps to come and with a read in
+       flight, then a retrain of one lane with drops in its MPR mode,
+       RETRAIN_OK and tracking of that lane again
+   * - ``mission_resets``
+     - ``rst_n`` at a random cycle of a window and right after a code change
+       of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
+       window, an APB read in the first cycle after each, the codes held
+       after ``rst_n``, and tracking after each new boot
+
+The boots use 64 samples and a long-window ``QMAX`` of 16 on a 77.3 MHz
+tone, and 1,024 samples with ``QMAX`` 32 where the distance is measured, so
+that the residues are fine enough for it.
+A model whose table fails its checks on noise-free counts is drawn again,
+because with an invalid table the tracker works in raw codes and the floor
+does not apply. The calibration verdict and entries of every boot are
+checked against the calibration reference on the counts that the bound
+probe saw, so a short calibration may fail a table without failing a test.
+A drift run takes about 45 seconds.
+
+The note leaves these points open, and the tests take the reading given
+here.
+
+* The first read probe point of the step Out is the first point visited,
+  point m - 1, the innermost.
+* After an early drop, the saves of the window count as made when its
+  center-check read retired at least four cycles before the drop, and as
+  not made when it retired at the drop or later. In between either is
+  accepted, and the codes of the restore window or ``WORK`` tell which.
+* ``TRK_EDGE`` and ``CENTER_FAIL`` are read 100 cycles after the fall of
+  ``maint_req``, because the note gives no latency. The check is skipped
+  when the next window has taken its center-check read by then.
+* ``WIN_LEN_MAX`` is accepted as the count from the rise of ``maint_ack`` to
+  the fall of ``maint_req`` (register table) or as the count of cycles with
+  both high (section Window status), which is one more.
+* A code change on an edge after an early drop, before the restore window
+  is granted, is a move started after the drop.
+* An eye attempt cut by a drop may raise ``EYE_FAIL``.
+* A lane handed to a retrain is not followed by the tracking reference. Once
+  ``RETRAIN_OK`` is seen it is armed again in the next window, from
+  ``LANE_RD``, ``LANE_WR`` and ``WORK`` as the retrain left them.
 
 Register tests
 --------------
@@ -384,18 +668,13 @@ slave errors or falls of ``irq``.
 Not yet covered
 ---------------
 
-The following wait for the drift tracker and the fault recovery, which are
-not built:
-
-* drift of one step per 20,000 cycles with a window every 1,000 cycles, on
-  models near the INL limit and with repeated codes at the eye center,
-  reporting the worst distance and the window length;
-* injected faults (stuck sampler bit, vanished eye, lost tone) detected
-  within two windows, with no other lane's code moving;
-* ``maint_ack`` dropped at each cycle of a walk and with a probe out;
-* a second fault on another lane during a retrain;
-* a lost tone under drift;
-* application data kept across maintenance windows.
+* The slices of a retrain are not checked by the tracking reference. The
+  fault tests check them with the recovery reference.
+* Once the design leaves the plan of the tracking reference, the
+  reference goes on from its own state, so the checks of later windows
+  repeat the first difference.
+* Early drops are placed at random points, sixteen per run, not swept over
+  every cycle of a walk.
 
 Line and branch coverage and formal proofs are not run yet.
 
