@@ -75,6 +75,15 @@ eqcheck:
 
 .PHONY: elab synth pnr eqcheck
 
+# EQUIVALENCE OF A MUTANT
+# A surviving mutant row is proved equivalent to the unit it changes, from
+# the reset, with make mutant-eq ID=Mnn.
+mutant-eq:
+	@test -n "$(ID)" || { echo "usage: make mutant-eq ID=Mnn"; exit 2; }
+	bash tools/mutant_eq.sh $(ID)
+
+.PHONY: mutant-eq
+
 # TOOL CHECK
 check-tools:
 	@command -v $(GATESYN) >/dev/null || { echo "gatesyn is not on PATH"; exit 1; }
