@@ -65,8 +65,6 @@ in parallel. The RTL is Verilog-2005.
 - APB register file with sticky status and one interrupt, C register header
   in `sw/pmr_regs.h`.
 
-Drift tracking in maintenance windows is not built yet, so the mission side
-of the error supervisor has no windows to work in (see the known issues).
 
 ## Documents
 
@@ -124,14 +122,16 @@ The tools behind each target are listed in `tools/README.rst`.
   point to the nearest raw phase, within 0.09 step, and most misses are
   models whose floor is above 0.5 step or whose table repeats a code. A
   7-bit raw code cannot do better on these models.
-- Drift tracking and the maintenance-window protocol are not built.
-  `maint_req` stays low, so fault detection and retrains in mission are
-  checked only in the error supervisor's unit testbench, and the drift and
-  fault recovery targets are not measured at the top level.
-- The engines do not take the lane sets, widening, aborts and slices of
-  the error supervisor yet, and the steppers have no move abort, so every
-  retry of leveling or an eye runs on all lanes with the first settings,
-  and a stepper watchdog expiry does not stop its walk.
+- The fault tests (`fault.list`) fail while the controller model refuses
+  the exit commands that open every training run. With those accepted,
+  faults are detected within two windows and retrains end within the
+  bound, but the tracked lanes lag their drifting eyes by up to 7 steps
+  and the tracker's one-step checker fires on the codes that a retrain
+  saves, so the fault recovery target is not met yet. The reasons per test
+  are in `dv/tests/known_issues.list`.
+- A window with a retrain slice lasts about 2,000 cycles at reset settings
+  against about 1,000 without one, because each slice walks out of and back
+  to the lane's last-good codes.
 - A widened calibration retry doubles the sample count only up to 16,384
   (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
   14. At the reset value a retry therefore uses the same sample count.
