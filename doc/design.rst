@@ -695,8 +695,10 @@ port idle, which the slot guarantees at ``win_slot_go``.
 
 A slot that arrives with nothing to do is handed back in the next cycle, so
 the window can always close. A dropped window ends the slot with no
-``win_slot_done``. The eye run is aborted, and the lane's walk back to its
-last-good codes completes in the restore window or the next window.
+``win_slot_done``. The eye run is aborted and its launched steps land in
+the restore window. The walk back to the last-good codes then waits for the
+lane's next slot, so that no walk of the supervisor straddles a window it
+does not own.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused
 eye run and returns to IDLE without a walk.
 
@@ -709,10 +711,10 @@ of the tracker's steppers.
 Watchdogs
 ~~~~~~~~~
 
-A counter counts the cycles in which its step is active and fires once
-when the count reaches the budget less one, so the expiry pulse comes in
-the cycle after the step has lasted its budget. It clears when the step
-ends or makes progress. The port watchdog is active while ``tp_idle`` is
+A counter loads its budget while its step is not active and at every
+restart, counts down while the step is active, and fires once at 1, so the
+expiry pulse comes in the cycle after the step has lasted its budget. A
+budget written during a step therefore takes effect at the next one. The port watchdog is active while ``tp_idle`` is
 low and restarts at every grant and every retired read. A stepper watchdog
 is active while ``st_busy`` is high and restarts when a move is taken. Its
 expiry goes to the stepper as ``mv_abort`` (ORed with the owner's abort) and

@@ -873,6 +873,8 @@ Watchdogs
 
 Watchdog n counts the cycles of the step it guards and expires when the
 step has lasted ``WDOGn`` cycles without ending (a budget of 0 acts as 1).
+The budget is taken when the step starts, and for watchdogs 5 and 6 again
+at every restart.
 An expiry raises ``WDOG`` and bit n of ``WDOG_STATUS``. The engine of the
 step is aborted, which ends its run with no result field changed and no
 ``WL_FAIL`` or ``EYE_FAIL``, once its reads have drained. The step then
@@ -1078,9 +1080,12 @@ lane back to its last-good codes and ends the slot. The next slice goes on
 from the next point. The slice in which a run ends also makes its final
 move, or the return of a failed lane to its last-good code, and the next
 step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
-during a slot stops the slice. The attempt fails, the lane is walked to its
-last-good codes as soon as a window opens, and the retry starts in the next
-slot.
+during a slot stops the slice and ends the slot, and the attempt fails. A
+step of the slice that was launched but not strobed completes in the
+restore window. The error supervisor then walks the lane to its last-good
+codes in its next slot, which does nothing else, and the retry starts in
+the slot after that. The restore window itself moves only the tracker's
+interpolators.
 
 The outcome of a retrain is one of these.
 
@@ -1099,8 +1104,9 @@ reset settings, and a tracking fallback within one slot. Counted in
 windows, a recovery ends at most that many windows after the window of its
 ``LANE_FAULT`` (the first slice may run in that window or the next), plus
 one window for every window without a slot (a restore window or a window
-ended by a tracker abort), plus the recoveries of the lanes queued ahead of
-it.
+ended by a tracker abort), plus two for every slot cut by a dropped window
+(the cut slot and the walk), plus the recoveries of the lanes queued ahead
+of it.
 
 Recovery status
 ~~~~~~~~~~~~~~~

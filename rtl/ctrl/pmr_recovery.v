@@ -230,6 +230,7 @@ module pmr_recovery (
   reg started_q;  // the eye run has started, so the next slice resumes it
   reg aborting_q;
   reg dropped_q;  // the window of the slot was dropped
+  reg park_due_q;  // the lane walks back in its next slot
   reg cancel_q;  // a boot has started
   reg slot_q;
   reg run_ok_q;
@@ -504,6 +505,7 @@ module pmr_recovery (
       started_q          <= 1'b0;
       aborting_q         <= 1'b0;
       dropped_q          <= 1'b0;
+      park_due_q         <= 1'b0;
       cancel_q           <= 1'b0;
       slot_q             <= 1'b0;
       run_ok_q           <= 1'b0;
@@ -590,9 +592,18 @@ module pmr_recovery (
           if (cancel_q && started_q) begin
             aborting_q  <= 1'b1;
             eye_abort_q <= 1'b1;
+            park_due_q  <= 1'b0;
             rseq_q      <= RSEQ_RUN;
           end else if (cancel_q) begin
-            rseq_q <= RSEQ_IDLE;
+            park_due_q <= 1'b0;
+            rseq_q     <= RSEQ_IDLE;
+          end else if (win_slot_go && park_due_q) begin
+            slot_q       <= 1'b1;
+            dropped_q    <= 1'b0;
+            park_due_q   <= 1'b0;
+            lane_owner_q <= LOWN_SUP;
+            fall_load    <= lane_all_pis;
+            rseq_q       <= RSEQ_FALL;
           end else if (win_slot_go) begin
             slot_q       <= 1'b1;
             dropped_q    <= 1'b0;
@@ -630,10 +641,18 @@ module pmr_recovery (
               step_wr_q <= 1'b1;
               rseq_q    <= RSEQ_END;
             end else begin
-              started_q    <= 1'b0;
-              lane_owner_q <= LOWN_SUP;
-              fall_load    <= lane_all_pis;
-              rseq_q       <= RSEQ_FALL;
+              // The walk back needs a window. After a dropped window it
+              // waits for the next slot rather than straddle the restore
+              // window, which moves only the tracker's own interpolators.
+              started_q <= 1'b0;
+              if (dropped_q) begin
+                park_due_q <= 1'b1;
+                rseq_q     <= RSEQ_END;
+              end else begin
+                lane_owner_q <= LOWN_SUP;
+                fall_load    <= lane_all_pis;
+                rseq_q       <= RSEQ_FALL;
+              end
               if (retry_left) begin
                 attempt_q  <= attempt_q + 1'b1;
                 ev_retry_q <= 1'b1;
@@ -659,7 +678,7 @@ module pmr_recovery (
           slot_q       <= 1'b0;
           slot_done_q  <= slot_q;
           lane_owner_q <= LOWN_TRK;
-          rseq_q       <= (final_q || cancel_q) ? RSEQ_IDLE : RSEQ_WAIT;
+          rseq_q       <= (cancel_q || (final_q && !park_due_q)) ? RSEQ_IDLE : RSEQ_WAIT;
         end
       endcase
     end

@@ -18,34 +18,36 @@ module pmr_wdog_count (
   input restart;  // pulse, progress seen
   output expire;  // pulse, once per step
 
-  // A budget of 0 acts as 1.
-  wire [WDOG_W-1:0] last_count;
-  wire at_last;
+  // The budget is loaded while the step is not running and at every
+  // restart, so a write during a step takes effect at the next one. A
+  // budget of 0 acts as 1.
+  localparam [WDOG_W-1:0] ONE = {{(WDOG_W - 1) {1'b0}}, 1'b1};
 
-  reg [WDOG_W-1:0] count_q;
+  wire [WDOG_W-1:0] budget;
+
+  reg [WDOG_W-1:0] left_q;  // cycles left, counting this one
   reg fired_q;
   reg expire_q;
 
-  assign last_count = (cfg_budget == {WDOG_W{1'b0}}) ? {WDOG_W{1'b0}} : cfg_budget - 1'b1;
-  assign at_last = (count_q >= last_count);
+  assign budget = (cfg_budget == {WDOG_W{1'b0}}) ? ONE : cfg_budget;
 
   // COUNT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q  <= {WDOG_W{1'b0}};
+      left_q   <= ONE;
       fired_q  <= 1'b0;
       expire_q <= 1'b0;
     end else if (!active || restart) begin
-      count_q  <= {WDOG_W{1'b0}};
+      left_q   <= budget;
       fired_q  <= 1'b0;
       expire_q <= 1'b0;
     end else if (fired_q) begin
       expire_q <= 1'b0;
-    end else if (at_last) begin
+    end else if (left_q == ONE) begin
       fired_q  <= 1'b1;
       expire_q <= 1'b1;
     end else begin
-      count_q <= count_q + 1'b1;
+      left_q <= left_q - 1'b1;
     end
   end
 

@@ -99,6 +99,14 @@ class Bench {
   int slot_drops = 0;
   int slot_cancels = 0;
 
+  // SLOT LOG
+  struct SlotRecord {
+    int eye_runs = 0;   // starts and resumes
+    int moves = 0;      // supervisor moves taken
+    bool dropped = false;
+  };
+  std::vector<SlotRecord> slot_log;
+
   // EYE MODEL
   bool eye_running = false;
   bool eye_paused = false;
@@ -306,6 +314,7 @@ class Bench {
         dut->win_slot_go = 1;
         slot_active = true;
         slots++;
+        slot_log.push_back(SlotRecord());
       } else {
         close_window();
         return;
@@ -321,6 +330,7 @@ class Bench {
       drop_next_slot = false;
       dut->win_drop = 1;
       slot_drops++;
+      slot_log.back().dropped = true;
       slot_active = false;
       close_window();
     }
@@ -341,6 +351,7 @@ class Bench {
       eye_paused = false;
       eye_timer = kAbortCycles;
     }
+    if ((dut->eye_start || dut->eye_resume) && slot_active) slot_log.back().eye_runs++;
     if (dut->eye_start) {
       eye_starts++;
       if (eye_running || eye_paused) report.error("eye_start while a run is open");
@@ -405,8 +416,11 @@ class Bench {
       }
     }
     // a move is taken in the cycle its ready is seen
-    for (int pi = 0; pi < kPis; pi++)
-      if (ready >> pi & 1) move_timer[pi] = kMoveCycles;
+    for (int pi = 0; pi < kPis; pi++) {
+      if (!(ready >> pi & 1)) continue;
+      move_timer[pi] = kMoveCycles;
+      if (slot_active) slot_log.back().moves++;
+    }
     dut->sup_mv_ready = ready;
     dut->st_settled = settled;
   }
@@ -577,11 +591,30 @@ int test_drop_and_expiry(uint64_t seed) {
   b.run_until([&] { return b.slots > 0; }, 6 * kInterval);
   b.center_bad[lane] = false;
   b.drop_next_slot = true;
-  b.run(2 * kInterval);
+  b.run(2 * kInterval + kSlotAt + kSliceCycles);
   if (b.retries != 1) b.report.error("%d retries after a dropped slot", b.retries);
   if (b.eye_aborts != 1) b.report.error("%d aborts after a dropped slot", b.eye_aborts);
   if (b.slot_drops != 1 || b.slot_done_count + b.slot_drops + (b.slot_active ? 1 : 0) != b.slots)
     b.report.error("%d slots, %d handed back, %d dropped", b.slots, b.slot_done_count, b.slot_drops);
+  // the slot after the dropped one walks the lane back and runs no slice
+  size_t drop_at = 0;
+  while (drop_at < b.slot_log.size() && !b.slot_log[drop_at].dropped) drop_at++;
+  if (drop_at + 2 >= b.slot_log.size()) {
+    b.report.error("no two slots after the dropped one");
+  } else {
+    if (std::getenv("RECOV_TB_DEBUG"))
+      for (size_t i = 0; i < b.slot_log.size(); i++)
+        std::printf("slot %zu: eye %d moves %d dropped %d\n", i, b.slot_log[i].eye_runs,
+                    b.slot_log[i].moves, int(b.slot_log[i].dropped));
+    const Bench::SlotRecord &park = b.slot_log[drop_at + 1];
+    const Bench::SlotRecord &retry = b.slot_log[drop_at + 2];
+    if (park.eye_runs != 0 || park.moves != kPisPerLane)
+      b.report.error("slot after the drop: %d eye runs, %d moves, expected 0 and %d", park.eye_runs,
+                     park.moves, kPisPerLane);
+    if (retry.eye_runs != 1 || retry.moves != 0)
+      b.report.error("retry slot: %d eye runs, %d moves, expected 1 and 0", retry.eye_runs,
+                     retry.moves);
+  }
 
   b.stall_next_slice = true;
   b.run_until([&] { return b.eye_stalled && b.eye_running; }, 4 * kInterval);
