@@ -671,7 +671,8 @@ One lane is served at a time by a small sequencer.
      - asks for a slot when a lane waits, and picks the lowest waiting lane
        when the slot starts
    * - WAIT
-     - asks for the next slot of the lane; with ``lane_settled`` only
+     - asks for the next slot of the lane, with ``lane_settled`` only; after
+       a dropped window that slot only walks the lane back
    * - RUN
      - lane on the eye trainer, ``eye_start`` or ``eye_resume``, until
        ``eye_pause`` or ``eye_done``
