@@ -167,6 +167,9 @@ The hooks are public members that a test sets directly.
      - MPR or leveling mode as the commands left it
    * - ``CtrlConfig::ack_min`` to ``release_max``, ``app_rate``
      - grant delays, release delay and application traffic rate
+   * - ``CtrlConfig::drive_maint``
+     - cleared by a test that drives ``maint_ack`` itself; the grant rule
+       then follows ``maint_ack`` as the test drives it
    * - ``CtrlModel::drops``
      - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
        ``cycle`` once done)

@@ -262,7 +262,10 @@ void CtrlModel::clk_before_edge(Bench &b) {
     return;
   }
 
-  drive_ack(top, edge);
+  if (cfg.drive_maint)
+    drive_ack(top, edge);
+  else
+    ack = top->maint_ack;
 
   // grant with random backpressure and long stalls, and after the boot
   // only inside a window
@@ -279,7 +282,8 @@ void CtrlModel::clk_before_edge(Bench &b) {
   } else {
     gnt = unit(rng) < cfg.gnt_prob;
   }
-  if (init_seen && ack_state != ACK_HIGH) gnt = false;
+  if (init_seen && !(cfg.drive_maint ? ack_state == ACK_HIGH : ack))
+    gnt = false;
   top->trn_gnt = gnt;
   taken_last = req_seen && gnt;
   if (taken_last) take(cmd_seen, edge);
@@ -462,6 +466,11 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
 
 void CtrlModel::watch_window(Vpmr_top *top) {
   bool req = top->maint_req;
+  if (!cfg.drive_maint) {
+    if (req && !req_level) req_rises.push_back(cycle);
+    req_level = req;
+    return;
+  }
   if (req && !req_level) {
     req_since = cycle;
     req_rises.push_back(cycle);
@@ -557,6 +566,7 @@ void CtrlModel::clk_after_edge(Bench &b) {
   // A request is held until granted, except that an early drop or the fall
   // of init_done withdraws it. After the boot it is up only with maint_ack.
   bool init_now = top->init_done;
+  if (!cfg.drive_maint) ack = top->maint_ack;
   bool withdrawn =
       !top->trn_req && ((init_seen && !ack) || (init_seen && !init_now));
   if (req_seen && !taken_last && !withdrawn &&

@@ -37,6 +37,9 @@ struct CtrlConfig {
   unsigned settle = 4;  // must match SETTLE
 
   // MAINTENANCE WINDOWS
+  // The controller grants the windows. A test that drives maint_ack itself
+  // clears this, and the grant rule then follows maint_ack as it finds it.
+  bool drive_maint = true;
   unsigned ack_min = 1;  // cycles from maint_req to maint_ack
   unsigned ack_max = 40;
   double ack_long_prob = 0.1;  // chance that a grant takes up to ack_long_max

@@ -143,6 +143,7 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
       drift(train.dram) {
   // 128 samples, so that a table rarely needs a retry
   train.sample_log2 = 7;
+  train.ctrl.cfg.drive_maint = false;
   bench.add_agent(&sram);
   bench.add_agent(&windows);
   bench.add_agent(&codes);

@@ -125,6 +125,7 @@ class TrackEnv {
         dram(bench, bank, seed * 5 + 2),
         ctrl(bench, dram, CtrlConfig(), seed * 7 + 3),
         maint(seed * 11 + 5) {
+    ctrl.cfg.drive_maint = false;
     for (int pi = 0; pi < PiBank::kPiNum; pi++) bank.make_ideal(pi);
     bench.add_agent(&bank);
     bench.add_agent(&monitor);
