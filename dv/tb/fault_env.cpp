@@ -142,6 +142,7 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
       drift(train.dram) {
   // 128 samples, so that a table rarely needs a retry
   train.sample_log2 = 7;
+  train.ctrl.cfg.drive_maint = false;
   // a failing read returns random data, as the tracker's counts expect
   train.dram.fail_random = true;
   bench.add_agent(&sram);

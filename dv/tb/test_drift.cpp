@@ -753,6 +753,29 @@ PMR_TEST(track_rules) {
   expect("no other code in four, distance", d.distance, 2016);
   expect("far neighbour holds", d.move, 0);
 
+  // A neighbour of another raw code within HYST of P, or behind it, is
+  // passed over for the next one beyond HYST.
+  train_ref::Table close;
+  close.valid = true;
+  close.residue[41] = -29;  // 48 units above index 40, past HYST
+  close.residue[42] = -62;  // 32 units above index 40, not past it
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 32);
+  expect("short step center", d.center, 456);
+  expect("short step beyond HYST", d.neighbour, 41);
+  expect("short step distance", d.distance, 48);
+  expect("short step moves", d.target, 41);
+  close.residue[41] = -31;  // 16 units above, within HYST
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 32);
+  expect("both within HYST, the next beyond", d.neighbour, 43);
+  expect("both within HYST, distance", d.distance, 1536);
+  close.residue[41] = -33;  // behind P
+  close.residue[42] = 0;
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 32);
+  expect("a neighbour behind P is passed over", d.neighbour, 42);
+  close.residue[41] = -30;  // 32 units above
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 0);
+  expect("HYST of 0 takes the first beyond P", d.neighbour, 41);
+
   // edge register
   expect("edge below", edge_field(5220, 20), -39);
   expect("edge clamped low", edge_field(wrap16(10240 - 20000), 20), -128);
