@@ -578,8 +578,7 @@ came with them.
      - window requests at a steady ``TRK_INTERVAL``, a rise delayed only by
        a window that has not ended, ``TRACK_EN`` cleared in an open window,
        and ``TRK_STATUS`` against the windows counted at the ports; no edge
-       is probed, so every window is shorter than the interval and than
-       255 cycles
+       is probed, so every window is shorter than the interval
    * - ``regs_cfg_in_mission``
      - ``TRK_INTERVAL`` written between two rises of ``maint_req``: the
        next rise keeps the old interval and the one after takes the new

@@ -73,7 +73,7 @@ std::vector<RegSpec> register_map() {
       {"SWEEP", PMR_SWEEP, kRw, 0xFF7F, 0x8000, 0, 0},
       {"TRK_CFG", PMR_TRK_CFG, kRw, 0x0FFFFFF3, 0x0420F122, all, 0},
       {"TRK_INTERVAL", PMR_TRK_INTERVAL, kRw, 0xFFFF, 1000, all, 0},
-      {"TRK_STATUS", PMR_TRK_STATUS, kRo, 0xFFFFFF, 0, all, 0},
+      {"TRK_STATUS", PMR_TRK_STATUS, kRo, all, 0, all, 0},
       {"RETRY_CFG", PMR_RETRY_CFG, kRw, 0x000FFF03, 0x00048903, all, 0},
       {"WDOG_STATUS", PMR_WDOG_STATUS, kW1c, 0x7F, 0, all, 0},
       {"LANE_FAIL", PMR_LANE_FAIL, kW1c, all, 0, 0, 0},
@@ -211,41 +211,6 @@ struct EdgeLog : public Agent {
   }
 };
 
-// MAINTENANCE WINDOW GRANTS
-struct MaintAgent : public Agent {
-  unsigned ack_delay = 3;
-  int drop_after = -1;  // cycles into the first window at which ack falls
-  unsigned waited = 0;
-  unsigned held = 0;
-  unsigned windows = 0;
-  unsigned drops = 0;
-  bool hold_off = false;
-
-  void clk_before_edge(Bench &bench) override {
-    Vpmr_top *top = bench.top;
-    bool request = top->maint_req;
-    if (!top->maint_ack) {
-      if (!request) hold_off = false;
-      waited = request && !hold_off ? waited + 1 : 0;
-      if (waited >= ack_delay) {
-        top->maint_ack = 1;
-        held = 0;
-        windows++;
-      }
-      return;
-    }
-    held++;
-    if (!request) {
-      top->maint_ack = 0;
-    } else if (drop_after >= 0 && held >= unsigned(drop_after)) {
-      top->maint_ack = 0;
-      hold_off = true;
-      drop_after = -1;
-      drops++;
-    }
-  }
-};
-
 // BENCH WITH EVERY MODEL
 class RegEnv {
  public:
@@ -257,7 +222,6 @@ class RegEnv {
     bench.add_agent(&dram);
     bench.add_agent(&ctrl);
     bench.add_agent(&watch);
-    bench.add_agent(&maint);
     bench.add_agent(&log);
     dram.randomize(16, 40, 16, 40);
     cal.ref.sample_log2 = kSampleLog2;
@@ -269,7 +233,6 @@ class RegEnv {
   DramModel dram;
   CtrlModel ctrl;
   ApbWatch watch;
-  MaintAgent maint;
   EdgeLog log;
 
   void reset_all();
@@ -862,7 +825,11 @@ EventCase win_drop_case() {
               nullptr, nullptr};
   c.prepare = [](RegEnv &env) {
     start_mission(env);
-    env.maint.drop_after = 6;
+    // maint_ack falls six cycles into the first window of the mission
+    DropPlan drop;
+    drop.event = DROP_CYCLE;
+    drop.delay = 6;
+    env.ctrl.drops.push_back(drop);
   };
   c.trigger = [](RegEnv &env) {
     env.bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
@@ -1641,7 +1608,7 @@ PMR_TEST(regs_settle_in_walk) {
 
 // WINDOWS IN MISSION
 // No edge is probed, so the windows hold only the center check and stay
-// shorter than the intervals and than 255 cycles.
+// shorter than the intervals.
 const uint32_t kNoProbes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
 
 // A rise falls due one interval after the one before, with the interval
@@ -1707,9 +1674,9 @@ PMR_TEST(regs_windows_mission) {
              "maint_ack high",
              windows, longest);
   if (PMR_TRK_WINDOWS(status) != (windows & 0xFFFF) ||
-      PMR_TRK_WIN_LEN_MAX(status) != std::min(longest, 255u))
+      PMR_TRK_WIN_LEN_MAX(status) != std::min(longest, 65535u))
     bench.error("TRK_STATUS 0x%08x, expected WINDOWS %zu and WIN_LEN_MAX %u",
-                status, windows, std::min(longest, 255u));
+                status, windows, std::min(longest, 65535u));
   return static_cast<int>(bench.errors());
 }
 
