@@ -579,6 +579,18 @@ came with them.
        a window that has not ended, ``TRACK_EN`` cleared in an open window,
        and ``TRK_STATUS`` against the windows counted at the ports; no edge
        is probed, so every window is shorter than the interval
+   * - ``regs_trk_cfg_probes``
+     - ``SPAN``, ``TRK_READS`` and ``EDGE_SET`` at values inside and past
+       their limits, each written between two windows: the commands of
+       every window against the rotation by n mod 4, 2S probe steps of R
+       reads and one write per write step, and the pattern of each
+   * - ``regs_track_reenable``
+     - ``TRACK_EN`` cleared and set again: the first window after it is
+       window 0 again
+   * - ``regs_drop_in_slot``
+     - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
+       in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
+       MPR_EXIT alone, and ``RETRAIN_OK`` at the end
    * - ``regs_cfg_in_mission``
      - ``TRK_INTERVAL`` written between two rises of ``maint_req``: the
        next rise keeps the old interval and the one after takes the new

@@ -1706,6 +1706,193 @@ PMR_TEST(regs_cfg_in_mission) {
   return static_cast<int>(bench.errors());
 }
 
+// TRACKING FIELDS AND THE COMMANDS OF A WINDOW
+// In tracking window n the command stream is the center check of pattern
+// n mod 4, then 2S steps of R reads when a read edge is probed, then 2S
+// steps of one write and R reads when a write edge is probed, with S and R
+// after their limits.
+struct ProbeSetting {
+  uint32_t span;
+  uint32_t reads;
+  uint32_t edge_set;  // bit 0 read left, 1 read right, 2 write left, 3 write right
+};
+
+std::vector<std::pair<int, int>> window_stream(const ProbeSetting &set,
+                                               unsigned n) {
+  unsigned span = set.span == 0 ? 1 : std::min(set.span, 4u);
+  unsigned reads = set.reads == 0 ? 1 : std::min(set.reads, 2u);
+  unsigned rotation = n % 4;
+  bool read_edge = set.edge_set >> (rotation % 2 == 0 ? 0 : 1) & 1u;
+  bool write_edge = rotation == 0   ? (set.edge_set >> 2 & 1u)
+                    : rotation == 2 ? (set.edge_set >> 3 & 1u)
+                                    : false;
+  int center = static_cast<int>(n % 4);
+  std::vector<std::pair<int, int>> stream = {{ctrl::kPatWrite, center},
+                                             {ctrl::kPatRead, center}};
+  if (read_edge)
+    for (unsigned k = 0; k < 2 * span * reads; k++)
+      stream.push_back({ctrl::kPatRead, center});
+  if (write_edge)
+    for (unsigned k = 0; k < 2 * span; k++) {
+      int pattern = static_cast<int>((n + 1 + k) % 4);
+      stream.push_back({ctrl::kPatWrite, pattern});
+      for (unsigned r = 0; r < reads; r++)
+        stream.push_back({ctrl::kPatRead, pattern});
+    }
+  return stream;
+}
+
+// The commands of every window from the grant to the drop of maint_ack.
+std::vector<std::pair<int, int>> window_commands(const CtrlModel &ctrl,
+                                                 const WindowRecord &w) {
+  std::vector<std::pair<int, int>> seen;
+  for (const CmdRecord &cmd : ctrl.cmds)
+    if (cmd.cycle >= w.ack_rise && cmd.cycle <= w.ack_fall)
+      seen.push_back({cmd.cmd & 0xF, cmd.cmd >> 4});
+  return seen;
+}
+
+void check_window(Bench &bench, const ProbeSetting &set, unsigned n,
+                  const std::vector<std::pair<int, int>> &seen) {
+  std::vector<std::pair<int, int>> want = window_stream(set, n);
+  if (seen == want) return;
+  std::string text;
+  for (auto &c : seen)
+    text += " " + std::to_string(c.first) + "/" + std::to_string(c.second);
+  bench.error("SPAN %u TRK_READS %u EDGE_SET 0x%x, window %u: %zu commands "
+              "(opcode/pattern)%s, expected %zu",
+              set.span, set.reads, set.edge_set, n, seen.size(), text.c_str(),
+              want.size());
+}
+
+// Tracking stays enabled. Each setting is written right after a window has
+// ended, so the next rise of maint_req samples it.
+PMR_TEST(regs_trk_cfg_probes) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(6 * kTrainBoot);
+  const unsigned windows_each = 5;
+  const uint32_t interval = 2000;
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, interval);
+  const uint32_t base = PMR_TRK_CFG_RESET &
+                        ~(PMR_TRK_SPAN_MASK | PMR_TRK_READS_MASK |
+                          PMR_TRK_EDGE_SET_MASK);
+  const std::vector<ProbeSetting> settings = {
+      {2, 1, 0xF}, {0, 2, 0xF}, {9, 5, 0x3}, {1, 0, 0xC}, {4, 1, 0x6}};
+  auto cfg = [&](const ProbeSetting &set) {
+    return base | PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
+           PMR_TRK_EDGE_SET(set.edge_set) | PMR_TRK_TRACK_EN;
+  };
+
+  size_t first = env.ctrl.windows.size();
+  bench.apb_write(PMR_TRK_CFG, cfg(settings[0]));
+  unsigned n = 0;
+  for (size_t i = 0; i < settings.size(); i++) {
+    for (unsigned k = 0; k < windows_each; k++, n++) {
+      auto ended = [&]() {
+        return env.ctrl.windows.size() > first + n &&
+               env.ctrl.windows[first + n].ack_fall != 0;
+      };
+      if (!bench.run_until(ended, 4 * interval)) {
+        bench.error("window %u did not end", n);
+        return static_cast<int>(bench.errors());
+      }
+      if (k + 1 == windows_each && i + 1 < settings.size())
+        bench.apb_write(PMR_TRK_CFG, cfg(settings[i + 1]));
+      const WindowRecord &w = env.ctrl.windows[first + n];
+      if (w.early) bench.error("window %u dropped early", n);
+      check_window(bench, settings[i], n, window_commands(env.ctrl, w));
+    }
+  }
+  return static_cast<int>(bench.errors());
+}
+
+// TRACK_EN cleared and set again starts the window count n at 0, so the
+// first window after it checks with pattern 0 and probes the left edges.
+PMR_TEST(regs_track_reenable) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(4 * kTrainBoot);
+  const ProbeSetting set = {2, 1, 0xF};
+  const uint32_t on = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 2000);
+  for (unsigned round = 0; round < 2; round++) {
+    bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+    bench.run_until([&]() { return !top->maint_req && !top->maint_ack; },
+                    20000);
+    bench.run_clk(10);
+    size_t first = env.ctrl.windows.size();
+    bench.apb_write(PMR_TRK_CFG, on);
+    for (unsigned n = 0; n < 3 + round; n++) {
+      if (!bench.run_until(
+              [&]() {
+                return env.ctrl.windows.size() > first + n &&
+                       env.ctrl.windows[first + n].ack_fall != 0;
+              },
+              8000)) {
+        bench.error("round %u: window %u did not end", round, n);
+        return static_cast<int>(bench.errors());
+      }
+      check_window(bench, set, n,
+                   window_commands(env.ctrl, env.ctrl.windows[first + n]));
+    }
+  }
+  return static_cast<int>(bench.errors());
+}
+
+// EARLY DROP IN A RETRAIN SLOT
+// maint_ack falls while the read eye of a retrain holds the DRAM in MPR mode.
+// WIN_DROP and RETRY are raised, the restore window sends MPR_EXIT and
+// nothing else, and the retrain still ends with RETRAIN_OK.
+PMR_TEST(regs_drop_in_slot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  DropPlan drop;
+  drop.event = DROP_MPR;
+  drop.delay = 3;
+  env.ctrl.drops.push_back(drop);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(1u << 1));
+  if (!bench.run_until([&]() { return env.sticky() & PMR_STK_RETRAIN_OK; },
+                       600000))
+    bench.error("no RETRAIN_OK");
+  uint32_t sticky = env.sticky();
+  if (!(sticky & PMR_STK_WIN_DROP) || !(sticky & PMR_STK_RETRY))
+    bench.error("STICKY 0x%04x, expected WIN_DROP and RETRY", sticky);
+
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t dropped = windows.size();
+  for (size_t i = 0; i < windows.size(); i++)
+    if (windows[i].early) {
+      dropped = i;
+      break;
+    }
+  if (dropped + 1 >= windows.size()) {
+    bench.error("no window dropped in MPR mode, or no restore window after it");
+    return static_cast<int>(bench.errors());
+  }
+  std::vector<std::pair<int, int>> restore =
+      window_commands(env.ctrl, windows[dropped + 1]);
+  std::vector<std::pair<int, int>> want = {{ctrl::kMprExit, 0}};
+  if (restore != want) {
+    std::string text;
+    for (auto &c : restore)
+      text += " " + std::to_string(c.first) + "/" + std::to_string(c.second);
+    bench.error("restore window sent (opcode/pattern)%s, expected MPR_EXIT "
+                "alone",
+                text.c_str());
+  }
+  return static_cast<int>(bench.errors());
+}
+
 // APB IN THE FIRST CYCLES AFTER EACH RESET
 // Edges are counted from the release, edge 1 being the first after it, and
 // edges inside the reset count up to 0. After rst_n or por_n pready is low at
