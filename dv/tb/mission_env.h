@@ -51,15 +51,16 @@ struct DriftRecord {
   void take(double distance, uint64_t at);
 };
 
-// Records every window from the rise to the fall of maint_req with the code
-// changes inside it, as the ports show them.
+// Records every window, from the rise of maint_req or an early drop to the
+// next fall or early drop, with the code changes inside it, as the ports
+// show them.
 class WindowWatch : public Agent {
  public:
   explicit WindowWatch(Bench &bench);
 
   std::vector<track_ref::WindowLog> done;  // closed, not yet taken
   uint64_t grants = 0;   // windows granted since init_done rose
-  uint64_t falls = 0;    // falls of maint_req after a grant, the same
+  uint64_t ends = 0;     // windows ended by a fall or an early drop, the same
   unsigned longest = 0;  // cycles with maint_req and maint_ack both high
   bool open() const { return is_open; }
   const track_ref::WindowLog &current() const { return log; }

@@ -99,6 +99,14 @@ class Bench {
   int slot_drops = 0;
   int slot_cancels = 0;
 
+  // SLOT LOG
+  struct SlotRecord {
+    int eye_runs = 0;   // starts and resumes
+    int moves = 0;      // supervisor moves taken
+    bool dropped = false;
+  };
+  std::vector<SlotRecord> slot_log;
+
   // EYE MODEL
   bool eye_running = false;
   bool eye_paused = false;
@@ -306,6 +314,7 @@ class Bench {
         dut->win_slot_go = 1;
         slot_active = true;
         slots++;
+        slot_log.push_back(SlotRecord());
       } else {
         close_window();
         return;
@@ -321,6 +330,7 @@ class Bench {
       drop_next_slot = false;
       dut->win_drop = 1;
       slot_drops++;
+      slot_log.back().dropped = true;
       slot_active = false;
       close_window();
     }
@@ -341,6 +351,7 @@ class Bench {
       eye_paused = false;
       eye_timer = kAbortCycles;
     }
+    if ((dut->eye_start || dut->eye_resume) && slot_active) slot_log.back().eye_runs++;
     if (dut->eye_start) {
       eye_starts++;
       if (eye_running || eye_paused) report.error("eye_start while a run is open");
@@ -405,8 +416,11 @@ class Bench {
       }
     }
     // a move is taken in the cycle its ready is seen
-    for (int pi = 0; pi < kPis; pi++)
-      if (ready >> pi & 1) move_timer[pi] = kMoveCycles;
+    for (int pi = 0; pi < kPis; pi++) {
+      if (!(ready >> pi & 1)) continue;
+      move_timer[pi] = kMoveCycles;
+      if (slot_active) slot_log.back().moves++;
+    }
     dut->sup_mv_ready = ready;
     dut->st_settled = settled;
   }
@@ -577,11 +591,30 @@ int test_drop_and_expiry(uint64_t seed) {
   b.run_until([&] { return b.slots > 0; }, 6 * kInterval);
   b.center_bad[lane] = false;
   b.drop_next_slot = true;
-  b.run(2 * kInterval);
+  b.run(2 * kInterval + kSlotAt + kSliceCycles);
   if (b.retries != 1) b.report.error("%d retries after a dropped slot", b.retries);
   if (b.eye_aborts != 1) b.report.error("%d aborts after a dropped slot", b.eye_aborts);
   if (b.slot_drops != 1 || b.slot_done_count + b.slot_drops + (b.slot_active ? 1 : 0) != b.slots)
     b.report.error("%d slots, %d handed back, %d dropped", b.slots, b.slot_done_count, b.slot_drops);
+  // the slot after the dropped one walks the lane back and runs no slice
+  size_t drop_at = 0;
+  while (drop_at < b.slot_log.size() && !b.slot_log[drop_at].dropped) drop_at++;
+  if (drop_at + 2 >= b.slot_log.size()) {
+    b.report.error("no two slots after the dropped one");
+  } else {
+    if (std::getenv("RECOV_TB_DEBUG"))
+      for (size_t i = 0; i < b.slot_log.size(); i++)
+        std::printf("slot %zu: eye %d moves %d dropped %d\n", i, b.slot_log[i].eye_runs,
+                    b.slot_log[i].moves, int(b.slot_log[i].dropped));
+    const Bench::SlotRecord &park = b.slot_log[drop_at + 1];
+    const Bench::SlotRecord &retry = b.slot_log[drop_at + 2];
+    if (park.eye_runs != 0 || park.moves != kPisPerLane)
+      b.report.error("slot after the drop: %d eye runs, %d moves, expected 0 and %d", park.eye_runs,
+                     park.moves, kPisPerLane);
+    if (retry.eye_runs != 1 || retry.moves != 0)
+      b.report.error("retry slot: %d eye runs, %d moves, expected 1 and 0", retry.eye_runs,
+                     retry.moves);
+  }
 
   b.stall_next_slice = true;
   b.run_until([&] { return b.eye_stalled && b.eye_running; }, 4 * kInterval);
@@ -634,6 +667,41 @@ int test_boot_cancel(uint64_t seed) {
   return b.report.errors;
 }
 
+// Lanes queued by CTRL.RETRAIN are not watched while they wait, so failed
+// center checks of a waiting lane raise no LANE_FAULT. Its row starts
+// again once its checks pass.
+int test_queued_not_watched(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int first = static_cast<int>(rng() % (kLanes - 1));
+  int waiting = first + 1 + static_cast<int>(rng() % (kLanes - 1 - first));
+  b.run(kInterval + 50);
+  b.dut->ctrl_retrain_lanes = (1 << first) | (1 << waiting);
+  b.dut->ctrl_retrain = 1;
+  b.tick();
+  b.dut->ctrl_retrain = 0;
+  if (!b.run_until([&] { return b.slots > 0; }, 4 * kInterval)) b.report.error("no slot for the retrain");
+  if (b.dut->recov_lane != first) b.report.error("RECOV_LANE %d, expected %d", b.dut->recov_lane, first);
+
+  b.center_bad[waiting] = true;
+  b.run(4 * kInterval);
+  if (b.retrain_oks != 0) b.report.error("the first retrain ended within four windows");
+  if (b.dut->rc_track_lanes >> waiting & 1) b.report.error("queued lane %d tracked", waiting);
+  if (b.lane_faults != 0 || (b.dut->lane_faulty >> waiting & 1))
+    b.report.error("LANE_FAULT %d, FAULTY 0x%x for queued lane %d", b.lane_faults, b.dut->lane_faulty,
+                   waiting);
+
+  b.center_bad[waiting] = false;
+  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
+  b.run_until([&] { return b.retrain_oks == 2; }, (2 * expect_slots + 8) * kInterval);
+  if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
+  if (b.lane_faults != 0) b.report.error("%d LANE_FAULT events", b.lane_faults);
+  b.run(20);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  return b.report.errors;
+}
+
 struct TestCase {
   const char *name;
   int (*run)(uint64_t);
@@ -643,6 +711,7 @@ const TestCase kTests[] = {
     {"detect_retrain", test_detect_retrain},   {"retrain_fallback", test_retrain_fallback},
     {"second_fault", test_second_fault},       {"tracking_fallback", test_tracking_fallback},
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
+    {"queued_not_watched", test_queued_not_watched},
 };
 
 }  // namespace
