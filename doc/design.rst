@@ -1088,71 +1088,62 @@ Window length
 ~~~~~~~~~~~~~
 
 We derive the length from the rise of ``maint_ack`` to the fall of
-``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 2, ``TRK_READS`` 1,
+``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 3, ``TRK_READS`` 2,
 ``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
 working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
 probability 0.7 per cycle and read latencies spread evenly over 4 to 32
 cycles (the controller model). With the left edge at W - 20 the probe base
-is W - 20, so the read DQS walks 18 codes to its innermost point, 3 codes
-between points and 21 codes back.
+is W - 20, so the read DQS walks 17 codes to its innermost point, 5 codes
+between points and 22 codes back.
 
-Every batch of moves costs 5 cycles on top of its walk (hand-over, the done
-pulse and the end of the step), and every burst 1 cycle to hand the command
-over, 1.4 cycles of grant on average, the latency, and 4 cycles until the
-port is idle and the next step starts. A read that follows a write waits
-for the write burst, 9 cycles after the write is taken.
+Every batch of moves costs about 6 cycles on top of its walk, and every
+point of two reads about 30 cycles (hand-over, grant, the later of the two
+latencies and 4 cycles until the port is idle). A read that follows a write
+waits for the write burst, 9 cycles after the write is taken.
 
 .. list-table::
    :header-rows: 1
 
    * - part
      - cycles, mean
-     - cycles, shortest
    * - grant seen, step 1 with no move
      - 4
-     - 4
-   * - center check, write then read
+   * - center check, write then read, and its drain
      - 26
-     - 16
-   * - save, walk out 18 codes
-     - 114
-     - 114
-   * - four read probes, one code between them
-     - 134
-     - 74
-   * - walk back 21 codes, empty write return, close
-     - 135
-     - 135
+   * - save, walk out 17 codes
+     - 110
+   * - six read probes, one code between them
+     - 255
+   * - walk back 22 codes, empty write return, close
+     - 145
    * - **window with a read edge**
-     - **413**
-     - **343**
-   * - four write probes, one code between them
-     - 140
-     - 90
-   * - write DQ walk back, 21 codes
-     - 131
-     - 131
+     - **540**
+   * - six write probes, one code between them
+     - 300
+   * - write DQ walk back, 22 codes, close
+     - 145
    * - **window with a read and a write edge**
-     - **682**
-     - **562**
+     - **985**
 
-The 300-cycle budget cannot be met at reset settings with a 40-step eye.
-The walks alone take 42 codes (252 cycles) for any read edge, and a window
-that also probes a write edge needs 24 codes more, because its probes must
-wait for the read DQS to come home and its return cannot overlap anything.
-The rotation rules force a write edge into every second window. The
-schedule above is the best we found, about 410 and 680 cycles. A span of 1
-saves 2 codes of walk and 2 reads per edge and still leaves a window with a
-read edge above 300 cycles.
+``track_window_budget`` (seed 1, 24 windows) measures 564 cycles for its
+shortest window, a read edge with no move, and 1,003 (median) and 1,063
+(longest) for windows with both edges. It prints the commands of both, and
+the parts above follow from them to within about 20 cycles each.
 
-We measure it in ``track_window_budget`` with ``SETTLE`` 0, which gives the
-present stepper (one code every ``SETTLE + 6`` cycles) the pace of 6 cycles
-per code. Over 24 windows (seed 1) the lengths run from 484 to 1,012 cycles,
-median 756. They exceed the derivation because the windows with a write
-edge outlast the gap to the next request, so the next window is granted
-before its preparation (about 300 cycles of accumulation and lookups) has
-finished and waits for it inside the window. At ``SETTLE`` 4 the present
-stepper gives about 700 and 1,400 cycles.
+The 300-cycle budget cannot be met with a 40-step eye. The walks of a read
+edge alone take 44 codes (264 cycles), and a window that also probes a
+write edge needs 27 codes more, because its probes must wait for the read
+DQS to come home and its return cannot overlap anything. The rotation rules
+force a write edge into every second window. At ``SPAN`` 2 and
+``TRK_READS`` 1 the windows would be about 410 and 680 cycles, still above
+300, and that span can lose an edge (section Drift budget).
+
+The next window's preparation no longer runs inside a window.
+``maint_req`` waits for it, so when a window with a write edge outlasts the
+gap to the next due rise, that rise comes up to 360 cycles after the fall.
+With ``TRK_INTERVAL`` 1,000 and 40-step eyes the windows then come every
+1,180 cycles on average instead of 1,000, which raises the lag and the
+decision delay of the drift budget by about 0.02 step in total.
 
 Drift budget
 ~~~~~~~~~~~~
