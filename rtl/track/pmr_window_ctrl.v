@@ -69,10 +69,33 @@ module pmr_window_ctrl (
   wire rise;
 
   assign interval = (cfg_interval == {INTERVAL_W{1'b0}}) ? COUNT_ONE : cfg_interval;
+
+  // INTERVAL SAMPLE
+  // Taken when tracking becomes enabled and at each rise, for the time to
+  // the next rise. The first enabled cycle compares with the live value.
+  reg enabled_q;
+  reg [INTERVAL_W-1:0] interval_q;
+  wire first_enabled;
+  wire [INTERVAL_W-1:0] interval_used;
+
+  assign first_enabled = track_en_now && !enabled_q;
+  assign interval_used = first_enabled ? interval : interval_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enabled_q  <= 1'b0;
+      interval_q <= COUNT_ONE;
+    end else begin
+      enabled_q <= track_en_now;
+      if (first_enabled || rise) begin
+        interval_q <= interval;
+      end
+    end
+  end
   assign drop = req_q && ack_q && !maint_ack;
   assign close = req_q && ack_q && maint_ack && seq_close && close_ok;
   assign rise = track_en_now && !req_q && !wait_low_q && !maint_ack && seq_ready &&
-      (count_q >= interval);
+      (count_q >= interval_used);
 
   // A rise at edge t is followed by the next one at edge t + interval, so
   // the count reads 1 after the rise and the interval just before the next.
