@@ -466,7 +466,8 @@ interpolators fail above one step.
      - the tracking reference against cases worked by hand: phases,
        probe points across the wrap, window estimates with one and two
        reads and rounding toward minus infinity, accumulation, decisions
-       with hysteresis, repeated codes and the wrap, ``TRK_EDGE`` fields
+       with hysteresis, repeated codes, neighbours within ``HYST`` or behind
+       the working phase, and the wrap, ``TRK_EDGE`` fields
    * - ``track_loop``
      - the reference's own plans run against the models without the
        design for 800 windows, on random INL of up to four steps and on
