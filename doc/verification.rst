@@ -165,8 +165,10 @@ The hooks are public members that a test sets directly.
      - stuck sampler bit and stuck leveling feedback
    * - ``DramModel::mode``
      - MPR or leveling mode as the commands left it
-   * - ``CtrlConfig::ack_min`` to ``release_max``, ``app_rate``
-     - grant delays, release delay and application traffic rate
+   * - ``CtrlConfig::ack_min`` to ``release_max``, ``withhold``,
+       ``app_rate``
+     - grant delays, release delay, withheld grants and application traffic
+       rate
    * - ``CtrlModel::drops``
      - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
        ``cycle`` once done)
@@ -374,7 +376,10 @@ Fault tests
 
 Faults are injected through the models between two windows, never through
 a switch in the design. A failing read returns random data in these tests,
-as the tracker's match counts expect. Each fault test prints the detection latency of
+as the tracker's match counts expect. The windows are granted by the
+controller model with its default delays, and a test that must keep windows
+shut sets ``withhold``. A window ends at the fall of ``maint_req``, at an
+early drop or at a reset. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
 window in which the sticky bit was set, and the worst latency of each fault
 kind. A latency above two windows fails the test. The recovery reference

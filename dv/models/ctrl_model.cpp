@@ -411,7 +411,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
     case ACK_WAIT:
       if (!req_level) {
         ack_state = ACK_IDLE;
-      } else if (edge >= ack_at) {
+      } else if (edge >= ack_at && !cfg.withhold) {
         ack = true;
         ack_state = ACK_HIGH;
         WindowRecord w;

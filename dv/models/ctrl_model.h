@@ -42,6 +42,7 @@ struct CtrlConfig {
   double ack_long_prob = 0.1;  // chance that a grant takes up to ack_long_max
   unsigned ack_long_max = 600;
   unsigned release_max = 3;  // cycles from the fall of maint_req to the drop
+  bool withhold = false;     // no grant while set
 
   // APPLICATION TRAFFIC
   double app_rate = 0.0;  // chance of a command in each free cycle

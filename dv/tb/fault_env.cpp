@@ -19,67 +19,29 @@ double phase_of_index(const TrainEnv &t, int pi, int index) {
 
 }  // namespace
 
-// WINDOW AGENT
-bool WindowAgent::idle(const Bench &b) const {
-  return !b.top->maint_req && !ack;
+// WINDOW LOG
+bool WindowLog::idle(const Bench &b) const {
+  return !b.top->maint_req && !b.top->maint_ack;
 }
 
-void WindowAgent::clk_before_edge(Bench &b) {
-  if (!b.top->rst_n || !b.top->por_n) {
-    ack = false;
-    wait_low = false;
-    delay_set = false;
-    b.top->maint_ack = 0;
-    return;
+bool WindowLog::open(const Bench &b) const { return b.top->maint_ack; }
+
+void WindowLog::clk_after_edge(Bench &) {
+  const std::vector<WindowRecord> &records = ctrl.windows;
+  while (starts.size() < records.size())
+    starts.push_back(records[starts.size()].ack_rise);
+  while (ends.size() < records.size()) {
+    const WindowRecord &w = records[ends.size()];
+    if (w.req_fall)
+      ends.push_back(w.req_fall);
+    else if (w.early || w.cut)
+      ends.push_back(w.ack_fall);
+    else
+      break;
   }
-  bool req = b.top->maint_req;
-  if (wait_low) {
-    if (!req) wait_low = false;
-  } else if (ack) {
-    if (!req) {
-      ack = false;
-    } else if (drop_at && b.clk_cycles + 1 >= drop_at) {
-      ack = false;
-      wait_low = true;
-      drop_at = 0;
-    }
-  } else if (req && grant) {
-    if (!delay_set) {
-      delay = delay_max ? unsigned(rng() % (delay_max + 1)) : 0;
-      delay_set = true;
-    }
-    if (delay == 0) {
-      ack = true;
-      delay_set = false;
-    } else {
-      delay--;
-    }
-  }
-  b.top->maint_ack = ack;
 }
 
-void WindowAgent::clk_after_edge(Bench &b) {
-  bool req = b.top->maint_req;
-  if (ack && !last_ack) {
-    starts.push_back(b.clk_cycles);
-    in_window = true;
-  }
-  if (in_window && last_req && !req) {
-    ends.push_back(b.clk_cycles);
-    in_window = false;
-  }
-  if (!b.top->rst_n && in_window) {
-    ends.push_back(b.clk_cycles);
-    in_window = false;
-  }
-  // the block may not ask again before it has seen maint_ack low
-  if (req && !last_req && last_ack && protocol_errors++ < 4)
-    b.error("maint_req rose with maint_ack still high");
-  last_req = req;
-  last_ack = ack;
-}
-
-std::vector<recov_ref::WindowSpan> WindowAgent::spans(uint64_t after) const {
+std::vector<recov_ref::WindowSpan> WindowLog::spans(uint64_t after) const {
   std::vector<recov_ref::WindowSpan> list;
   for (size_t i = 0; i < ends.size(); i++)
     if (starts[i] > after) list.push_back({starts[i], ends[i]});
@@ -138,7 +100,7 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
     : train(seed, ctrl_config),
       bench(train.bench),
       sram(train.bench),
-      windows(seed * 11 + 5),
+      windows(train.ctrl),
       drift(train.dram) {
   // 128 samples, so that a table rarely needs a retry
   train.sample_log2 = 7;

@@ -24,36 +24,28 @@ const double kDriftStepsPerCycle = 1.0 / 20000.0;
 const int kSliceMax = 8;                // sweep points per retrain slice
 
 // MAINTENANCE WINDOWS
-// Grants every window request after a random delay and keeps the cycle of
-// every grant and every end.
-class WindowAgent : public Agent {
+// The controller model grants the windows. This log follows its grant
+// records and keeps the rise of maint_ack of every grant and the end of
+// every closed one: the fall of maint_req, an early drop or a reset.
+class WindowLog : public Agent {
  public:
-  explicit WindowAgent(uint64_t seed) : rng(seed) {}
+  explicit WindowLog(CtrlModel &ctrl) : ctrl(ctrl) {}
 
-  bool grant = true;         // false withholds maint_ack
-  unsigned delay_max = 16;   // cycles from maint_req to maint_ack
-  uint64_t drop_at = 0;      // cycle at which maint_ack falls early, 0 none
   std::vector<uint64_t> starts;
-  std::vector<uint64_t> ends;  // one per start, the fall of maint_req
-  unsigned protocol_errors = 0;
+  std::vector<uint64_t> ends;  // one per closed grant, in order
   // ended windows that started after a cycle
   std::vector<recov_ref::WindowSpan> spans(uint64_t after = 0) const;
 
-  bool open() const { return ack; }
+  bool open(const Bench &b) const;
   bool idle(const Bench &b) const;
+  // grants are withheld while set, and a held request is granted at once
+  // when it is cleared
+  void withhold(bool hold) { ctrl.cfg.withhold = hold; }
 
-  void clk_before_edge(Bench &b) override;
   void clk_after_edge(Bench &b) override;
 
  private:
-  std::mt19937_64 rng;
-  bool ack = false;
-  bool wait_low = false;  // after an early drop, until maint_req falls
-  unsigned delay = 0;
-  bool delay_set = false;
-  bool last_req = false;
-  bool last_ack = false;
-  bool in_window = false;
+  CtrlModel &ctrl;
 };
 
 // Every code change of every interpolator, with its cycle
@@ -118,7 +110,7 @@ class FaultEnv {
   TrainEnv train;
   Bench &bench;
   SramInjector sram;
-  WindowAgent windows;
+  WindowLog windows;
   CodeWatch codes;
   IrqWatch irq;
   DriftAgent drift;

@@ -717,12 +717,12 @@ namespace {
 
 std::vector<EntrySpot> locate_all(FaultEnv &env, int pi) {
   Bench &b = env.bench;
-  env.windows.grant = false;
-  b.run_until([&] { return b.top->maint_req && !env.windows.open(); },
+  env.windows.withhold(true);
+  b.run_until([&] { return b.top->maint_req && !env.windows.open(b); },
               4 * env.interval);
   std::vector<EntrySpot> spots;
   for (int k = 0; k < 128; k++) spots.push_back(locate_entry(b, env.sram, pi, k));
-  env.windows.grant = true;
+  env.windows.withhold(false);
   return spots;
 }
 
@@ -1139,7 +1139,7 @@ PMR_TEST(wdog_gnt) {
   clear_status(env);
   env.wait_windows(kSettleWindows);
   env.mark_isolation(0);
-  b.run_until([&] { return env.windows.open(); }, 4 * env.interval);
+  b.run_until([&] { return env.windows.open(b); }, 4 * env.interval);
   stall_grants(env, stall);
   env.wait_windows(3);
   expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_PORT), "mission");
@@ -1329,7 +1329,7 @@ PMR_TEST(wdog_maint_ack) {
   env.wait_between_windows();
   env.poll();
   uint32_t before = PMR_TRK_WINDOWS(b.apb_read(PMR_TRK_STATUS));
-  env.windows.grant = false;
+  env.windows.withhold(true);
   uint64_t held = b.clk_cycles;
   bool asked = false;
   unsigned drops = 0;
@@ -1347,7 +1347,7 @@ PMR_TEST(wdog_maint_ack) {
   if (during != before)
     env.fail("TRK_STATUS.WINDOWS went from %u to %u with no window", before,
              during);
-  env.windows.grant = true;
+  env.windows.withhold(false);
   env.wait_windows(kCenterWindows);
   expect_watchdogs(env, 0, "withheld maint_ack");
   env.check_isolation("after the withheld windows");
@@ -1580,7 +1580,7 @@ PMR_TEST(fault_resets) {
       // a window with a slice, then the cut
       bool cut = b.run_until(
           [&] {
-            if (!env.windows.open() || ctrl.cmds.empty()) return false;
+            if (!env.windows.open(b) || ctrl.cmds.empty()) return false;
             int op = ctrl.cmds.back().cmd & 0xF;
             bool mpr = op == ctrl::kMprEnter || op == ctrl::kMprRead;
             bool write_part = op == ctrl::kPatWrite;
@@ -1620,7 +1620,7 @@ PMR_TEST(fault_resets) {
       env.fail("run %d: STATUS 0x%08x after rst_n", run, status);
 
     // a clean boot from where the interpolators were left
-    env.windows.grant = true;
+    env.windows.withhold(false);
     env.trk_cfg |= PMR_TRK_TRACK_EN;
     env.configure();
     env.train.start_boot();
