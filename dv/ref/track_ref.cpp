@@ -155,11 +155,12 @@ Decision decide(const train_ref::Table &table, int work, int left, int right,
   int center = wrap16(left + (width >> 1));
   d.center = sd(center - p);
   d.direction = d.center >= 0 ? 1 : -1;
+  // the first entry of another raw code more than HYST beyond P
   int raw = table.code[mod128(work)];
   d.neighbour = mod128(work + 4 * d.direction);
   for (int j = 1; j <= 4; j++) {
     int k = mod128(work + j * d.direction);
-    if (table.code[k] != raw) {
+    if (table.code[k] != raw && d.direction * sd(ph(table, k) - p) > hyst) {
       d.neighbour = k;
       break;
     }

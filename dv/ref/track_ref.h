@@ -200,8 +200,9 @@ class Tracker {
     unsigned probes[kEdgeNum] = {};
     unsigned center_fails = 0;
     unsigned slot_commands = 0;
-    // decisions that could not move because the neighbour V lies within
-    // HYST of the working phase, with the center more than a step away
+    // decisions whose neighbour V, the fourth index when no nearer one
+    // qualified, lies within HYST of the working phase, with the center more
+    // than a step away
     unsigned held = 0;
   } stats;
 
