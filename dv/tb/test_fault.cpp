@@ -278,7 +278,10 @@ Mission::Outcome Mission::recover(int lane) {
   if (used > bound)
     env.fail("lane %d: recovery took %u windows, bound %u", lane, used, bound);
 
+  // A poll reads STICKY ahead of LANE_STATE, so a retrain that ended
+  // between the two reads has its outcome bit only in a later read.
   Poll p = env.last;
+  p.sticky |= env.bench.apb_read(PMR_STICKY);
   bool fell = (p.lane_fallback & ~fallback_before) >> lane & 1u;
   bool ok = !fell && !PMR_LANE_FAULTY(p.lane_state, lane);
   uint32_t want = ok ? PMR_STK_RETRAIN_OK : PMR_STK_FALLBACK;
