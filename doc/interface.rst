@@ -612,7 +612,7 @@ is high and ``maint_ack`` was high at the edge before. From that edge the
 block sends no further command and starts no move of its own until the
 restore window is granted, and no strobe can rise because the window is
 closed. A step that a walk launched before the drop edge can still change
-``pi_code`` up to three edges after it (section Code stepper of the design
+``pi_code`` in the first four cycles after it (section Code stepper of the design
 note), and its strobe then waits, pending, for the restore window. Such a
 change is the end of a step already taken, not a new move. ``WIN_DROP`` is raised and ``maint_req`` stays high: from the drop
 on it is the request of the restore window, and the controller grants it

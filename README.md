@@ -6,31 +6,33 @@ DQ and a read DQS per byte lane, and one for CK/CA), 128 steps per clock
 each. It linearizes every interpolator by two-tone code-density counting
 into a table in an IHP SG13G2 SRAM macro, steps codes glitch-free in gray
 code, levels the writes and trains the read and write eyes of the four lanes
-in parallel. The RTL is Verilog-2005.
+in parallel. In mission it tracks drift in maintenance windows and recovers
+lanes from faults. The RTL is Verilog-2005.
 
 ```
             tone_clk domain             clk domain (80 MHz)
  pd_xor  +-----------------+  4-phase  +-------------+   +----------------+
  pd_early| pmr_cal_counter |<--------->| pmr_cal_ctrl|-->| pmr_lin_builder|
- ------->| 13 channels,    | handshake +-------------+   +-------+--------+
-         | freq. windows   |-- gates -->+-------------+          | writes
-         +-----------------+            | pmr_tone_mon|   +------v--------+
-                                        +------+------+   | pmr_table     |
-                                               | verdicts | SRAM, parity, |
-  APB  +--------------+   +----------------+   |          | valid flags   |
- <---->| pmr_apb_regs |<->| pmr_boot_seq,  |<--+          +------^--------+
-  irq  +--------------+   | pmr_recovery,  |                     | lookups
-                          | pmr_watchdog   |   +-----------------+------+
-                          +---+--------+---+   | pmr_stepper x13        |
-                              |        |       | gray walk, settle,     |
- trn_req/cmd/gnt  +-----------v--+  +--v----+  | working and last-good  |
- <--------------->|pmr_train_port|  |pmr_wl_|  +-----------+------------+
- dq/dqs_smp ----->| read windows,|<-|engine,|--> moves     | step request
-                  | compare      |  |pmr_eye|              v
-                  +--------------+  |trainer|  +------------------------+
-                                    +-------+  | pmr_pi_out x13 (por_n) |--> pi_code,
-                                               | code, pending, strobe  |    pi_update
-                                               +------------------------+
+ ------->| 13 channels,    | handshake +-------------+   | pmr_lin_merge  |
+         | freq. windows   |-- gates -->+-------------+  +-------+--------+
+         +-----------------+            | pmr_tone_mon|          | writes
+                                        +------+------+   +------v--------+
+  APB  +--------------+   +----------------+   | verdicts | pmr_table     |
+ <---->| pmr_apb_regs |<->| pmr_boot_seq,  |<--+          | SRAM, parity, |
+  irq  | config,status|   | pmr_recovery,  |              | valid flags   |
+       +--------------+   | pmr_watchdog   |              +------^--------+
+                          +--+---------+---+                     | lookups
+ maint_req/ack +-------------v-----+   |  slots   +--------------+---------+
+ <------------>| pmr_drift_tracker |<--+          | pmr_stepper x13        |
+               | window control,   |------------->| gray walk, settle,     |
+               | probes, estimates |   moves      | working and last-good  |
+               +--------+----------+              +-----------+------------+
+ trn_req/cmd/gnt  +-----v--------+  +-------+                 | step request
+ <--------------->|pmr_train_port|<-|pmr_wl_|                 v
+ dq/dqs_smp ----->| read windows,|  |engine,|--> moves +------------------------+
+                  | compare,     |  |pmr_eye|          | pmr_pi_out x13 (por_n) |--> pi_code,
+                  | match counts |  |trainer|          | code, pending, strobe  |    pi_update
+                  +--------------+  +-------+          +------------------------+
 ```
 
 ## Features
@@ -47,17 +49,23 @@ in parallel. The RTL is Verilog-2005.
 - Code steppers that walk the shorter way through every raw code, one gray
   bit and one strobe per update, with a programmable settle time and updates
   only in permitted windows. Steps are pipelined, one code every settle
-  time plus two cycles, and a move can be aborted. The output stage is reset by `por_n` alone, so
-  a controller reset never cuts an update.
+  time plus two cycles, and a move can be aborted. The output stage is
+  reset by `por_n` alone, so a controller reset never cuts an update.
 - Training command port with up to four reads in flight, per-read arrival
   windows, and per-lane compare with the failing DQ bits.
 - Write leveling with majority votes and a circular edge search confirmed by
   a run of ones; read and write eye training with the eye center computed in
   measured phase from the table residues; both work across the code wrap.
+- Drift tracker in maintenance windows requested at a programmed interval:
+  a center check of every lane in every window, edge probes of the read and
+  write eyes in a fixed rotation, pass fractions counted by bits and
+  averaged over windows, edges and center in measured phase modulo one
+  period, and moves of at most one linear step a window with hysteresis.
+  An early drop of `maint_ack` is followed by a restore window.
 - Boot sequencer with a watchdog on every step, retries widened each time
-  (twice the samples, full-circle sweeps, more votes and reads) and
-  fallback to last-good codes; the tables that passed are kept when the
-  others are calibrated again.
+  (full-circle sweeps, more votes and reads) and fallback to last-good
+  codes; the tables that passed are kept when the others are calibrated
+  again.
 - Error supervisor for mission: center-check fault detection within two
   windows, lane retrain in window-sized slices while the other lanes keep
   tracking, tracking retries and fallback, recalibration refused while the
