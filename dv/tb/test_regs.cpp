@@ -219,7 +219,6 @@ class RegEnv {
         bench(cal.bench),
         dram(cal.bench, cal.bank, seed * 5 + 2),
         ctrl(cal.bench, dram, CtrlConfig(), seed * 7 + 3) {
-    ctrl.cfg.drive_maint = false;
     bench.add_agent(&dram);
     bench.add_agent(&ctrl);
     bench.add_agent(&watch);
