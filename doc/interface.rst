@@ -579,8 +579,9 @@ Window protocol
   ``WINDOW_INTERVAL`` cycles after the previous one (a rise at edge t is
   followed by a rise at edge t + ``WINDOW_INTERVAL``), however long the
   controller takes to grant. A rise that falls due while a window is still
-  requested or open, or before ``maint_ack`` has been seen low after the
-  last window, is delayed until the first edge at which both hold again. A
+  requested or open, before ``maint_ack`` has been seen low after the last
+  window, or before the next tracking window is prepared (section Decision),
+  is delayed until the first edge at which none of these holds. A
   ``WINDOW_INTERVAL`` of 0 acts as 1.
 * The controller raises ``maint_ack`` to open the window and must hold it
   until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
@@ -798,16 +799,21 @@ A tracking window is prepared after the previous window has ended, or
 after tracking has been enabled for the first window. Preparation arms and
 disarms lanes, makes the decisions from the estimates and the working index
 W of each tracked interpolator as they stand then, and looks up the probe
-points. The commands of a window that is granted before its preparation has
-finished wait for it.
+points. ``maint_req`` rises only once it has finished, so a granted
+tracking window never waits for it. Preparation finishes at most 420 cycles
+after the fall of ``maint_req`` that ended the previous window, or after
+tracking became enabled with no preparation running, when no ``TBL_ENTRY``
+read is made meanwhile.
 
 * ``P = ph(W)``.
 * ``C_abs = (E_left + ((E_right - E_left) mod 2^16 >> 1)) mod 2^16``, the
   center, and ``C = sd(C_abs - P)``.
 * The direction s is +1 when C >= 0 and -1 otherwise.
 * The neighbour V is the first of ``W + s``, ``W + 2s``, ``W + 3s``,
-  ``W + 4s`` whose raw code differs from the raw code of W, or ``W + 4s``
-  when none does. ``D = sd(ph(V) - P)``.
+  ``W + 4s`` whose raw code differs from the raw code of W and whose phase
+  lies more than ``HYST`` beyond P in direction s, that is
+  ``s * sd(ph(V) - P) > HYST``, or ``W + 4s`` when none does.
+  ``D = sd(ph(V) - P)``.
 * The interpolator moves to index ``W + s`` (one index, even when V lies
   further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
   integers. Otherwise it stays.
@@ -873,6 +879,8 @@ Watchdogs
 
 Watchdog n counts the cycles of the step it guards and expires when the
 step has lasted ``WDOGn`` cycles without ending (a budget of 0 acts as 1).
+The budget is taken when the step starts, and for watchdogs 5 and 6 again
+at every restart.
 An expiry raises ``WDOG`` and bit n of ``WDOG_STATUS``. The engine of the
 step is aborted, which ends its run with no result field changed and no
 ``WL_FAIL`` or ``EYE_FAIL``, once its reads have drained. The step then
@@ -1078,9 +1086,12 @@ lane back to its last-good codes and ends the slot. The next slice goes on
 from the next point. The slice in which a run ends also makes its final
 move, or the return of a failed lane to its last-good code, and the next
 step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
-during a slot stops the slice. The attempt fails, the lane is walked to its
-last-good codes as soon as a window opens, and the retry starts in the next
-slot.
+during a slot stops the slice and ends the slot, and the attempt fails. A
+step of the slice that was launched but not strobed completes in the
+restore window. The error supervisor then walks the lane to its last-good
+codes in its next slot, which does nothing else, and the retry starts in
+the slot after that. The restore window itself moves only the tracker's
+interpolators.
 
 The outcome of a retrain is one of these.
 
@@ -1099,8 +1110,9 @@ reset settings, and a tracking fallback within one slot. Counted in
 windows, a recovery ends at most that many windows after the window of its
 ``LANE_FAULT`` (the first slice may run in that window or the next), plus
 one window for every window without a slot (a restore window or a window
-ended by a tracker abort), plus the recoveries of the lanes queued ahead of
-it.
+ended by a tracker abort), plus two for every slot cut by a dropped window
+(the cut slot and the walk), plus the recoveries of the lanes queued ahead
+of it.
 
 Recovery status
 ~~~~~~~~~~~~~~~
@@ -1423,8 +1435,8 @@ these bits and only writes and resets clear them, so a boot clears none.
      - TRK_CFG
      - RW
      - [0] TRACK_EN (0); [1] RECOVER_EN, automatic retrain of a faulty
-       lane (1); [7:4] SPAN, probe points either side of an edge (2);
-       [11:8] TRK_READS, reads per probe point in a window (1), 0 acts as
+       lane (1); [7:4] SPAN, probe points either side of an edge (3);
+       [11:8] TRK_READS, reads per probe point in a window (2), 0 acts as
        1; [15:12] EDGE_SET, bit 0 read left, 1 read right, 2 write left,
        3 write right (0xF); [23:16] HYST in phase units (32, 1/16 step);
        [27:24] ACC, accumulation depth of the pass fractions (4)
@@ -1570,7 +1582,11 @@ the write. When the engines see it depends on the field.
      - sampled when tracking becomes enabled and at each rise of
        ``maint_req``, for the time to the next rise
    * - TRK_CFG (other fields), ``RETRY_CFG.SPAN``
-     - at the next rise of ``maint_req``, at which the tracker samples them
+     - sampled for the next tracking window when its preparation starts:
+       at the edge after each fall of ``maint_req`` that ends a window while
+       ``init_done`` is high, and at the first edge at which tracking is
+       enabled and no preparation is running. ``ACC`` sampled after a window
+       also acts on the accumulation of that window.
    * - RETRY_CFG (other fields)
      - at the start of the next retry
    * - WDOG0 to 6

@@ -77,7 +77,7 @@ void CtrlModel::reset_state() {
   req_level = false;
   dropped = false;
   restore_wait = false;
-  drop_fall = 0;
+  drop_edge = 0;
   for (auto &p : pending) p = false;
 }
 
@@ -262,7 +262,10 @@ void CtrlModel::clk_before_edge(Bench &b) {
     return;
   }
 
-  drive_ack(top, edge);
+  if (cfg.drive_maint)
+    drive_ack(top, edge);
+  else
+    ack = top->maint_ack;
 
   // grant with random backpressure and long stalls, and after the boot
   // only inside a window
@@ -279,7 +282,8 @@ void CtrlModel::clk_before_edge(Bench &b) {
   } else {
     gnt = unit(rng) < cfg.gnt_prob;
   }
-  if (init_seen && ack_state != ACK_HIGH) gnt = false;
+  if (init_seen && !(cfg.drive_maint ? ack_state == ACK_HIGH : ack))
+    gnt = false;
   top->trn_gnt = gnt;
   taken_last = req_seen && gnt;
   if (taken_last) take(cmd_seen, edge);
@@ -399,8 +403,8 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   switch (ack_state) {
     case ACK_IDLE:
-      // after an early drop only a new rise of maint_req is granted
-      if (req_level && !dropped) {
+      // after an early drop maint_req stays up as the restore request
+      if (req_level) {
         unsigned most = unit(rng) < cfg.ack_long_prob ? cfg.ack_long_max
                                                       : cfg.ack_max;
         most = std::max(most, cfg.ack_min);
@@ -411,14 +415,15 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
     case ACK_WAIT:
       if (!req_level) {
         ack_state = ACK_IDLE;
-      } else if (edge >= ack_at) {
+      } else if (edge >= ack_at && !cfg.withhold) {
         ack = true;
         ack_state = ACK_HIGH;
-        restore_wait = false;
         WindowRecord w;
-        w.req_rise = req_since;
+        w.req_rise = dropped ? drop_edge : req_since;
+        w.restore = dropped;
         w.ack_rise = edge;
         w.mission = init_seen;
+        dropped = restore_wait = false;
         windows.push_back(w);
         if (init_seen) mission_grants++;
         window_changes = window_strobes = window_reads = 0;
@@ -430,6 +435,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         ack_state = ACK_IDLE;
         dropped = true;
         restore_wait = true;
+        drop_edge = edge;
         windows.back().early = true;
         windows.back().ack_fall = edge;
         static const char *kEvents[] = {"cycle", "pending", "strobe",
@@ -460,19 +466,23 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
 
 void CtrlModel::watch_window(Vpmr_top *top) {
   bool req = top->maint_req;
+  if (!cfg.drive_maint) {
+    if (req && !req_level) req_rises.push_back(cycle);
+    req_level = req;
+    return;
+  }
   if (req && !req_level) {
     req_since = cycle;
     req_rises.push_back(cycle);
     if (ack && window_errors++ < 10)
       report("ctrl: maint_req rose at cycle %llu with maint_ack still high",
              (unsigned long long)cycle);
-    if (drop_fall && cycle != drop_fall + 1 && window_errors++ < 10)
-      report("ctrl: maint_req low for %llu cycles after an early drop",
-             (unsigned long long)(cycle - drop_fall));
-    drop_fall = 0;
   }
   if (!req && req_level) {
-    if (dropped) drop_fall = cycle;
+    if (dropped && top->init_done && window_errors++ < 10)
+      report("ctrl: maint_req fell at cycle %llu between an early drop and "
+             "its restore window",
+             (unsigned long long)cycle);
     // the fall of init_done ends a window at once
     if (ack_state == ACK_HIGH && !top->init_done) {
       windows.back().req_fall = cycle;
@@ -497,12 +507,12 @@ void CtrlModel::watch_window(Vpmr_top *top) {
       if (problem && window_errors++ < 10)
         report("ctrl: maint_req fell at cycle %llu with %s",
                (unsigned long long)cycle, problem);
-    } else if (ack_state == ACK_WAIT && init_seen && !dropped &&
-               window_errors++ < 10) {
+    } else if (ack_state == ACK_WAIT && init_seen && top->init_done &&
+               !dropped && window_errors++ < 10) {
       report("ctrl: maint_req fell at cycle %llu before its grant",
              (unsigned long long)cycle);
     }
-    dropped = false;
+    dropped = restore_wait = false;
   }
   req_level = req;
 }
@@ -556,6 +566,7 @@ void CtrlModel::clk_after_edge(Bench &b) {
   // A request is held until granted, except that an early drop or the fall
   // of init_done withdraws it. After the boot it is up only with maint_ack.
   bool init_now = top->init_done;
+  if (!cfg.drive_maint) ack = top->maint_ack;
   bool withdrawn =
       !top->trn_req && ((init_seen && !ack) || (init_seen && !init_now));
   if (req_seen && !taken_last && !withdrawn &&

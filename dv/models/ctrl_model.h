@@ -37,11 +37,15 @@ struct CtrlConfig {
   unsigned settle = 4;  // must match SETTLE
 
   // MAINTENANCE WINDOWS
+  // The controller grants the windows. A test that drives maint_ack itself
+  // clears this, and the grant rule then follows maint_ack as it finds it.
+  bool drive_maint = true;
   unsigned ack_min = 1;  // cycles from maint_req to maint_ack
   unsigned ack_max = 40;
   double ack_long_prob = 0.1;  // chance that a grant takes up to ack_long_max
   unsigned ack_long_max = 600;
   unsigned release_max = 3;  // cycles from the fall of maint_req to the drop
+  bool withhold = false;     // no grant while set
 
   // APPLICATION TRAFFIC
   double app_rate = 0.0;  // chance of a command in each free cycle
@@ -111,6 +115,7 @@ struct WindowRecord {
   uint64_t ack_fall = 0;  // 0 while open
   bool mission = false;   // granted with init_done high
   bool early = false;     // maint_ack dropped before maint_req fell
+  bool restore = false;   // granted after an early drop, req_rise the drop
   bool cut = false;       // ended by a reset
   int drop = -1;          // index of the plan that fired in it
   unsigned commands = 0;
@@ -203,9 +208,9 @@ class CtrlModel : public Agent {
   bool req_level = false;
   uint64_t req_since = 0;
   uint64_t ack_at = 0;
-  bool dropped = false;  // maint_ack dropped early, maint_req not yet low
-  bool restore_wait = false;  // from an early drop to the next grant
-  uint64_t drop_fall = 0;     // fall of maint_req after an early drop
+  bool dropped = false;        // from an early drop to the restore grant
+  bool restore_wait = false;  // the same, cleared by the fall of init_done
+  uint64_t drop_edge = 0;     // edge of the last early drop
 
   // events of the open window, for the drop plans
   unsigned window_changes = 0;

@@ -321,14 +321,12 @@ class FakeBlock : public Agent {
     }
 
     // An early drop withdraws a waiting command and ends the window, and
-    // maint_req rises again one cycle later for the restore window. A
-    // launched step stays pending.
+    // maint_req stays up as the request of the restore window. A launched
+    // step stays pending.
     if (running && req && ack_level && !ack && phase != IDLE) {
-      req = false;
       trn_req = false;
-      phase = REARM;
+      phase = WAIT;
       restore = true;
-      dropped_at = now;
     }
     ack_level = ack;
     bool settled = now >= settle_until;
@@ -347,13 +345,6 @@ class FakeBlock : public Agent {
           faults.request_outside = false;
           trn_req = true;
           trn_cmd = ctrl::kPatRead;
-        }
-        break;
-      case REARM:
-        if (now > dropped_at) {
-          req = true;
-          next_request = now + interval;
-          phase = WAIT;
         }
         break;
       case WAIT:
@@ -424,14 +415,13 @@ class FakeBlock : public Agent {
   }
 
  private:
-  enum Phase { IDLE, REARM, WAIT, STEPS, COMMANDS, DRAIN };
+  enum Phase { IDLE, WAIT, STEPS, COMMANDS, DRAIN };
   Phase phase = IDLE;
   unsigned drain;
   bool req = false, ack_level = false, restore = false;
   bool trn_req = false;
   uint8_t trn_cmd = 0;
   uint64_t next_request = 0;
-  uint64_t dropped_at = 0;
   uint64_t changed_at = 0, settle_until = 0, drain_until = 0;
   int pending = -1;
   int start[PiBank::kPiNum] = {};
@@ -762,6 +752,29 @@ PMR_TEST(track_rules) {
   expect("no other code in four", d.neighbour, 24);
   expect("no other code in four, distance", d.distance, 2016);
   expect("far neighbour holds", d.move, 0);
+
+  // A neighbour of another raw code within HYST of P, or behind it, is
+  // passed over for the next one beyond HYST.
+  train_ref::Table close;
+  close.valid = true;
+  close.residue[41] = -29;  // 48 units above index 40, past HYST
+  close.residue[42] = -62;  // 32 units above index 40, not past it
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 32);
+  expect("short step center", d.center, 456);
+  expect("short step beyond HYST", d.neighbour, 41);
+  expect("short step distance", d.distance, 48);
+  expect("short step moves", d.target, 41);
+  close.residue[41] = -31;  // 16 units above, within HYST
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 32);
+  expect("both within HYST, the next beyond", d.neighbour, 43);
+  expect("both within HYST, distance", d.distance, 1536);
+  close.residue[41] = -33;  // behind P
+  close.residue[42] = 0;
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 32);
+  expect("a neighbour behind P is passed over", d.neighbour, 42);
+  close.residue[41] = -30;  // 32 units above
+  d = decide(close, 40, 30 * 512, 51 * 512 + 400, 0);
+  expect("HYST of 0 takes the first beyond P", d.neighbour, 41);
 
   // edge register
   expect("edge below", edge_field(5220, 20), -39);

@@ -24,7 +24,7 @@ class TrackStandIn : public Agent {
   void clk_after_edge(Bench &bench) override;
 
  private:
-  enum Phase { IDLE, WAIT, RUN, REARM, RESTORE };
+  enum Phase { IDLE, WAIT, RUN, RESTORE };
   MissionEnv *&env;
   Phase phase = IDLE;
   bool req = false;
