@@ -728,3 +728,64 @@ them, and no row is waived.
 
 Both were run on their own (``dv/mutants/run.sh M01 M07``) and killed. The
 other rows were not run again.
+
+A second draw added M36 to M65 for the units that came with the drift
+tracker, the split register file and the error supervisor. It was made
+with ``draw.sh --add 30`` and the new files named, and committed before any
+run. No row fell on ``pmr_track_moves``, ``pmr_track_ram``,
+``pmr_match_count`` or ``pmr_watchdog``. Rows of the register file, the
+recovery unit and the tracker lanes run on their unit testbenches, the
+others on top-level tests. A top-level row names a test that passes on the
+unmutated design, so the tracker rows name register tests of the window
+commands rather than the tracking tests, which fail on the design for
+reasons of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - rows
+     - test
+     - verdict
+   * - M37, M49, M50, M63, M64
+     - ``unit:regs``
+     - killed
+   * - M36, M38, M57
+     - ``unit:recovery``
+     - killed
+   * - M54
+     - ``unit:recovery``
+     - survived the first run, killed by the new case
+       ``queued_not_watched``: a lane queued by ``CTRL.RETRAIN`` must not
+       turn faulty while it waits
+   * - M40, M41, M42, M55, M65
+     - ``unit:tracker``
+     - killed
+   * - M52
+     - ``unit:tracker``
+     - survived; proved equivalent from the reset with ``make mutant-eq``
+       and waived
+   * - M45, M60
+     - ``regs_windows_mission``
+     - killed (``TRK_STATUS`` against the windows at the ports)
+   * - M62
+     - ``regs_irq_wdog``
+     - killed
+   * - M56
+     - ``long_verdict_change``
+     - survived ``random_init_boot`` and the new test; the equivalence
+       check finds it differs at the ports of ``pmr_boot_seq``, and the
+       proof on the whole block had not ended when this table was written
+   * - M44
+     - ``regs_trk_cfg_probes``
+     - survived ``regs_windows_mission``; not yet run on the new test
+   * - M39, M43, M46, M47, M48, M53, M59, M61
+     - as in the table
+     - not yet run (M47 once stopped in its build)
+   * - M51, M58
+     - ``drift_target``, ``regs_drop_in_slot``
+     - not run: both tests fail on the unmutated design (known issues)
+
+Every row of the register file, the recovery unit and the tracker lanes is
+killed or proved equivalent, so ``ci_units.txt`` lists those units with the
+stepper and the builder. One row of the table is waived.
