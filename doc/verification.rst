@@ -445,8 +445,12 @@ A hundred cycles after each window that ends with a fall of ``maint_req``
 the registers are read and compared: ``WORK`` of every tracked interpolator, ``TRK_EDGE`` of every armed
 lane, ``LANE_STATE``, ``TRK_STATUS`` and ``STICKY``, and every eighth time
 ``CODE``. ``TRK_INTERVAL`` is checked on the rises of ``maint_req``: each
-comes one interval after the one before, or as soon as the last window has
-ended and its grant is low. The first few mismatches of each kind are
+comes one interval after the one before. A rise that falls due earlier may
+wait until two cycles after the last window has ended and its grant is low,
+and until 420 cycles after the fall of ``maint_req`` that ended it, the
+longest preparation that the interface note allows (section Mission,
+Decision). The first rise may come up to 420 cycles after tracking is
+enabled when the interval is shorter. The first few mismatches of each kind are
 printed and the others counted.
 
 The drift tests measure the distance in steps between the phase of read
@@ -457,10 +461,36 @@ left out, because a lane starts from its trained codes, which can lie
 several steps from the drifting center. Each distance is printed with the
 half-gap floor of the model along the drift path and the bound, and every
 one over a step is listed as a miss. A distance fails
-above the floor plus the budget of the design note, section Drift tracking:
-lag 0.075 step for read and 0.1 for write, decision delay 0.05, estimate
-error 0.5 and hysteresis ``HYST`` (0.0625 at reset). Near-ideal
-interpolators fail above one step.
+above the floor plus the budget of the design note, section Drift tracking,
+which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - read DQS
+     - write DQ
+   * - hysteresis
+     - 0.03
+     - 0.03
+   * - lag
+     - 0.075
+     - 0.1
+   * - decision delay
+     - 0.05
+     - 0.05
+   * - estimate noise
+     - 0.28
+     - 0.56
+   * - uneven probe points
+     - 0.3
+     - 0.3
+
+The uneven term is taken at its largest, for raw gaps of up to three steps,
+also on near-ideal interpolators, because the note gives no figure between
+an even interpolator and that case. The hysteresis term scales with
+``HYST``. On near-ideal interpolators a read DQS also fails above one step,
+the target of the requirement, while write DQ is held to the budget only.
 
 .. list-table::
    :header-rows: 1
@@ -487,7 +517,8 @@ interpolators fail above one step.
        cycles in both directions, a window every 1,000 cycles, 800,000
        cycles after ``init_done``, at 1,024 samples
    * - ``drift_target_ideal``
-     - as ``drift_target`` on near-ideal interpolators, within one step
+     - as ``drift_target`` on near-ideal interpolators, read DQS within one
+       step
    * - ``drift_wrap``
      - eye centers from 13.5 steps below raw code 0 to 13.5 above it in
        two boots, eyes straddling the wrap, and drift that carries the
@@ -535,8 +566,11 @@ here.
 * ``WIN_LEN_MAX`` is accepted as the count from the rise of ``maint_ack`` to
   the end of the window (register table) or as the count of cycles with
   both high (section Window status), which is one more.
-* A code change on an edge after an early drop, before the restore window
-  is granted, is a move started after the drop.
+* A code change in the first four cycles after an early drop is the
+  landing of a step launched before it when it is the next code of the walk
+  the dropped window was on, and it comes at most once per interpolator.
+  Any other change, and any strobe, before the restore window is granted
+  fails.
 * An eye attempt cut by a drop may raise ``EYE_FAIL``.
 * A lane handed to a retrain is not followed by the tracking reference. Once
   ``RETRAIN_OK`` is seen it is armed again in the next window, from

@@ -354,6 +354,15 @@ bool CtrlModel::may_move(int pi, bool maint_req) const {
   return true;
 }
 
+// A step launched before an early drop can still land in the four cycles
+// after it, once per interpolator, and its strobe then waits for the
+// restore window.
+bool CtrlModel::late_step(int pi) {
+  if (cycle > drop_edge + 4 || late_landed[pi]) return false;
+  late_landed[pi] = true;
+  return true;
+}
+
 // MAINTENANCE HANDSHAKE
 bool CtrlModel::drop_due(uint64_t edge) {
   const WindowRecord &w = windows.back();
@@ -436,6 +445,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         dropped = true;
         restore_wait = true;
         drop_edge = edge;
+        for (bool &landed : late_landed) landed = false;
         windows.back().early = true;
         windows.back().ack_fall = edge;
         static const char *kEvents[] = {"cycle", "pending", "strobe",
@@ -602,7 +612,8 @@ void CtrlModel::clk_after_edge(Bench &b) {
         report("ctrl: pi %d moved %d -> %d at cycle %llu in mode %d%s", pi,
                codes[pi], code, (unsigned long long)cycle, int(dram.mode),
                write_phase ? " (write eye)" : "");
-      else if (restore_wait && init_seen && move_violations++ < 10)
+      else if (restore_wait && init_seen && !late_step(pi) &&
+               move_violations++ < 10)
         report("ctrl: pi %d moved %d -> %d at cycle %llu after an early drop",
                pi, codes[pi], code, (unsigned long long)cycle);
       pending[pi] = true;
@@ -610,6 +621,10 @@ void CtrlModel::clk_after_edge(Bench &b) {
       last_change = cycle;
     }
     if (top->pi_update >> pi & 1u) {
+      if (restore_wait && init_seen && move_violations++ < 10)
+        report("ctrl: pi %d strobed at cycle %llu after an early drop, before "
+               "the restore window",
+               pi, (unsigned long long)cycle);
       pending[pi] = false;
       window_strobes++;
       last_strobe = cycle;

@@ -211,6 +211,7 @@ class CtrlModel : public Agent {
   bool dropped = false;        // from an early drop to the restore grant
   bool restore_wait = false;  // the same, cleared by the fall of init_done
   uint64_t drop_edge = 0;     // edge of the last early drop
+  bool late_landed[PiBank::kPiNum] = {};
 
   // events of the open window, for the drop plans
   unsigned window_changes = 0;
@@ -229,6 +230,7 @@ class CtrlModel : public Agent {
   void place(int lane, uint64_t t, const Pending &p);
   void retire(uint64_t edge, int lane, const Burst *burst);
   bool may_move(int pi, bool maint_req) const;
+  bool late_step(int pi);
   bool drop_due(uint64_t edge);
   void drive_ack(Vpmr_top *top, uint64_t edge);
   void watch_window(Vpmr_top *top);

@@ -407,9 +407,11 @@ void Tracker::targets(const Plan &p, const bool passed[kLanes], int pi,
 // toward its current target, and a complete window leaves it on the last.
 void Tracker::check_walks(const WindowLog &log, const Plan *plan,
                           const bool passed[kLanes], bool complete,
-                          std::vector<std::string> &problems) const {
+                          std::vector<std::string> &problems) {
   for (int pi = 0; pi < kPiNum; pi++) {
     int l = pi / 3;
+    int late = late_goal[pi];
+    late_goal[pi] = -1;
     if (pi < 3 * kLanes && !follow_lane[l]) continue;
     std::vector<int> list[2];
     int choices = 1;
@@ -429,9 +431,20 @@ void Tracker::check_walks(const WindowLog &log, const Plan *plan,
       const std::vector<int> &goal = list[choice];
       int current = log.code_open[pi];
       size_t j = 0;
+      bool late_landed = false;
       std::string problem;
       for (const CodeChange &change : log.changes) {
         if (change.pi != pi) continue;
+
+        // end of a step launched before the drop, not a move of this window
+        if (late >= 0 && !late_landed &&
+            change.cycle <= log.open + late_cycles &&
+            change.code == walk_step(current, late)) {
+          late_landed = true;
+          current = change.code;
+          continue;
+        }
+
         while (j < goal.size() && current == goal[j]) j++;
         if (j == goal.size()) {
           problem = format("pi %d moved %d -> %d at cycle %llu with no move "
@@ -458,9 +471,11 @@ void Tracker::check_walks(const WindowLog &log, const Plan *plan,
       if (problem.empty() && log.code_close[pi] != current)
         problem = format("pi %d closed on raw code %d, its changes end on %d",
                          pi, log.code_close[pi], current);
-      if (problem.empty())
+      if (problem.empty()) {
         any_ok = true;
-      else if (first_problem.empty())
+        if (log.early() && j < goal.size() && current != goal[j])
+          late_goal[pi] = goal[j];
+      } else if (first_problem.empty())
         first_problem = problem;
     }
     if (!any_ok) problems.push_back(first_problem);

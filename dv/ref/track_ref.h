@@ -28,9 +28,9 @@ inline int edge_pi(int lane, int edge) {
 
 // TRK_CFG fields and RETRY_CFG.SPAN as written
 struct Settings {
-  unsigned span = 2;
+  unsigned span = 3;
   unsigned retry_span = 4;
-  unsigned reads = 1;
+  unsigned reads = 2;
   unsigned edge_set = 0xF;
   unsigned hyst = 32;
   unsigned acc = 4;
@@ -150,6 +150,7 @@ class Tracker {
   Settings settings;
   std::vector<train_ref::Table> tables;  // as read back, one per interpolator
   unsigned drop_margin = 4;  // cycles either side of the save after a drop
+  unsigned late_cycles = 4;  // a step launched before a drop may land this late
 
   // working indices after a boot and the lanes' trained edges
   void start(const LaneSetup lanes[kLanes], const int work[kPiNum]);
@@ -226,6 +227,7 @@ class Tracker {
   int open_new[kPiNum] = {};
   bool mpr_open = false;
   bool wl_open = false;
+  int late_goal[kPiNum] = {-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
   Plan last_plan;
 
   int code_of(int pi, int index) const;
@@ -235,7 +237,7 @@ class Tracker {
                std::vector<int> &list) const;
   void check_walks(const WindowLog &log, const Plan *plan,
                    const bool passed[kLanes], bool complete,
-                   std::vector<std::string> &problems) const;
+                   std::vector<std::string> &problems);
   void restore(const WindowLog &log, std::vector<std::string> &problems);
   void modes(const WindowLog &log);
 };

@@ -195,7 +195,7 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
   // windows
   trace = std::getenv("PMR_TRACE") != nullptr;
   ref.settings = cfg.settings;
-  budget.hysteresis = cfg.settings.hyst / 512.0;
+  budget.hysteresis = 0.03 * cfg.settings.hyst / 32.0;
   pmr_set_watchdog(cfg.watchdog);
 }
 
@@ -769,9 +769,10 @@ void MissionEnv::check_registers() {
 }
 
 // WINDOW INTERVAL
-// Every rise comes WINDOW_INTERVAL cycles after the one before, unless the
-// last window, or its restore window, was still requested or open or its
-// grant not yet seen low then.
+// Every rise comes WINDOW_INTERVAL cycles after the one before. A rise due
+// earlier waits for the last window, its restore window included, to close,
+// for its grant to be seen low, and for the next window to be prepared,
+// which takes at most kPrepareCycles after the fall of maint_req.
 void MissionEnv::check_interval() {
   if (!tracking) return;
   std::vector<const WindowRecord *> grants;
@@ -787,7 +788,8 @@ void MissionEnv::check_interval() {
   }
   uint64_t interval = std::max(1u, cfg.interval);
   int64_t first = int64_t(rises[0]) - int64_t(enabled_at);
-  if (first < int64_t(interval) - 1 || first > int64_t(interval) + 3)
+  int64_t first_latest = std::max(int64_t(interval) + 3, int64_t(kPrepareCycles));
+  if (first < int64_t(interval) - 1 || first > first_latest)
     fail("first maint_req %lld cycles after TRK_CFG enabled tracking, "
          "interval %llu",
          (long long)first, (unsigned long long)interval);
@@ -797,15 +799,21 @@ void MissionEnv::check_interval() {
     if (rises[i] == due) continue;
     // the windows since the last rise, a restore window included
     uint64_t free_at = 0;
+    uint64_t prepared_by = 0;
     for (const WindowRecord *w : grants)
-      if (w->req_rise >= rises[i - 1] && w->req_rise < rises[i])
+      if (w->req_rise >= rises[i - 1] && w->req_rise < rises[i]) {
         free_at = std::max(free_at, std::max(w->req_fall, w->ack_fall));
-    if (rises[i] < due || rises[i] > std::max(due, free_at + 2)) {
+        if (w->req_fall)
+          prepared_by = std::max(prepared_by, w->req_fall + kPrepareCycles);
+      }
+    uint64_t latest = std::max(due, std::max(free_at + 2, prepared_by));
+    if (rises[i] < due || rises[i] > latest) {
       if (late++ < 5)
         fail("maint_req rose at cycle %llu, due at %llu after the rise at "
-             "%llu (last window free at %llu)",
+             "%llu (last window free at %llu, prepared by %llu)",
              (unsigned long long)rises[i], (unsigned long long)due,
-             (unsigned long long)rises[i - 1], (unsigned long long)free_at);
+             (unsigned long long)rises[i - 1], (unsigned long long)free_at,
+             (unsigned long long)prepared_by);
     }
   }
 }

@@ -19,19 +19,25 @@
 
 // DRIFT BUDGET
 // Allowance in steps above the half-gap floor, term by term as the design
-// note, section Drift tracking, budgets it for one step per 20,000 cycles
-// and a window every 1,000 cycles. The estimate term is the note's bound
-// for sharp edges.
+// note, section Drift tracking, gives it at reset settings. The uneven term
+// is the note's figure for raw gaps of up to three steps, so the bound is
+// the upper total of the note.
 struct DriftBudget {
+  double hysteresis = 0.03;
   double lag_read = 0.075;
   double lag_write = 0.1;
   double delay = 0.05;
-  double estimate = 0.5;
-  double hysteresis = 32.0 / 512;
+  double noise_read = 0.28;
+  double noise_write = 0.56;
+  double uneven = 0.3;
   double total(bool read) const {
-    return (read ? lag_read : lag_write) + delay + estimate + hysteresis;
+    return hysteresis + (read ? lag_read + noise_read : lag_write + noise_write) +
+           delay + uneven;
   }
 };
+
+// longest preparation of a tracking window after the fall of maint_req
+const uint64_t kPrepareCycles = 420;
 
 // table that the calibration reference builds from noise-free counts
 calref::Table noise_free_table(const PiBank &bank, int pi, int log2n);

@@ -953,7 +953,8 @@ PMR_TEST(track_loop) {
       for (int k = 0; k < 2; k++) {
         const char *name = k == 0 ? "read DQS" : "write DQ";
         double worst = loop.worst[l][k];
-        double bound = near_ideal ? 1.0 : floors[k] + budget.total(k == 0);
+        double bound = floors[k] + budget.total(k == 0);
+        if (near_ideal && k == 0) bound = std::min(bound, 1.0);
         bench.info("%s lane %d %s: worst %.3f step, floor %.3f, bound %.3f",
                    label, l, name, worst, floors[k], bound);
         if (worst > 1.0)
@@ -997,26 +998,29 @@ void random_paths(MissionEnv &env, uint64_t horizon) {
 // Prints the worst distance of read DQS and write DQ from their eye
 // centers against the half-gap floor of the models and lists each one over
 // a step as a miss. When judged, it fails above the floor plus the budget,
-// or above limit when that is positive.
+// and a read DQS also above read_limit when that is positive.
 void drift_report(MissionEnv &env, const char *label, uint64_t seed,
-                  double limit, bool judged = true) {
+                  double read_limit, bool judged = true) {
   const DriftBudget &b = env.budget;
-  env.bench.info("budget above the floor: lag %.3f (read) or %.3f (write) + "
-                 "decision delay %.3f + estimate %.3f + hysteresis %.4f = "
-                 "%.4f or %.4f step",
-                 b.lag_read, b.lag_write, b.delay, b.estimate, b.hysteresis,
-                 b.total(true), b.total(false));
+  env.bench.info("budget above the floor: hysteresis %.3f + lag %.3f (read) "
+                 "or %.3f (write) + decision delay %.3f + estimate noise "
+                 "%.3f (read) or %.3f (write) + uneven probe points %.3f = "
+                 "%.3f or %.3f step",
+                 b.hysteresis, b.lag_read, b.lag_write, b.delay, b.noise_read,
+                 b.noise_write, b.uneven, b.total(true), b.total(false));
   static const char *names[2] = {"read DQS", "write DQ"};
   for (int l = 0; l < dram::kLanes; l++)
     for (int k = 0; k < 2; k++) {
       if (!env.ref.followed(l)) continue;
       const DriftRecord &r = env.drift[l][k];
       double bound = r.floor + b.total(k == 0);
+      bool targeted = k == 0 && read_limit > 0;
       env.bench.info("%s seed %llu lane %d %s: worst %.3f step at cycle %llu, "
-                     "floor %.3f, bound %.3f (%.3f with the first %u windows)",
+                     "floor %.3f, budget bound %.3f, target %s (%.3f with "
+                     "the first %u windows)",
                      label, (unsigned long long)seed, l, names[k], r.worst,
-                     (unsigned long long)r.cycle, r.floor,
-                     limit > 0 ? limit : bound, env.first[l][k].worst,
+                     (unsigned long long)r.cycle, r.floor, bound,
+                     targeted ? "1 step" : "none", env.first[l][k].worst,
                      env.settle_windows);
       if (r.cycle == 0) {
         env.fail("lane %d %s: no distance measured", l, names[k]);
@@ -1031,9 +1035,9 @@ void drift_report(MissionEnv &env, const char *label, uint64_t seed,
         env.fail("lane %d %s %.3f step from its eye center, above floor %.3f "
                  "plus budget %.3f",
                  l, names[k], r.worst, r.floor, b.total(k == 0));
-      if (limit > 0 && r.worst > limit)
+      if (targeted && r.worst > read_limit)
         env.fail("lane %d %s %.3f step from its eye center, above %.2f", l,
-                 names[k], r.worst, limit);
+                 names[k], r.worst, read_limit);
     }
 }
 
