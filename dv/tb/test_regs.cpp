@@ -71,7 +71,7 @@ std::vector<RegSpec> register_map() {
       {"TRN_CFG", PMR_TRN_CFG, kRw, 0x000F0F0F, 0x00040405, 0, 0},
       {"TRN_LAT", PMR_TRN_LAT, kRw, 0x00FFFFFF, 0x00082004, 0, 0},
       {"SWEEP", PMR_SWEEP, kRw, 0xFF7F, 0x8000, 0, 0},
-      {"TRK_CFG", PMR_TRK_CFG, kRw, 0x0FFFFFF3, 0x0420F122, all, 0},
+      {"TRK_CFG", PMR_TRK_CFG, kRw, 0x0FFFFFF3, 0x0420F232, all, 0},
       {"TRK_INTERVAL", PMR_TRK_INTERVAL, kRw, 0xFFFF, 1000, all, 0},
       {"TRK_STATUS", PMR_TRK_STATUS, kRo, all, 0, all, 0},
       {"RETRY_CFG", PMR_RETRY_CFG, kRw, 0x000FFF03, 0x00048903, all, 0},
