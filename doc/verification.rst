@@ -779,9 +779,15 @@ reasons of their own.
    * - M44
      - ``regs_trk_cfg_probes``
      - survived ``regs_windows_mission``; not yet run on the new test
-   * - M39, M43, M46, M47, M48, M53, M59, M61
+   * - M46
+     - ``regs_cfg_in_boot``
+     - killed
+   * - M39
+     - ``wdog_tone``
+     - survived; it needs a new test or a proof
+   * - M43, M47, M48, M53, M59, M61
      - as in the table
-     - not yet run (M47 once stopped in its build)
+     - not yet run (M47 and M61 were stopped in their builds)
    * - M51, M58
      - ``drift_target``, ``regs_drop_in_slot``
      - not run: both tests fail on the unmutated design (known issues)
