@@ -114,50 +114,73 @@ The tools behind each target are listed in `tools/README.rst`.
 | figure | target | measured | target and test |
 | --- | --- | --- | --- |
 | calibration boot time | at most 2,300,000 tone cycles | 2,166,731 tone cycles (seed 1) | `make test`, `boot_cal_full` |
-| write leveling and both eyes | at most 300,000 cycles | 28,202 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
+| write leveling and both eyes | at most 300,000 cycles | 28,262 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
+| drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
+| fault detection | within two windows | stuck sampler bit 2 windows, vanished eye 2, lost tone 0 (flagged before the next window), missing bursts 2, second lane 2 | `make test`, `fault_stuck_bit`, `fault_eye_vanish`, `fault_tone_lost`, `wdog_bursts`, `fault_second_lane` |
+| recovery time | within the bound of the interface note (130 windows at reset settings) | at most 80 windows (vanished eye), 64 for a fallback | `make test`, fault tests |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.70 ns; 53,368 cells, 10,122 flops, 1.035 mm² with the SRAM macro | `make synth` |
-| mutants | every one killed, at most two waived | 28 of 30 killed in the last full run; the other 2 killed on their own since, none waived | `make mutants` |
-| drift tracking | read DQS within one step of the eye center | not measured, tracker not built | none |
-| fault recovery | detection within two windows | not measured, not built | none |
+| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.52 ns; 98,703 cells, 16,989 flops, 1.72 mm² with the SRAM macro | `make synth` |
+| mutants | every one killed, at most two waived | first 30 rows: 28 killed in the last full run, M01 and M07 killed on their own since; 30 rows drawn for the new units: 18 killed, M52 proved equivalent and waived, M39, M44 and M56 survived, 8 not run yet | `make mutants` |
 
 ## Known issues
 
+The failing test runs are listed with their reasons in
+`dv/tests/known_issues.list`. They run in `make test` and are reported apart.
+
+- The window length target is missed. At reset settings with a 40-step
+  eye the longest window lasts 1,120 cycles against 300 (`window_budget`).
+  The walks of one read edge alone take 44 codes, 264 cycles at one code
+  every six cycles, and the rotation puts a write edge into every second
+  window. The design note (Drift tracking, Window length) derives the
+  figure. Two schedules were tried; the second moved the preparation of a
+  window ahead of its request.
+- Windows that probe a write edge outlast the gap to the next request, so
+  at reset settings windows come about every 1,180 cycles rather than
+  1,000.
+- The drift target is met on near-ideal interpolators (read DQS within
+  0.95 step) but not on every random model with up to 4 steps of INL,
+  where read DQS reached 1.16 step. Every run stays within its model's
+  half-gap floor plus the budget of the design note (`drift_target`).
+- Tracked lanes lag their drifting eyes by up to about 4 steps while
+  another lane is retrained or falls back, because windows with a retrain
+  slice last about 2,000 cycles (`fault_isolation`).
+- With its eye standing still, a tracked lane's working index can move by
+  one index on estimate noise, so the fault tests that require the codes of
+  still lanes never to move see one-index moves (`fault_isolation`,
+  `wdog_gnt`).
+- An expired read counts as no matching bit in the tracker's pass
+  fractions, so a window whose bursts go missing moves the edge estimates.
+- A widened calibration retry doubles the sample count only up to 16,384
+  (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
+  14. At the reset value a retry therefore uses the same sample count.
+- Two reads per write probe point read the same stored word, so they do
+  not halve the write-edge noise.
+- Register tests of the window count after `TRACK_EN` is set again, of a
+  `TRK_INTERVAL` write between two rises, of an early drop in a retrain
+  slot and of several tracking fields fail or see no window. Their reasons
+  are in the known-issues list.
 - The linearization target is missed on 190 of 208 models (`lin_target`).
   Each table reaches its model's floor, the largest distance from a grid
   point to the nearest raw phase, within 0.09 step, and most misses are
   models whose floor is above 0.5 step or whose table repeats a code. A
   7-bit raw code cannot do better on these models.
-- The fault tests (`fault.list`) fail while the controller model refuses
-  the exit commands that open every training run. With those accepted,
-  faults are detected within two windows and retrains end within the
-  bound, but the tracked lanes lag their drifting eyes by up to 7 steps
-  and the tracker's one-step checker fires on the codes that a retrain
-  saves, so the fault recovery target is not met yet. The reasons per test
-  are in `dv/tests/known_issues.list`.
-- A window with a retrain slice lasts about 2,000 cycles at reset settings
-  against about 1,000 without one, because each slice walks out of and back
-  to the lane's last-good codes.
-- A widened calibration retry doubles the sample count only up to 16,384
-  (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
-  14. At the reset value a retry therefore uses the same sample count.
 - At reset settings the ratio check rejects 23.8 % of tones across 70 to
   84 MHz (`tone_sweep`), because the limit at high orders is widened by the
-  count uncertainty. A rejected tone leaves the tables invalid, so that boot runs
-  unlinearized.
+  count uncertainty. A rejected tone leaves the tables invalid, so that
+  boot runs unlinearized.
 - Short calibrations (sample counts below 16,384) resolve fewer orders, so
   they need a lower `QMAX` to give valid tables.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
-- Synthesis leaves the three synchronized reset nets and two other nets
-  over their slew and capacitance limits, for buffering in layout. Layout
-  (`make pnr`), its timing at both corners and the equivalence check of the
-  routed netlist have not been run to the end, and the synthesized netlist
-  has not been simulated.
-- Line and branch coverage and formal proofs are not run yet. Only the
-  stepper and builder mutants run in CI; `make mutants` runs all 30. The
-  last full run predates the tests that kill M01 and M07, which were run on
-  their own.
+- Layout (`make pnr`), its timing at both corners and the equivalence check
+  of the routed netlist have not been run to the end, and the synthesized
+  netlist has not been simulated.
+- Line and branch coverage and formal proofs are not run yet.
+- `make mutants-ci` runs the rows of the stepper, builder, register file,
+  error supervisor and tracker unit testbenches. The rows checked by
+  top-level tests run only in `make mutants`, because M39, M44 and M56
+  survived and eight rows of the second draw have not run yet.
