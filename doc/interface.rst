@@ -743,8 +743,8 @@ Windows probe the edges in a fixed rotation by n mod 4.
      - read right
 
 An edge is probed in a window when the rotation names it, its bit is set in
-``EDGE_SET``, its interpolator is tracked and the table lookups of its
-points had no parity error.
+``EDGE_SET``, its interpolator is tracked and no lookup of that interpolator
+in the preparation found a parity error (section Lookup parity errors).
 
 Probe points
 ~~~~~~~~~~~~
@@ -821,12 +821,43 @@ read is made meanwhile.
   further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
   integers. Otherwise it stays.
 
-A parity error on a table lookup of the decision (W or one of the four
-neighbours) leaves the interpolator where it is for that window. A parity
-error on the lookup of the linear move itself fails that move, as for any
-move. A parity error on the lookup of a probe point leaves the edge
-unprobed in that window. Each of these raises ``PARITY`` and sets the
-interpolator's bit in ``PARITY_PI``.
+Lookup parity errors
+~~~~~~~~~~~~~~~~~~~~
+
+A tracking window makes these table lookups for each tracked interpolator:
+
+* in the preparation, the entry of W, the four neighbours in direction s
+  and, when its edge is probed, the probe points from inside to outside;
+* in step 1, the entry of the new index ``W + s``, which the linear move
+  looks up.
+
+Every lookup that finds a parity error raises ``PARITY`` and sets the
+interpolator's bit in ``PARITY_PI``, and fails the tracking step of its lane
+in that window. A failed step changes no working code:
+
+* After an error in the preparation, no interpolator of the lane moves in
+  step 1. The probe points after the first bad one are not looked up, and
+  the edge of the interpolator with the error is not probed, so its history
+  slot is marked invalid.
+* An error on the lookup of the new index fails that move, and the code
+  stays where it is. No interpolator of the lane is saved in step 3, so a
+  move of the other interpolator that completed is undone by its return in
+  step 6 or 8.
+* The center check of the lane, the probes of its other interpolator and
+  the other lanes run as usual.
+
+The failure is reported to the error supervisor at the end of step 1 of the
+window that the preparation was for. When that window is dropped earlier,
+the report waits for the next tracking window that passes step 1, and a
+tracker abort, which fails every tracked lane, clears it. There is no retry
+within the window. The step is judged when the window ends, as every
+tracking step (section Errors and recovery, Retries): ``RETRY`` is raised
+then, and the next tracking window is the retry, with the probe span
+``RETRY_CFG.SPAN`` on that lane. A lane is retried up to ``RETRY_MAX``
+times in a row and falls back when the last retry fails too. A window in
+which its step passes returns the lane to attempt 0 and to ``SPAN``. The
+tracking attempt count is not shown in a register, because
+``RECOV_STATUS.ATTEMPT`` follows boot and retrain steps only.
 
 Edge register
 ~~~~~~~~~~~~~
