@@ -763,12 +763,16 @@ m - 1 - k of this list, and every probe point is taken on the way out.
 Window estimate
 ~~~~~~~~~~~~~~~
 
-For the point i in the order above (x_i its phase ``ph``), M_i is the sum
-over its R reads of the number of DQ bits of the lane's burst that equal
-the expected pattern. An expired read counts 0. Far outside the eye a bit
-matches by chance half the time, so the count is corrected for chance:
-``G_i = max(0, 2*M_i - 64*R)``, which runs from 0 to 64R. With d = +1 for a
-left edge and -1 for a right edge,
+For the point i in the order above (x_i its phase ``ph``), r_i is the
+number of its R reads whose burst arrived, and M_i the sum over those reads
+of the number of DQ bits of the lane's burst that equal the expected
+pattern. An expired read is left out of both, so it moves no estimate. Far
+outside the eye a bit matches by chance half the time, so the count is
+corrected for chance and scaled to R reads:
+``G_i = (R/r_i) * max(0, 2*M_i - 64*r_i)``, which runs from 0 to 64R (R/r_i
+is 1 or 2). When every read of one point has expired, the edge counts as
+not probed in that window. With d = +1 for a left edge and -1 for a right
+edge,
 
 * ``du_i = d * sd(x_{i+1} - x_i)`` for i = 0 to m - 2,
 * ``A = sum over i = 0 to m-2 of (G_i + G_{i+1}) * du_i``,
