@@ -832,8 +832,9 @@ wide. Lane vectors carry lane L in bit L.
    * - ``trk_fail``, ``trk_fail_lanes``
      - tracker
      - supervisor
-     - pulse, a tracking step of these lanes failed (a parity error on a
-       lookup); the lane's codes did not move
+     - pulse at the end of step 1 of a window, the tracking steps of these
+       lanes failed on a parity error in a lookup of the preparation or of
+       the step 1 move; no working code of the lane changes in that window
    * - ``wl_lanes``, ``wl_wide``, ``wl_abort``
      - supervisor
      - leveling engine
@@ -954,6 +955,10 @@ wide. Lane vectors carry lane L in bit L.
      - with ``tp_res_valid``, per lane, DQ bits of the burst equal to the
        expected pattern (0 to 64); 0 for an expired read or a leveling
        pulse
+   * - ``tp_res_expired``
+     - command port
+     - tracker
+     - with ``tp_res_valid``, per lane, the read retired with no burst
    * - ``tp_mpr_open``, ``tp_wl_open``
      - command port
      - tracker
@@ -1026,6 +1031,14 @@ edge. At reset the fetch takes about 280 cycles and the whole preparation
 about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
 410 cycles.
 
+A parity error in these lookups is known to the lane before the window
+opens. The lane then holds both its interpolators for the window and skips
+the probe of the interpolator concerned. The error supervisor still counts
+the window before at that time, so the sequencer keeps the failed lanes
+until step 1 of the window and reports them there, together with the
+failed moves of step 1. A lane with a failed move saves neither
+interpolator in step 3.
+
 ``maint_req`` rises only once the preparation has finished. A window never
 waits for its lookups, so its length is its own content. When a window
 outlasts the gap to the next due rise, that rise is held until the
@@ -1047,10 +1060,14 @@ batch of moves to all the interpolators it concerns and ends when the
 batch has ended, every stepper is settled and the command port is idle.
 Moves and commands are handed over only while ``maint_ack`` is high in the
 same cycle, so an early drop stops both at once. The results of a burst are
-summed per lane as they arrive (``tp_res_match``). When the point's reads
-have retired, each lane turns its sum into the chance-corrected count and
-adds one trapezoid to its running sum, two cycles later, so the window
-estimate of an edge is ready a few cycles after its last point.
+summed per lane as they arrive (``tp_res_match``), with the reads whose
+burst arrived counted beside them, and an expired read
+(``tp_res_expired``) adds to neither. When the point's reads have retired,
+each lane turns its sum into the chance-corrected count, doubled when one
+of two reads expired, and adds one trapezoid to its running sum, two
+cycles later, so the window estimate of an edge is ready a few cycles after
+its last point. A point with no arrived read marks the window estimate of
+its edge invalid.
 
 We overlap the walks of the read DQS and the write DQ, and take each probe
 point on the way out. A write probe's read-back needs the read DQS on its
@@ -1083,6 +1100,10 @@ granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
 closes. The stepper owners and the command port stay with the tracker while
 ``maint_req`` is high, so that return can finish after ``init_done`` falls.
+A window that ends this way or by an early drop starts no accumulation, and
+the next preparation clears the window estimates that its probes left, so
+none of it reaches the history. A failed preparation held for step 1 is
+dropped by an abort, because the abort already fails every tracked lane.
 
 Window length
 ~~~~~~~~~~~~~
@@ -1271,6 +1292,18 @@ The estimator also assumes that a failing bit matches by chance. A burst
 that fails on one to three bits out of 64 counts as 95 % matching, and a
 window of such points reads as wholly passing, which walks the estimate
 outward. The tests run the DRAM model with random data in failing bursts.
+
+The hysteresis does not hold a lane whose eye center lies about half-way
+between two indices. The dead band around that point is ``HYST`` wide, 1/16
+step at reset, against 0.139 step of noise on a write center, so such a
+write DQ alternates between the two indices on noise alone while its eye
+stands still. ``wdog_gnt`` seed 1 shows this on lane 2, whose write eye
+spans indices 97 to 118. Its write DQ moves from 107 to 108 and back in the
+first windows of the mission, before the grant stall of the test, and again
+after it. The aborted window leaves the estimates as they were. A dead band
+wide enough for four standard deviations would take up most of the drift
+budget, so the requirement that a still lane never moves is not met by the
+move rule as it stands.
 
 Resources
 ~~~~~~~~~

@@ -840,9 +840,8 @@ interpolator's bit in ``PARITY_PI``, and fails the tracking step of its lane
 in that window. A failed step changes no working code:
 
 * After an error in the preparation, no interpolator of the lane moves in
-  step 1. The probe points after the first bad one are not looked up, and
-  the edge of the interpolator with the error is not probed, so its history
-  slot is marked invalid.
+  step 1. The interpolator with the error looks up no probe point after it,
+  and its edge is not probed, so its history slot is marked invalid.
 * An error on the lookup of the new index fails that move, and the code
   stays where it is. No interpolator of the lane is saved in step 3, so a
   move of the other interpolator that completed is undone by its return in

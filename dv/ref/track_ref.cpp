@@ -108,11 +108,14 @@ int probe_points(int estimate, int span, bool left, int points[kMaxPoints]) {
 }
 
 int window_estimate(const int *phases, const int *matches, int count,
-                    int reads, bool left) {
+                    int reads, bool left, const int *arrived) {
   int d = left ? 1 : -1;
   std::vector<int64_t> g(count);
-  for (int i = 0; i < count; i++)
-    g[i] = std::max<int64_t>(0, 2 * int64_t(matches[i]) - 64 * int64_t(reads));
+  for (int i = 0; i < count; i++) {
+    int64_t got = arrived ? arrived[i] : reads;
+    int64_t corrected = 2 * int64_t(matches[i]) - 64 * got;
+    g[i] = got ? std::max<int64_t>(0, corrected) * (reads / got) : 0;
+  }
   int64_t area = 0;
   for (int i = 0; i + 1 < count; i++)
     area += (g[i] + g[i + 1]) * d * sd(phases[i + 1] - phases[i]);
@@ -665,21 +668,25 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
       h.valid[slot] = false;
       if (p.probed[l][e] && in_order && seen >= own) {
         int m = p.count[l][e];
-        int phases[kMaxPoints], matches[kMaxPoints];
+        int phases[kMaxPoints], matches[kMaxPoints], arrived[kMaxPoints];
+        bool lost = false;  // a point with every read expired
         for (int i = 0; i < m; i++) {
           int k = m - 1 - i;
           phases[i] = ph(tables[edge_pi(l, e)], p.points[l][e][i]);
           matches[i] = 0;
+          arrived[i] = 0;
           for (int r = 0; r < reads; r++) {
             size_t at = is_read_edge(e) ? 2 + size_t(k) * reads + r
                                         : read_end + size_t(k) * (1 + reads) +
                                               1 + r;
             matches[i] += dq_matches(log.commands[at], l);
+            arrived[i] += log.commands[at].matched[l];
           }
+          lost = lost || arrived[i] == 0;
         }
-        h.slot[slot] =
-            window_estimate(phases, matches, m, reads, is_left_edge(e));
-        h.valid[slot] = true;
+        h.slot[slot] = window_estimate(phases, matches, m, reads,
+                                       is_left_edge(e), arrived);
+        h.valid[slot] = !lost;
         stats.probes[e]++;
       }
       estimates[l][e] =

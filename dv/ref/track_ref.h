@@ -51,9 +51,11 @@ int ph(const train_ref::Table &table, int index);
 // Probe point indices of an edge, outside first; returns m = 2S.
 int probe_points(int estimate, int span, bool left, int points[kMaxPoints]);
 
-// W_e from the phases and match counts of the points, outside first
+// W_e from the phases and match counts of the points, outside first. With
+// arrived given, a point counts only its reads whose burst came, in the
+// scale of all its reads.
 int window_estimate(const int *phases, const int *matches, int count,
-                    int reads, bool left);
+                    int reads, bool left, const int *arrived = nullptr);
 
 int64_t q_of(int count);  // 2^16 / count rounded, count 1 to 8
 

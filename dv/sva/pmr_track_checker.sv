@@ -17,7 +17,9 @@ module pmr_track_checker (
     input logic [90:0] st_work_index,
     input logic seq_ready,
     input logic fetch_busy,
-    input logic [3:0] rc_track_lanes
+    input logic [3:0] rc_track_lanes,
+    input logic trk_fail,
+    input logic [3:0] trk_fail_lanes
 );
 
   localparam int PI_NUM = 13;
@@ -112,6 +114,38 @@ module pmr_track_checker (
       (trk_mv_valid & trk_mv_ready) != '0 |-> maint_req && maint_ack)
   else $error("tracker move taken outside an open window");
 
+  // FAILED TRACKING STEPS
+  // A failed step is reported inside its window, and its lane saves no
+  // working code in that window.
+  logic [LANES-1:0] failed_q;
+  logic [PI_NUM-1:0] failed_pis;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= '0;
+    end else if (!maint_req) begin
+      failed_q <= '0;
+    end else if (trk_fail) begin
+      failed_q <= failed_q | trk_fail_lanes;
+    end
+  end
+
+  always_comb begin
+    failed_pis = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      failed_pis[3*lane+1] = failed_q[lane];
+      failed_pis[3*lane+2] = failed_q[lane];
+    end
+  end
+
+  a_fail_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_fail |-> maint_req && maint_ack)
+  else $error("failed tracking step reported outside an open window");
+
+  a_no_save_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) (save_work & failed_pis) == '0)
+  else $error("working code saved in a lane whose tracking step failed");
+
   // ONE LINEAR STEP PER WINDOW
   // The working index of each lane interpolator may move by one index at
   // most from the rise of maint_req to its fall. A lane that is out of
@@ -170,5 +204,7 @@ bind pmr_drift_tracker pmr_track_checker u_track_checker (
     .st_work_index(st_work_index),
     .seq_ready(seq_ready),
     .fetch_busy(fetch_busy),
-    .rc_track_lanes(rc_track_lanes)
+    .rc_track_lanes(rc_track_lanes),
+    .trk_fail(trk_fail),
+    .trk_fail_lanes(trk_fail_lanes)
 );

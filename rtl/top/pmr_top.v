@@ -382,6 +382,7 @@ module pmr_top (
   wire [PI_NUM-1:0] trk_parity_pi;
   wire tp_withdraw;
   wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
+  wire [LANE_NUM-1:0] tp_res_expired;
   wire tp_mpr_open;
   wire tp_wl_open;
   wire wl_tp_cmd_ready;
@@ -485,6 +486,7 @@ module pmr_top (
       .tp_res_valid    (tp_res_valid),
       .tp_res_pass     (tp_res_pass),
       .tp_res_match    (tp_res_match),
+      .tp_res_expired  (tp_res_expired),
       .tp_idle         (tp_idle),
       .tp_mpr_open     (tp_mpr_open),
       .tp_wl_open      (tp_wl_open),
@@ -726,32 +728,33 @@ module pmr_top (
 
   // COMMAND PORT
   pmr_train_port u_train_port (
-      .clk         (clk),
-      .rst_n       (rst_ctl_n),
-      .cfg_lat_min (cfg_lat_min),
-      .cfg_lat_max (cfg_lat_max),
-      .cfg_wr_lat  (cfg_wr_lat),
-      .trn_req     (trn_req),
-      .trn_cmd     (trn_cmd),
-      .trn_gnt     (trn_gnt),
-      .dq_smp      (dq_smp),
-      .dqs_smp     (dqs_smp),
-      .smp_valid   (smp_valid),
-      .tp_cmd_valid(tp_cmd_valid),
-      .tp_cmd_op   (tp_cmd_op),
-      .tp_cmd_pat  (tp_cmd_pat),
-      .tp_cmd_ready(tp_cmd_ready),
-      .tp_abort    (tp_abort),
-      .tp_withdraw (tp_withdraw),
-      .tp_res_valid(tp_res_valid),
-      .tp_res_pass (tp_res_pass),
-      .tp_res_fbk  (tp_res_fbk),
-      .tp_res_bits (tp_res_bits),
-      .tp_res_match(tp_res_match),
-      .tp_idle     (tp_idle),
-      .tp_mpr_open (tp_mpr_open),
-      .tp_wl_open  (tp_wl_open),
-      .tp_proto    (tp_proto)
+      .clk           (clk),
+      .rst_n         (rst_ctl_n),
+      .cfg_lat_min   (cfg_lat_min),
+      .cfg_lat_max   (cfg_lat_max),
+      .cfg_wr_lat    (cfg_wr_lat),
+      .trn_req       (trn_req),
+      .trn_cmd       (trn_cmd),
+      .trn_gnt       (trn_gnt),
+      .dq_smp        (dq_smp),
+      .dqs_smp       (dqs_smp),
+      .smp_valid     (smp_valid),
+      .tp_cmd_valid  (tp_cmd_valid),
+      .tp_cmd_op     (tp_cmd_op),
+      .tp_cmd_pat    (tp_cmd_pat),
+      .tp_cmd_ready  (tp_cmd_ready),
+      .tp_abort      (tp_abort),
+      .tp_withdraw   (tp_withdraw),
+      .tp_res_valid  (tp_res_valid),
+      .tp_res_pass   (tp_res_pass),
+      .tp_res_fbk    (tp_res_fbk),
+      .tp_res_bits   (tp_res_bits),
+      .tp_res_match  (tp_res_match),
+      .tp_res_expired(tp_res_expired),
+      .tp_idle       (tp_idle),
+      .tp_mpr_open   (tp_mpr_open),
+      .tp_wl_open    (tp_wl_open),
+      .tp_proto      (tp_proto)
   );
 
   // TRAINING ENGINES

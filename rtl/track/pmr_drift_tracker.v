@@ -57,6 +57,7 @@ module pmr_drift_tracker (
     tp_res_valid,
     tp_res_pass,
     tp_res_match,
+    tp_res_expired,
     tp_idle,
     tp_mpr_open,
     tp_wl_open,
@@ -142,6 +143,7 @@ module pmr_drift_tracker (
   input [LANE_NUM-1:0] tp_res_valid;
   input [LANE_NUM-1:0] tp_res_pass;
   input [LANE_NUM*MATCH_W-1:0] tp_res_match;
+  input [LANE_NUM-1:0] tp_res_expired;
   input tp_idle;
   input tp_mpr_open;
   input tp_wl_open;
@@ -279,7 +281,6 @@ module pmr_drift_tracker (
   wire [PI_NUM-1:0] err_mask;
   wire move_fail;
   wire [LANE_NUM-1:0] move_fail_lanes;
-  wire fetch_fail;
   wire [LANE_NUM-1:0] fetch_fail_lanes;
 
   pmr_track_seq u_seq (
@@ -358,6 +359,7 @@ module pmr_drift_tracker (
       .save_good       (save_good),
       .trk_center_valid(trk_center_valid),
       .trk_center_pass (trk_center_pass),
+      .prep_fail_lanes (fetch_fail_lanes),
       .move_fail       (move_fail),
       .move_fail_lanes (move_fail_lanes)
   );
@@ -400,7 +402,6 @@ module pmr_drift_tracker (
       .lk_index   (lk_index),
       .lk_ack     (lk_ack),
       .lk_perr    (lk_perr),
-      .fail       (fetch_fail),
       .fail_lanes (fetch_fail_lanes),
       .parity_pi  (trk_parity_pi)
   );
@@ -413,71 +414,72 @@ module pmr_drift_tracker (
       localparam PI_WR = PI_PER_LANE * lane + PI_OFS_WDQ;
 
       pmr_track_lane u_lane (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .cfg_span     (rc_wide_lanes[lane] ? span_wide_q : span_normal_q),
-          .cfg_two_reads(reads_q[1]),
-          .cfg_acc      (acc),
-          .cfg_hyst     (hyst_q),
-          .arm          (arm[lane]),
-          .disarm       (disarm[lane]),
-          .armed        (armed[lane]),
-          .rd_ok        (rd_ok[lane]),
-          .wr_ok        (wr_ok[lane]),
-          .eye_rd_left  (rd_left[lane*CODE_W+:CODE_W]),
-          .eye_rd_right (rd_right[lane*CODE_W+:CODE_W]),
-          .eye_wr_left  (wr_left[lane*CODE_W+:CODE_W]),
-          .eye_wr_right (wr_right[lane*CODE_W+:CODE_W]),
-          .work_rd      (st_work_index[PI_RD*CODE_W+:CODE_W]),
-          .work_wr      (st_work_index[PI_WR*CODE_W+:CODE_W]),
-          .plan_start   (plan_start),
-          .plan_rd_right(plan_rd_right),
-          .plan_rd_want (plan_rd_want),
-          .plan_wr_right(plan_wr_right),
-          .plan_wr_want (plan_wr_want),
-          .item         (item),
-          .item_need    (item_need[lane]),
-          .item_index   (item_index[lane*CODE_W+:CODE_W]),
-          .item_wr      (item_wr[lane]),
-          .fetch_ack    (fetch_ack[lane]),
-          .lk_code      (lk_code),
-          .lk_residue   (lk_residue),
-          .lk_perr      (lk_perr),
-          .center_calc  (center_calc),
-          .decide       (decide),
-          .rd_tracked   (rd_tracked[lane]),
-          .wr_tracked   (wr_tracked[lane]),
-          .rd_move      (rd_move[lane]),
-          .rd_target    (rd_target[lane*CODE_W+:CODE_W]),
-          .wr_move      (wr_move[lane]),
-          .wr_target    (wr_target[lane*CODE_W+:CODE_W]),
-          .rd_probe     (rd_probe[lane]),
-          .wr_probe     (wr_probe[lane]),
-          .rd_points    (rd_points[lane*POINT_CNT_W+:POINT_CNT_W]),
-          .wr_points    (wr_points[lane*POINT_CNT_W+:POINT_CNT_W]),
-          .visit        (visit),
-          .rd_point_code(rd_point_code[lane*CODE_W+:CODE_W]),
-          .wr_point_code(wr_point_code[lane*CODE_W+:CODE_W]),
-          .point_clear  (point_clear),
-          .collect      (collect),
-          .tp_res_valid (tp_res_valid[lane]),
-          .tp_res_match (tp_res_match[lane*MATCH_W+:MATCH_W]),
-          .tp_res_pass  (tp_res_pass[lane]),
-          .point_pass   (point_pass[lane]),
-          .probe_begin  (probe_begin),
-          .probe_wr     (probe_wr),
-          .point_done   (point_done),
-          .probe_end    (probe_end),
-          .acc_start    (acc_start),
-          .acc_slot     (acc_slot),
-          .acc_busy     (acc_busy[lane]),
-          .trk_edge     (trk_edge[lane*TRK_EDGE_NUM*EDGE_REG_W+:TRK_EDGE_NUM*EDGE_REG_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .cfg_span      (rc_wide_lanes[lane] ? span_wide_q : span_normal_q),
+          .cfg_two_reads (reads_q[1]),
+          .cfg_acc       (acc),
+          .cfg_hyst      (hyst_q),
+          .arm           (arm[lane]),
+          .disarm        (disarm[lane]),
+          .armed         (armed[lane]),
+          .rd_ok         (rd_ok[lane]),
+          .wr_ok         (wr_ok[lane]),
+          .eye_rd_left   (rd_left[lane*CODE_W+:CODE_W]),
+          .eye_rd_right  (rd_right[lane*CODE_W+:CODE_W]),
+          .eye_wr_left   (wr_left[lane*CODE_W+:CODE_W]),
+          .eye_wr_right  (wr_right[lane*CODE_W+:CODE_W]),
+          .work_rd       (st_work_index[PI_RD*CODE_W+:CODE_W]),
+          .work_wr       (st_work_index[PI_WR*CODE_W+:CODE_W]),
+          .plan_start    (plan_start),
+          .plan_rd_right (plan_rd_right),
+          .plan_rd_want  (plan_rd_want),
+          .plan_wr_right (plan_wr_right),
+          .plan_wr_want  (plan_wr_want),
+          .item          (item),
+          .item_need     (item_need[lane]),
+          .item_index    (item_index[lane*CODE_W+:CODE_W]),
+          .item_wr       (item_wr[lane]),
+          .fetch_ack     (fetch_ack[lane]),
+          .lk_code       (lk_code),
+          .lk_residue    (lk_residue),
+          .lk_perr       (lk_perr),
+          .center_calc   (center_calc),
+          .decide        (decide),
+          .rd_tracked    (rd_tracked[lane]),
+          .wr_tracked    (wr_tracked[lane]),
+          .rd_move       (rd_move[lane]),
+          .rd_target     (rd_target[lane*CODE_W+:CODE_W]),
+          .wr_move       (wr_move[lane]),
+          .wr_target     (wr_target[lane*CODE_W+:CODE_W]),
+          .rd_probe      (rd_probe[lane]),
+          .wr_probe      (wr_probe[lane]),
+          .rd_points     (rd_points[lane*POINT_CNT_W+:POINT_CNT_W]),
+          .wr_points     (wr_points[lane*POINT_CNT_W+:POINT_CNT_W]),
+          .visit         (visit),
+          .rd_point_code (rd_point_code[lane*CODE_W+:CODE_W]),
+          .wr_point_code (wr_point_code[lane*CODE_W+:CODE_W]),
+          .point_clear   (point_clear),
+          .collect       (collect),
+          .tp_res_valid  (tp_res_valid[lane]),
+          .tp_res_match  (tp_res_match[lane*MATCH_W+:MATCH_W]),
+          .tp_res_expired(tp_res_expired[lane]),
+          .tp_res_pass   (tp_res_pass[lane]),
+          .point_pass    (point_pass[lane]),
+          .probe_begin   (probe_begin),
+          .probe_wr      (probe_wr),
+          .point_done    (point_done),
+          .probe_end     (probe_end),
+          .acc_start     (acc_start),
+          .acc_slot      (acc_slot),
+          .acc_busy      (acc_busy[lane]),
+          .trk_edge      (trk_edge[lane*TRK_EDGE_NUM*EDGE_REG_W+:TRK_EDGE_NUM*EDGE_REG_W])
       );
     end
   endgenerate
 
   // FAILED TRACKING STEPS
-  assign trk_fail = move_fail || fetch_fail;
-  assign trk_fail_lanes = move_fail_lanes | fetch_fail_lanes;
+  assign trk_fail = move_fail;
+  assign trk_fail_lanes = move_fail_lanes;
 
 endmodule

@@ -17,7 +17,6 @@ module pmr_track_fetch (
     lk_index,
     lk_ack,
     lk_perr,
-    fail,
     fail_lanes,
     parity_pi
 );
@@ -44,8 +43,7 @@ module pmr_track_fetch (
   input lk_ack;
   input lk_perr;
   // PARITY ERRORS
-  output fail;  // pulse
-  output [LANE_NUM-1:0] fail_lanes;
+  output [LANE_NUM-1:0] fail_lanes;  // pulse
   output [PI_NUM-1:0] parity_pi;  // pulse
 
   // STATES
@@ -64,7 +62,6 @@ module pmr_track_fetch (
   reg second_q;  // items after the working entries
   reg [LANE_NUM-1:0] ack;
   reg decide_q;
-  reg fail_q;
   reg [LANE_NUM-1:0] fail_lanes_q;
   reg [PI_NUM-1:0] parity_q;
   wire need;
@@ -135,12 +132,10 @@ module pmr_track_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_q <= 1'b0;
-      fail_q <= 1'b0;
       fail_lanes_q <= {LANE_NUM{1'b0}};
       parity_q <= {PI_NUM{1'b0}};
     end else begin
       decide_q <= state_q == ST_DECIDE;
-      fail_q <= taken && lk_perr;
       fail_lanes_q <= (taken && lk_perr) ? ({{(LANE_NUM - 1) {1'b0}}, 1'b1} << lane_q) :
           {LANE_NUM{1'b0}};
       parity_q <= (taken && lk_perr) ? ({{(PI_NUM - 1) {1'b0}}, 1'b1} << pi) : {PI_NUM{1'b0}};
@@ -164,7 +159,6 @@ module pmr_track_fetch (
   assign lk_req = (state_q == ST_WAIT) || (state_q == ST_SCAN && need);
   assign lk_pi = pi;
   assign lk_index = item_index[lane_q*CODE_W+:CODE_W];
-  assign fail = fail_q;
   assign fail_lanes = fail_lanes_q;
   assign parity_pi = parity_q;
 

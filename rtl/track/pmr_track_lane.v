@@ -50,6 +50,7 @@ module pmr_track_lane (
     collect,
     tp_res_valid,
     tp_res_match,
+    tp_res_expired,
     tp_res_pass,
     point_pass,
     probe_begin,
@@ -120,6 +121,7 @@ module pmr_track_lane (
   input collect;  // level, results belong to the burst
   input tp_res_valid;
   input [MATCH_W-1:0] tp_res_match;
+  input tp_res_expired;
   input tp_res_pass;
   output point_pass;
   input probe_begin;  // pulse
@@ -363,9 +365,11 @@ module pmr_track_lane (
 
   wire rd_better;
   wire wr_better;
+  wire lane_err;
 
   assign rd_better = closer(rd_center_q, rd_dist_q, cfg_hyst);
   assign wr_better = closer(wr_center_q, wr_dist_q, cfg_hyst);
+  assign lane_err  = rd_err_q || wr_err_q;
 
   // PLAN AND FETCH RESULTS
   always @(posedge clk or negedge rst_n) begin
@@ -414,34 +418,31 @@ module pmr_track_lane (
       rd_move_q <= 1'b0;
       wr_move_q <= 1'b0;
     end else if (fetch_ack) begin
+      // An error also stops the probe point lookups of its interpolator,
+      // because its edge is not probed in this window.
       if (item == ITEM_WORK_RD) begin
         rd_wcode_q  <= lk_code;
         rd_wphase_q <= item_phase;
-        rd_err_q    <= rd_err_q || lk_perr;
       end else if (item == ITEM_WORK_WR) begin
         wr_wcode_q  <= lk_code;
         wr_wphase_q <= item_phase;
-        wr_err_q    <= wr_err_q || lk_perr;
       end else if (item < ITEM_NB_WR) begin
-        rd_err_q <= rd_err_q || lk_perr;
         if (!rd_found_q && nb_rd_taken) begin
           rd_found_q <= 1'b1;
           rd_dist_q  <= rd_item_dist;
         end
       end else if (item < ITEM_PT_RD) begin
-        wr_err_q <= wr_err_q || lk_perr;
         if (!wr_found_q && nb_wr_taken) begin
           wr_found_q <= 1'b1;
           wr_dist_q  <= wr_item_dist;
         end
-      end else if (item < ITEM_PT_WR) begin
-        if (lk_perr) begin
-          rd_probe_q <= 1'b0;
-        end
-      end else begin
-        if (lk_perr) begin
-          wr_probe_q <= 1'b0;
-        end
+      end
+      if (lk_perr && is_wr) begin
+        wr_err_q   <= 1'b1;
+        wr_probe_q <= 1'b0;
+      end else if (lk_perr) begin
+        rd_err_q   <= 1'b1;
+        rd_probe_q <= 1'b0;
       end
     end else if (center_calc) begin
       rd_center_q <= rd_center_rel;
@@ -449,8 +450,8 @@ module pmr_track_lane (
       rd_up_q <= !rd_center_rel[PHASE_W-1];
       wr_up_q <= !wr_center_rel[PHASE_W-1];
     end else if (decide) begin
-      rd_move_q <= rd_tracked && !rd_err_q && rd_better;
-      wr_move_q <= wr_tracked && !wr_err_q && wr_better;
+      rd_move_q <= rd_tracked && !lane_err && rd_better;
+      wr_move_q <= wr_tracked && !lane_err && wr_better;
     end
   end
 
@@ -467,23 +468,31 @@ module pmr_track_lane (
   end
 
   // POINT RESULTS
+  // An expired read is left out of the pass fraction, so only the reads
+  // whose burst arrived are counted.
   reg [MSUM_W-1:0] msum_q;
+  reg [TRK_READS_W-1:0] arrived_q;
   reg pass_q;
   reg got_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msum_q <= {MSUM_W{1'b0}};
+      arrived_q <= {TRK_READS_W{1'b0}};
       pass_q <= 1'b0;
-      got_q  <= 1'b0;
+      got_q <= 1'b0;
     end else if (point_clear) begin
       msum_q <= {MSUM_W{1'b0}};
+      arrived_q <= {TRK_READS_W{1'b0}};
       pass_q <= 1'b1;
-      got_q  <= 1'b0;
+      got_q <= 1'b0;
     end else if (collect && tp_res_valid) begin
-      msum_q <= msum_q + {{(MSUM_W - MATCH_W) {1'b0}}, tp_res_match};
       pass_q <= pass_q && tp_res_pass;
       got_q  <= 1'b1;
+      if (!tp_res_expired) begin
+        msum_q <= msum_q + {{(MSUM_W - MATCH_W) {1'b0}}, tp_res_match};
+        arrived_q <= arrived_q + 1'b1;
+      end
     end
   end
 
@@ -507,6 +516,7 @@ module pmr_track_lane (
   reg [PHASE_W-1:0] wr_est_q;
   reg rd_est_valid_q;
   reg wr_est_valid_q;
+  reg lost_q;  // a point of the probe had every read expired
   wire probe_right;
   wire [CODE_W-1:0] x_index;
   wire [RES_W-1:0] x_residue;
@@ -522,6 +532,7 @@ module pmr_track_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GAIN_W-1:0] gain;
   wire point_take;
+  wire point_lost;
   wire signed [AREA_W-1:0] product;
   wire signed [AREA_W-1:0] area_round;
   wire [PHASE_W-1:0] area_units;
@@ -533,10 +544,15 @@ module pmr_track_lane (
   assign x_now = phase_of(x_index, x_residue);
   assign x_step = x_prev_q - x_now;
   assign x_step_signed = $signed({x_step[PHASE_W-1], x_step});
-  assign bits_all = two_reads_q ? BITS_TWO_READS : BITS_ONE_READ;
+  // A point with one of its two reads expired counts in the scale of two
+  // reads, so its single-read count is doubled.
+  assign bits_all = (arrived_q == 2'd2) ? BITS_TWO_READS :
+      (arrived_q == 2'd1) ? BITS_ONE_READ : {(MSUM_W + 1) {1'b0}};
   assign msum_twice = {msum_q, 1'b0};
   assign gain_wide = (msum_twice > bits_all) ? msum_twice - bits_all : {(MSUM_W + 1) {1'b0}};
-  assign gain = gain_wide[GAIN_W-1:0];
+  assign gain = (two_reads_q && arrived_q == 2'd1) ? {gain_wide[GAIN_W-2:0], 1'b0} :
+      gain_wide[GAIN_W-1:0];
+  assign point_lost = arrived_q == {TRK_READS_W{1'b0}};
   assign point_take = point_done && probe_on_q && ({1'b0, visit} < points);
   assign product = $signed({1'b0, gain_sum_q}) * delta_q;
   assign area_round = area_q + (two_reads_q ? ROUND_TWO_READS : ROUND_ONE_READ);
@@ -549,6 +565,7 @@ module pmr_track_lane (
     if (!rst_n) begin
       probe_wr_q <= 1'b0;
       probe_on_q <= 1'b0;
+      lost_q <= 1'b0;
       x_first_q <= {PHASE_W{1'b0}};
       x_prev_q <= {PHASE_W{1'b0}};
       gain_prev_q <= {GAIN_W{1'b0}};
@@ -568,8 +585,14 @@ module pmr_track_lane (
         probe_wr_q <= probe_wr;
         probe_on_q <= probe_wr ? wr_probe_q : rd_probe_q;
         area_q <= {AREA_W{1'b0}};
-      end else if (product_en_q) begin
-        area_q <= area_q + product;
+        lost_q <= 1'b0;
+      end else begin
+        if (product_en_q) begin
+          area_q <= area_q + product;
+        end
+        if (point_take && point_lost) begin
+          lost_q <= 1'b1;
+        end
       end
       if (point_take) begin
         x_prev_q <= x_now;
@@ -585,10 +608,10 @@ module pmr_track_lane (
         wr_est_valid_q <= 1'b0;
       end else if (end_q[1] && probe_wr_q) begin
         wr_est_q <= est_new;
-        wr_est_valid_q <= probe_on_q;
+        wr_est_valid_q <= probe_on_q && !lost_q;
       end else if (end_q[1]) begin
         rd_est_q <= est_new;
-        rd_est_valid_q <= probe_on_q;
+        rd_est_valid_q <= probe_on_q && !lost_q;
       end
     end
   end

@@ -76,6 +76,7 @@ module pmr_track_seq (
     save_good,
     trk_center_valid,
     trk_center_pass,
+    prep_fail_lanes,
     move_fail,
     move_fail_lanes
 );
@@ -165,6 +166,7 @@ module pmr_track_seq (
   output [PI_NUM-1:0] save_good;
   output trk_center_valid;  // pulse
   output [LANE_NUM-1:0] trk_center_pass;
+  input [LANE_NUM-1:0] prep_fail_lanes;  // pulse, lookup parity errors
   output move_fail;  // pulse
   output [LANE_NUM-1:0] move_fail_lanes;
 
@@ -646,20 +648,42 @@ module pmr_track_seq (
   reg fail_q;
   reg [LANE_NUM-1:0] fail_lanes_q;
   reg slot_go_q;
+  reg [LANE_NUM-1:0] prep_fail_q;  // failed preparation, not yet reported
   reg [PI_NUM-1:0] save_mask;
   reg [LANE_NUM-1:0] err_lanes;
+  wire [LANE_NUM-1:0] step_fail_lanes;
   integer lane_save;
 
+  // A lane whose move failed on its lookup saves neither interpolator, so
+  // a move of the other one is undone by its return.
   always @(*) begin
     save_mask = {PI_NUM{1'b0}};
     err_lanes = {LANE_NUM{1'b0}};
     for (lane_save = 0; lane_save < LANE_NUM; lane_save = lane_save + 1) begin
-      save_mask[PI_PER_LANE*lane_save+PI_OFS_RDQS] = center_pass_q[lane_save] &&
-          done_mask[PI_PER_LANE*lane_save+PI_OFS_RDQS];
-      save_mask[PI_PER_LANE*lane_save+PI_OFS_WDQ] = center_pass_q[lane_save] &&
-          done_mask[PI_PER_LANE*lane_save+PI_OFS_WDQ];
       err_lanes[lane_save] = err_mask[PI_PER_LANE*lane_save+PI_OFS_RDQS] ||
           err_mask[PI_PER_LANE*lane_save+PI_OFS_WDQ];
+      save_mask[PI_PER_LANE*lane_save+PI_OFS_RDQS] = center_pass_q[lane_save] &&
+          !err_lanes[lane_save] && done_mask[PI_PER_LANE*lane_save+PI_OFS_RDQS];
+      save_mask[PI_PER_LANE*lane_save+PI_OFS_WDQ] = center_pass_q[lane_save] &&
+          !err_lanes[lane_save] && done_mask[PI_PER_LANE*lane_save+PI_OFS_WDQ];
+    end
+  end
+
+  assign step_fail_lanes = err_lanes | prep_fail_q;
+
+  // PREPARATION FAILURES
+  // The lookups run before the window opens, while the error supervisor
+  // still counts the window before. A failure is therefore held and reported
+  // with the verdicts of step 1, or in a later window when this one drops
+  // first. A tracker abort fails every tracked lane, so it drops what is
+  // held.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_fail_q <= {LANE_NUM{1'b0}};
+    end else if (state_q == ST_OFF || state_d == ST_ABORT || (fail_pulse && win_live)) begin
+      prep_fail_q <= prep_fail_lanes;
+    end else begin
+      prep_fail_q <= prep_fail_q | prep_fail_lanes;
     end
   end
 
@@ -677,8 +701,8 @@ module pmr_track_seq (
       if (center_pulse && win_live) begin
         center_pass_q <= point_pass;
       end
-      fail_q <= fail_pulse && (err_lanes != {LANE_NUM{1'b0}});
-      fail_lanes_q <= fail_pulse ? err_lanes : {LANE_NUM{1'b0}};
+      fail_q <= fail_pulse && win_live && (step_fail_lanes != {LANE_NUM{1'b0}});
+      fail_lanes_q <= (fail_pulse && win_live) ? step_fail_lanes : {LANE_NUM{1'b0}};
       slot_go_q <= slot_pulse;
     end
   end

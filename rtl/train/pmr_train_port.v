@@ -23,6 +23,7 @@ module pmr_train_port (
     tp_res_fbk,
     tp_res_bits,
     tp_res_match,
+    tp_res_expired,
     tp_idle,
     tp_mpr_open,
     tp_wl_open,
@@ -57,6 +58,7 @@ module pmr_train_port (
   output [LANE_NUM-1:0] tp_res_fbk;  // leveling feedback
   output [LANE_NUM*DQ_W-1:0] tp_res_bits;  // failing DQ bits
   output [LANE_NUM*MATCH_W-1:0] tp_res_match;  // DQ bits equal to the pattern
+  output [LANE_NUM-1:0] tp_res_expired;  // the read retired with no burst
   output tp_idle;
   output tp_mpr_open;  // MPR_ENTER taken, MPR_EXIT not yet
   output tp_wl_open;  // WL_ENTER taken, WL_EXIT not yet
@@ -233,6 +235,7 @@ module pmr_train_port (
   reg [LANE_NUM-1:0] res_fbk_q;
   reg [LANE_NUM*DQ_W-1:0] res_bits_q;
   reg [LANE_NUM*MATCH_W-1:0] res_match_q;
+  reg [LANE_NUM-1:0] res_expired_q;
   wire [LANE_NUM-1:0] lane_drop;
   wire [LANE_NUM-1:0] lane_expire;
 
@@ -318,11 +321,13 @@ module pmr_train_port (
           res_fbk_q[lane] <= 1'b0;
           res_bits_q[lane*DQ_W+:DQ_W] <= {DQ_W{1'b0}};
           res_match_q[lane*MATCH_W+:MATCH_W] <= {MATCH_W{1'b0}};
+          res_expired_q[lane] <= 1'b0;
         end else begin
           res_valid_q[lane] <= resolve;
           if (resolve) begin
             head_q[lane*SLOT_W+:SLOT_W] <= head + 1'b1;
             res_fbk_q[lane] <= match && dq_q[lane*BURST_W];
+            res_expired_q[lane] <= !match;
             if (!match) begin
               res_pass_q[lane] <= 1'b0;
               res_bits_q[lane*DQ_W+:DQ_W] <= {DQ_W{1'b1}};
@@ -359,6 +364,7 @@ module pmr_train_port (
   assign tp_res_fbk = res_fbk_q;
   assign tp_res_bits = res_bits_q;
   assign tp_res_match = res_match_q;
+  assign tp_res_expired = res_expired_q;
   assign tp_mpr_open = mpr_open_q;
   assign tp_wl_open = wl_open_q;
   assign tp_proto = proto_q;

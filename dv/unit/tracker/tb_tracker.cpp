@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <random>
 #include <vector>
 
@@ -89,6 +90,7 @@ struct LaneModel {
   int target[2] = {0, 0};
   int point_index[2][kPointsMax];
   int msum[2][kPointsMax];
+  int arrived[2][kPointsMax];  // reads of the point whose burst came
   bool est_ok[2] = {false, false};
   int est_new[2] = {0, 0};
 
@@ -144,8 +146,9 @@ static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, 
   std::vector<int> x(n), g(n);
   for (int i = 0; i < n; i++) {
     int v = n - 1 - i;
+    int arrived = m.arrived[side][v];
     x[i] = t.phase(pi, m.visit_index(side, v));
-    int corrected = 2 * m.msum[side][v] - 64 * reads;
+    int corrected = arrived ? (reads / arrived) * (2 * m.msum[side][v] - 64 * arrived) : 0;
     g[i] = corrected > 0 ? corrected : 0;
   }
   int64_t area = 0;
@@ -202,6 +205,7 @@ struct Bench {
   unsigned fail_pulses = 0;
   unsigned parity_pulses = 0;
   unsigned fail_lane_bits[kLanes] = {};
+  std::function<void()> agent;  // plays the window's neighbours before each edge
 
   Bench(int argc, char **argv) {
     ctx = new VerilatedContext;
@@ -254,6 +258,10 @@ struct Bench {
       for (int l = 0; l < kLanes; l++) fail_lane_bits[l] += (top->fail_lanes >> l) & 1;
     }
     parity_pulses += __builtin_popcount(top->parity_pi);
+    if (agent) {
+      agent();
+      top->eval();
+    }
     top->clk = 1;
     top->eval();
     cycle++;
@@ -318,6 +326,8 @@ struct Stats {
   unsigned parity = 0;
   unsigned dropped = 0;
   unsigned skipped = 0;  // neighbours of another code within HYST or behind
+  unsigned expired = 0;  // reads with no burst
+  unsigned lost = 0;     // probes with a point whose reads all expired
 };
 
 static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], int &number, Stats &st,
@@ -329,7 +339,9 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
   static bool two_reads = false;
   static int depth = 4;
   static int hyst = 32;
+  static double expire_rate = 0.0;
   if (reconfigure) {
+    expire_rate = rng.chance(0.5) ? 0.0 : 0.15;
     for (int l = 0; l < kLanes; l++) span[l] = rng.chance(0.5) ? 2 : rng.range(1, 4);
     two_reads = rng.chance(0.4);
     depth = rng.chance(0.5) ? 4 : rng.range(1, 8);
@@ -437,6 +449,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
         if (t.perr[pi][m.work[side]]) expect_parity++;
         for (auto &lk : lane_b[side]) expect_parity += t.perr[lk.pi][lk.index];
       }
+      if (err[side]) m.probe[side] = false;
       if (m.probe[side]) {
         for (int v = 0; v < m.points(); v++) {
           int k = m.visit_index(side, v);
@@ -444,11 +457,14 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
           if (t.perr[pi][k]) {
             expect_parity++;
             m.probe[side] = false;
+            err[side] = true;
             break;
           }
         }
       }
     }
+    // any error in the preparation holds both interpolators of the lane
+    if (err[0] || err[1]) m.move[0] = m.move[1] = false;
     for (int n = 0; n < 4; n++)
       for (auto &lk : lane_b[n]) phase_b.push_back(lk);
   }
@@ -516,6 +532,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
   top->tp_res_valid = 0xF;
   top->tp_res_pass = pass_mask;
   top->tp_res_match = match_word;
+  top->tp_res_expired = 0;
   b.pulse_step();
   top->collect = 0;
   b.step();
@@ -533,21 +550,30 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       b.pulse_step();
       top->collect = 1;
       int reads = two_reads ? 2 : 1;
-      for (int l = 0; l < kLanes; l++) lanes[l].msum[side][v] = 0;
+      for (int l = 0; l < kLanes; l++) lanes[l].msum[side][v] = lanes[l].arrived[side][v] = 0;
       for (int r = 0; r < reads; r++) {
         // lanes answer in a random order over a few cycles
         int left = 0xF;
         while (left) {
           int mask = left & rng.range(1, 15);
           uint32_t word = 0;
+          int expired = 0;
           for (int l = 0; l < kLanes; l++) {
             if (!((mask >> l) & 1)) continue;
             int match = rng.chance(0.3) ? 64 : rng.chance(0.3) ? rng.range(0, 20) : rng.range(0, 64);
             set_field(word, l, 7, match);
+            // an expired read carries a count that must be ignored
+            if (rng.chance(expire_rate)) {
+              expired |= 1 << l;
+              st.expired++;
+              continue;
+            }
             lanes[l].msum[side][v] += match;
+            lanes[l].arrived[side][v]++;
           }
           top->tp_res_valid = mask;
           top->tp_res_match = word;
+          top->tp_res_expired = expired;
           top->tp_res_pass = 0;
           b.pulse_step();
           left &= ~mask;
@@ -567,9 +593,12 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       LaneModel &m = lanes[l];
       if (!m.probe[side]) continue;
       int pi = 3 * l + (side == 0 ? 2 : 1);
-      m.est_ok[side] = true;
+      bool lost = false;
+      for (int v = 0; v < m.points(); v++) lost = lost || m.arrived[side][v] == 0;
+      m.est_ok[side] = !lost;
       m.est_new[side] = model_estimate(m, side, t, pi, two_reads);
       st.probes++;
+      st.lost += lost;
     }
   }
 
@@ -614,6 +643,267 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
   top->work_wr = saved_wr;
 }
 
+// WINDOW PROTOCOL AND STEP SEQUENCE
+static const int kOpPatWrite = 7;
+static const int kPiPerLane = 3;
+static const int kOfsWdq = 1;
+static const int kOfsRdqs = 2;
+
+struct Window {
+  uint64_t rise = 0;
+  int center = -1;  // pattern of the center check's write
+  bool rd_right = false;
+  bool wr_right = false;
+};
+
+struct Fail {
+  uint64_t cycle;
+  int lanes;
+  bool in_window;
+};
+
+// The controller grants a few cycles after each request and drops its grant
+// once the request falls. The fetch stays busy for a while after each start.
+struct Protocol {
+  Bench &b;
+  Rng &rng;
+  std::vector<Window> windows;
+  std::vector<Fail> fails;
+  std::vector<int> acc_slots;
+  std::vector<uint32_t> saves;
+  int grant_wait = 0;
+  int fetch_left = 0;
+  bool plan_rd_right = false;
+  bool plan_wr_right = false;
+  bool req_seen = false;
+  int inject_lanes = 0;    // pulsed as a failed preparation during the fetch
+  int hold_settled = 0;    // cycles of step 1 with the steppers busy
+  bool abort_in_step1 = false;
+
+  Protocol(Bench &bench, Rng &r) : b(bench), rng(r) {}
+
+  void edge() {
+    Vtracker_tb_top *top = b.top;
+    top->seq_prep_fail_lanes = 0;
+    top->seq_trk_abort = 0;
+    if (top->seq_fetch_start) {
+      fetch_left = rng.range(5, 40);
+      plan_rd_right = top->seq_plan_rd_right;
+      plan_wr_right = top->seq_plan_wr_right;
+    }
+    top->seq_fetch_busy = fetch_left > 0;
+    if (fetch_left > 0) {
+      if (fetch_left == 2 && inject_lanes) {
+        top->seq_prep_fail_lanes = inject_lanes;
+        inject_lanes = 0;
+      }
+      fetch_left--;
+    }
+    if (top->seq_maint_req && !req_seen) {
+      Window w;
+      w.rise = b.cycle;
+      w.rd_right = plan_rd_right;
+      w.wr_right = plan_wr_right;
+      windows.push_back(w);
+      grant_wait = rng.range(1, 8);
+    }
+    req_seen = top->seq_maint_req;
+    if (top->seq_maint_req && !top->seq_maint_ack) {
+      if (grant_wait-- <= 0) top->seq_maint_ack = 1;
+    } else if (!top->seq_maint_req) {
+      top->seq_maint_ack = 0;
+    }
+
+    // the steppers of step 1 stay busy when asked, and an abort may cut it
+    bool open = top->seq_maint_req && top->seq_maint_ack;
+    top->seq_settled = 1;
+    if (open && hold_settled > 0) {
+      top->seq_settled = 0;
+      if (--hold_settled == 3 && abort_in_step1) {
+        top->seq_trk_abort = 1;
+        abort_in_step1 = false;
+      }
+    }
+
+    if (top->seq_cmd_valid && top->seq_cmd_op == kOpPatWrite && !windows.empty() &&
+        windows.back().center < 0)
+      windows.back().center = top->seq_cmd_pat;
+    if (top->seq_move_fail) fails.push_back({b.cycle, int(top->seq_move_fail_lanes), open});
+    if (top->seq_acc_start) acc_slots.push_back(top->seq_acc_slot);
+    if (top->seq_save_work) saves.push_back(top->seq_save_work);
+  }
+
+  bool run_windows(size_t count) {
+    size_t want = windows.size() + count;
+    for (int n = 0; n < 40000; n++) {
+      if (windows.size() >= want && !b.top->seq_maint_req) {
+        for (int k = 0; k < 4; k++) b.step();  // the accumulation starts after the fall
+        return true;
+      }
+      b.step();
+    }
+    return false;
+  }
+};
+
+static int rise_pattern(const Window &w) { return w.center; }
+
+// TRK_INTERVAL is taken at each rise for the time to the next one, so a
+// write between two rises shows only after the next rise.
+static void check_interval(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  const int first = 400, second = 650;
+  top->seq_interval = first;
+  top->seq_track_en = 1;
+  b.check(p.run_windows(3), "windows at the first interval");
+  size_t before = p.windows.size();
+  for (int n = b.rng->range(5, 60); n > 0; n--) b.step();
+  top->seq_interval = second;
+  b.check(p.run_windows(3), "windows at the second interval");
+  for (size_t i = 1; i < p.windows.size(); i++) {
+    int gap = int(p.windows[i].rise - p.windows[i - 1].rise);
+    int want = i <= before ? first : second;
+    b.check(gap == want, "interval between two rises", int(i), gap, want);
+  }
+
+  // a write in the cycle after a rise also waits for the next rise
+  b.check(p.run_windows(0), "window ends");
+  while (!top->seq_maint_req) b.step();
+  top->seq_interval = first;
+  b.step();
+  size_t rise = p.windows.size() - 1;
+  b.check(p.run_windows(2), "windows after a write at a rise");
+  b.check(int(p.windows[rise + 1].rise - p.windows[rise].rise) == second, "gap after a write at a rise", -1,
+          int(p.windows[rise + 1].rise - p.windows[rise].rise), second);
+  b.check(int(p.windows[rise + 2].rise - p.windows[rise + 1].rise) == first, "gap after the next rise", -1,
+          int(p.windows[rise + 2].rise - p.windows[rise + 1].rise), first);
+}
+
+// Clearing TRACK_EN and setting it again starts the window count at 0, so
+// the first window checks with pattern 0 and probes the left edges.
+static void check_reenable(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  top->seq_interval = 300;
+  for (int round = 0; round < 12; round++) {
+    int phase = round % 4;  // between windows, in a window, in the fetch, for one cycle
+    b.check(p.run_windows(2 + round % 3), "windows before TRACK_EN is cleared");
+    if (phase == 1) {
+      while (!(top->seq_maint_req && top->seq_maint_ack)) b.step();
+    } else if (phase == 2) {
+      while (!top->seq_fetch_busy) b.step();
+    } else {
+      for (int n = b.rng->range(1, 100); n > 0; n--) b.step();
+    }
+    top->seq_track_en = 0;
+    b.step();
+    if (phase != 3) {
+      for (int n = 0; n < 20000 && (top->seq_maint_req || top->seq_maint_ack); n++) b.step();
+      for (int n = b.rng->range(1, 400); n > 0; n--) b.step();
+    }
+    size_t first = p.windows.size();
+    top->seq_track_en = 1;
+    b.check(p.run_windows(3), "windows after TRACK_EN is set again");
+    for (size_t i = first; i < first + 3 && i < p.windows.size(); i++) {
+      int n = int(i - first);
+      b.check(rise_pattern(p.windows[i]) == n % 4, "center pattern after TRACK_EN is set again", round,
+              rise_pattern(p.windows[i]), n % 4);
+      b.check(p.windows[i].rd_right == bool(n & 1), "read edge after TRACK_EN is set again", round);
+    }
+  }
+}
+
+// A failed preparation is reported inside the window it was for, at the end
+// of step 1, and never twice. An abort in step 1 drops it.
+static void check_parity_report(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  top->seq_interval = 300;
+  for (int round = 0; round < 8; round++) {
+    int lanes = b.rng->range(1, 15);
+    bool abort = round % 2 == 1;
+    b.check(p.run_windows(1), "window before the failed preparation");
+    size_t fails = p.fails.size();
+    size_t accs = p.acc_slots.size();
+    size_t first = p.windows.size();
+    p.inject_lanes = lanes;
+    if (abort) {
+      p.hold_settled = 12;
+      p.abort_in_step1 = true;
+    }
+    b.check(p.run_windows(1), "window of the failed preparation");
+    b.check(p.inject_lanes == 0, "failed preparation injected");
+    if (abort) {
+      b.check(p.fails.size() == fails, "no report from an aborted window", round, int(p.fails.size() - fails), 0);
+      b.check(p.acc_slots.size() == accs, "no accumulation after an abort", round);
+      b.check(p.run_windows(1), "window after the abort");
+      int expect = (p.windows[first - 1].center + 1) % 4;
+      b.check(p.windows[first].center < 0, "no center check in a window aborted in step 1", round);
+      b.check(p.windows[first + 1].center == expect, "the abort repeats the window number", round,
+              p.windows[first + 1].center, expect);
+      b.check(p.fails.size() == fails, "report dropped by the abort", round, int(p.fails.size() - fails), 0);
+    } else {
+      b.check(p.fails.size() == fails + 1, "one report of a failed preparation", round,
+              int(p.fails.size() - fails), 1);
+      if (p.fails.size() == fails + 1) {
+        b.check(p.fails[fails].lanes == lanes, "lanes of the report", round, p.fails[fails].lanes, lanes);
+        b.check(p.fails[fails].in_window, "report inside its window", round);
+      }
+      b.check(p.run_windows(1), "window after the report");
+      b.check(p.fails.size() == fails + 1, "report made once", round, int(p.fails.size() - fails), 1);
+    }
+  }
+}
+
+// A lane whose move failed on its lookup saves neither interpolator, and
+// its failure is reported with step 1.
+static void check_failed_move(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  for (int round = 0; round < 8; round++) {
+    int err_lane = b.rng->range(0, 3);
+    uint32_t done = 0, err = 0;
+    for (int l = 0; l < kLanes; l++) {
+      done |= 1u << (kPiPerLane * l + kOfsRdqs);
+      if (l == err_lane)
+        err |= 1u << (kPiPerLane * l + kOfsWdq);
+      else
+        done |= 1u << (kPiPerLane * l + kOfsWdq);
+    }
+    top->seq_rd_move = 0xF;
+    top->seq_done_mask = done;
+    top->seq_err_mask = err;
+    size_t saves = p.saves.size();
+    size_t fails = p.fails.size();
+    b.check(p.run_windows(1), "window with a failed move");
+    uint32_t lane_bits = (1u << (kPiPerLane * err_lane + kOfsRdqs)) | (1u << (kPiPerLane * err_lane + kOfsWdq));
+    b.check(p.saves.size() == saves + 1, "one save batch", round);
+    if (p.saves.size() == saves + 1) {
+      b.check((p.saves[saves] & lane_bits) == 0, "no save in the lane of the failed move", err_lane,
+              int(p.saves[saves]), 0);
+      b.check(p.saves[saves] == (done & ~lane_bits), "saves of the other lanes", round, int(p.saves[saves]),
+              int(done & ~lane_bits));
+    }
+    b.check(p.fails.size() == fails + 1 && p.fails[fails].lanes == (1 << err_lane) && p.fails[fails].in_window,
+            "report of the failed move", err_lane);
+  }
+  top->seq_rd_move = 0;
+  top->seq_done_mask = 0;
+  top->seq_err_mask = 0;
+}
+
+static void run_protocol(Bench &b, Rng &rng) {
+  Vtracker_tb_top *top = b.top;
+  Protocol p(b, rng);
+  b.agent = [&p] { p.edge(); };
+  top->seq_init_done = 1;
+  top->seq_point_pass = 0xF;
+  check_interval(b, p);
+  check_reenable(b, p);
+  check_parity_report(b, p);
+  check_failed_move(b, p);
+  top->seq_track_en = 0;
+  b.agent = nullptr;
+  printf("window protocol: %zu windows, %zu failed steps reported\n", p.windows.size(), p.fails.size());
+}
+
 int main(int argc, char **argv) {
   uint64_t seed = 1;
   int windows = 2000;
@@ -639,6 +929,18 @@ int main(int argc, char **argv) {
   top->work_rd = 0;
   top->work_wr = 0;
   top->lk_ack = 0;
+  top->seq_init_done = 0;
+  top->seq_track_en = 0;
+  top->seq_interval = 1000;
+  top->seq_maint_ack = 0;
+  top->seq_fetch_busy = 0;
+  top->seq_settled = 1;
+  top->seq_rd_move = 0;
+  top->seq_done_mask = 0;
+  top->seq_err_mask = 0;
+  top->seq_prep_fail_lanes = 0;
+  top->seq_trk_abort = 0;
+  top->seq_point_pass = 0;
   for (int n = 0; n < 3; n++) b.step();
   top->rst_n = 1;
   b.step();
@@ -653,11 +955,14 @@ int main(int argc, char **argv) {
     if (b.failed > 40) break;
   }
 
+  run_protocol(b, rng);
+
   printf("seed %llu, %u windows (%u dropped), %u probed edges, %u moves (%u across a repeated code), %u neighbours "
-         "skipped, %u parity errors\n",
+         "skipped, %u parity errors, %u expired reads, %u probes lost to them\n",
          (unsigned long long)seed, st.windows, st.dropped, st.probes, st.moves, st.repeats_crossed, st.skipped,
-         st.parity);
-  b.check(st.moves > 0 && st.repeats_crossed > 0 && st.skipped > 0 && st.parity > 0 && st.dropped > 0,
+         st.parity, st.expired, st.lost);
+  b.check(st.moves > 0 && st.repeats_crossed > 0 && st.skipped > 0 && st.parity > 0 && st.dropped > 0 &&
+              st.expired > 0 && st.lost > 0,
           "every case was reached");
   if (b.ctx->gotError()) {
     b.failed++;
