@@ -146,8 +146,7 @@ The failing test runs are listed with their reasons in
   half-gap floor plus the budget of the design note (`drift_target`).
 - The fault recovery target is not met in every run. In `fault_stuck_bit`
   seed 1, `fault_second_lane` seed 2 and `fault_eye_vanish` seed 2 a stuck
-  bit or a vanished eye raises no `LANE_FAULT`, a tracking step failed by a
-  parity error is not retried (`fault_parity`), and `LANE_STATE` after a
+  bit or a vanished eye raises no `LANE_FAULT`, and `LANE_STATE` after a
   retrain differs from the reference in `fault_second_lane`. The causes
   are not analysed yet.
 - Tracked lanes lag their drifting eyes by up to about 4 steps while
@@ -156,9 +155,11 @@ The failing test runs are listed with their reasons in
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
-  `wdog_gnt`).
-- An expired read counts as no matching bit in the tracker's pass
-  fractions, so a window whose bursts go missing moves the edge estimates.
+  `wdog_gnt`). This happens to a write DQ whose eye center lies about
+  half-way between two indices, where the hysteresis leaves a dead band of
+  1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
+  leaves the estimates unchanged. The design note, section Drift
+  tracking, Estimate noise, gives the figures.
 - A widened calibration retry doubles the sample count only up to 16,384
   (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
   14. At the reset value a retry therefore uses the same sample count.
