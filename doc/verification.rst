@@ -623,15 +623,18 @@ came with them.
        ``SETTLE`` + 2 cycles (3 at ``SETTLE`` 0) with the value it started
        with
    * - ``regs_windows_mission``
-     - window requests at a steady ``TRK_INTERVAL``, a rise delayed only by
-       a window that has not ended, ``TRACK_EN`` cleared in an open window,
-       and ``TRK_STATUS`` against the windows counted at the ports; no edge
-       is probed, so every window is shorter than the interval
+     - window requests at a ``TRK_INTERVAL`` of 300 cycles, which the
+       preparation outlasts, and of 900 cycles, at which every rise is due
+       by the interval alone; each rise between its earliest and latest
+       edge; ``TRACK_EN`` cleared in an open window, and ``TRK_STATUS``
+       against the windows counted at the ports; no edge is probed
    * - ``regs_trk_cfg_probes``
      - ``SPAN``, ``TRK_READS`` and ``EDGE_SET`` at values inside and past
-       their limits, each written between two windows: the commands of
-       every window against the rotation by n mod 4, 2S probe steps of R
-       reads and one write per write step, and the pattern of each
+       their limits, written alternately inside an open window and after a
+       window has ended: the commands of every window against the setting
+       that its preparation sampled, the rotation by n mod 4, 2S probe
+       steps of R reads and one write per write step, and the pattern of
+       each
    * - ``regs_track_reenable``
      - ``TRACK_EN`` cleared and set again: the first window after it is
        window 0 again
@@ -642,7 +645,7 @@ came with them.
    * - ``regs_cfg_in_mission``
      - ``TRK_INTERVAL`` written between two rises of ``maint_req``: the
        next rise keeps the old interval and the one after takes the new
-       one
+       one, each rise within the bounds below
    * - ``regs_ctrl_requests``
      - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
@@ -653,6 +656,18 @@ came with them.
        ``pready`` low at every edge up to edge 3 after ``rst_n`` and
        ``por_n``, completion at edge 4 or in the first access cycle after
        that, and no wait state after ``tone_rst_n``
+
+The window tests place every rise of ``maint_req`` between two edges. The
+earliest is the latest of these: the edge at which the interval falls due,
+the first edge at which ``maint_ack`` is seen low after the window before,
+and the edge after the start of the preparation. The latest is the latest of
+the due edge, one edge after ``maint_ack`` is seen low, and 420 cycles after
+the preparation started. The preparation starts at the edge after the fall of
+``maint_req``, or at the first edge at which tracking is enabled. When the
+interval is longer than the window and the preparation, the two bounds meet
+and the rise must come on the due edge. We checked that the rule can fail by
+tightening the 420 cycles below the preparation time of the design in a
+copy of the testbench, which failed the run.
 
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
@@ -674,6 +689,16 @@ The interface note leaves some points open. We decided them as follows.
   release, although the note says only "at the earliest". A register
   access has no other cause to wait, so a later completion is taken as an
   error.
+* Tracking becomes enabled in the cycle after the ``TRK_CFG`` write, and
+  the note counts the first interval from that cycle without naming an
+  edge, so the first rise may come ``WINDOW_INTERVAL`` or one more edges
+  after the edge that took the write.
+* A configuration field sampled at an edge takes a write whose access phase
+  ended at least two edges before it. A write one edge before, or on that
+  edge, may or may not be taken, so the tests place no write there.
+* A rise of ``maint_req`` that waits for ``maint_ack`` low or for the
+  preparation may come on the edge at which the condition ends or on the
+  next one.
 * A short count too large for the 17 bits of ``TONE_SHORT`` must not read
   at or below ``BAND_MAX``.
 * Bit 17 of ``TBL_ENTRY`` is the even-parity check of the stored bit

@@ -176,6 +176,31 @@ int edge_field(int estimate, int work) {
   return int(std::min<int64_t>(127, std::max<int64_t>(-128, value)));
 }
 
+// WINDOW PROTOCOL
+// The rise falls due with the interval and is held until maint_ack has been
+// seen low and the preparation has finished. A condition that ends at edge t
+// lets the rise come at t, or at t + 1 where the block registers it first.
+RiseBounds rise_bounds(const RiseCause &cause) {
+  RiseBounds bounds;
+  bounds.first = std::max({cause.due_first, cause.ack_low,
+                           cause.prepare_start + 1});
+  bounds.last = std::max({cause.due_last, cause.ack_low + 1,
+                          cause.prepare_start + kPrepareCycles});
+  return bounds;
+}
+
+int setting_in_force(const std::vector<uint64_t> &write_edges,
+                     uint64_t prepare_start, bool &close) {
+  int chosen = -1;
+  close = false;
+  for (size_t i = 0; i < write_edges.size(); i++) {
+    uint64_t edge = write_edges[i];
+    if (edge + 1 >= prepare_start && edge <= prepare_start) close = true;
+    if (edge + 1 < prepare_start) chosen = static_cast<int>(i);
+  }
+  return chosen;
+}
+
 int dq_matches(const Command &read, int lane) {
   if (!read.matched[lane]) return 0;
   return 64 - __builtin_popcountll(read.dq[lane] ^ pattern_of(read));

@@ -242,6 +242,36 @@ class Tracker {
   void modes(const WindowLog &log);
 };
 
+// WINDOW PROTOCOL
+// Edges are counted as the bench counts them: a rise or fall of maint_req at
+// edge t is first seen high or low after edge t.
+const uint64_t kPrepareCycles = 420;  // preparation, at most
+
+// What a rise of maint_req waits for. The interval may be due at one of two
+// edges where the note counts from a cycle rather than an edge.
+struct RiseCause {
+  uint64_t due_first = 0;
+  uint64_t due_last = 0;
+  uint64_t ack_low = 0;        // first edge at which maint_ack is seen low
+                               // after the last window, 0 for the first rise
+  uint64_t prepare_start = 0;  // edge at which the preparation starts
+};
+
+struct RiseBounds {
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+// earliest and latest edge of the rise
+RiseBounds rise_bounds(const RiseCause &cause);
+
+// Which of several TRK_CFG writes a tracking window uses: the last one whose
+// access edge lies before the edge at which its preparation starts. Returns
+// -1 when none does, and sets close when a write lands on that edge or the
+// one before, where the note does not say which value is taken.
+int setting_in_force(const std::vector<uint64_t> &write_edges,
+                     uint64_t prepare_start, bool &close);
+
 // DQ bits of a lane's burst that equal the pattern of the read, 0 when the
 // read expired
 int dq_matches(const Command &read, int lane);

@@ -11,6 +11,7 @@
 #include "Vpmr_top.h"
 #include "cal_env.h"
 #include "pmr_fields.h"
+#include "track_ref.h"
 
 namespace {
 
@@ -1611,60 +1612,101 @@ PMR_TEST(regs_settle_in_walk) {
 // shorter than the intervals.
 const uint32_t kNoProbes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
 
-// A rise falls due one interval after the one before, with the interval
-// sampled at that rise. It is delayed when the window before it has not
-// ended or maint_ack has not been seen low by then, to the first edge at
-// which both hold.
-void check_rises(RegEnv &env, const std::function<uint64_t(size_t)> &interval) {
+// Rises from index first on, where rise first is the first after tracking
+// was enabled by a TRK_CFG write taken at edge enabled. interval(i) is the
+// WINDOW_INTERVAL that times rise i. Tracking becomes enabled in the cycle
+// after the write, and the note counts the first interval from that cycle,
+// so the first rise may come at either of two edges.
+void check_rises(RegEnv &env, size_t first, uint64_t enabled,
+                 const std::function<uint64_t(size_t)> &interval) {
   Bench &bench = env.bench;
   const std::vector<uint64_t> &rises = env.log.requests;
-  for (size_t i = 1; i < rises.size(); i++) {
-    uint64_t due = rises[i - 1] + interval(i - 1);
-    uint64_t clear = 0;
-    for (uint64_t low : env.log.ack_lows)
-      if (low > rises[i - 1] && low < rises[i]) clear = low;
-    for (uint64_t end : env.log.ends)
-      if (end > rises[i - 1] && end <= rises[i] && end > clear) clear = end;
-    bool late = clear >= due;
-    uint64_t first = late ? clear : due;
-    uint64_t last = late ? clear + 1 : due;
-    if (rises[i] < first || rises[i] > last)
-      bench.error("request %zu at edge %llu, %llu after the one before; due "
-                  "at %llu%s",
+  const std::vector<uint64_t> &ends = env.log.ends;
+  const std::vector<uint64_t> &ack_lows = env.log.ack_lows;
+  for (size_t i = first; i < rises.size(); i++) {
+    track_ref::RiseCause cause;
+    if (i == first) {
+      cause.due_first = enabled + interval(i);
+      cause.due_last = cause.due_first + 1;
+      cause.prepare_start = enabled + 1;
+    } else {
+      cause.due_first = cause.due_last = rises[i - 1] + interval(i);
+      // the window of the rise before, ended by its fall
+      uint64_t fall = 0;
+      for (uint64_t end : ends)
+        if (end > rises[i - 1] && end < rises[i]) fall = end;
+      if (fall == 0) {
+        bench.error("request %zu at edge %llu with no window ended since the "
+                    "one before",
+                    i, static_cast<unsigned long long>(rises[i]));
+        continue;
+      }
+      for (uint64_t low : ack_lows)
+        if (low > fall) {
+          cause.ack_low = low;
+          break;
+        }
+      if (cause.ack_low == 0 || cause.ack_low > rises[i]) {
+        bench.error("request %zu at edge %llu before maint_ack was seen low",
+                    i, static_cast<unsigned long long>(rises[i]));
+        continue;
+      }
+      cause.prepare_start = fall + 1;
+    }
+    track_ref::RiseBounds bounds = track_ref::rise_bounds(cause);
+    if (rises[i] < bounds.first || rises[i] > bounds.last)
+      bench.error("request %zu at edge %llu, allowed from %llu to %llu (due "
+                  "at %llu, maint_ack low at %llu, preparation from %llu)",
                   i, static_cast<unsigned long long>(rises[i]),
-                  static_cast<unsigned long long>(rises[i] - rises[i - 1]),
-                  static_cast<unsigned long long>(due),
-                  late ? ", the last window ended after that" : "");
-    if (late) bench.info("request %zu delayed by its window", i);
+                  static_cast<unsigned long long>(bounds.first),
+                  static_cast<unsigned long long>(bounds.last),
+                  static_cast<unsigned long long>(cause.due_first),
+                  static_cast<unsigned long long>(cause.ack_low),
+                  static_cast<unsigned long long>(cause.prepare_start));
+    else
+      bench.info("request %zu at edge %llu, %llu after the preparation "
+                 "started, allowed from %llu to %llu",
+                 i, static_cast<unsigned long long>(rises[i]),
+                 static_cast<unsigned long long>(rises[i] -
+                                                 cause.prepare_start),
+                 static_cast<unsigned long long>(bounds.first),
+                 static_cast<unsigned long long>(bounds.last));
   }
 }
 
-// Requests at a steady interval, TRACK_EN cleared in an open window, which
-// ends and is the last, and TRK_STATUS against the windows counted at the
-// ports.
+// Requests at an interval shorter than the preparation allows, then at one
+// long enough for every rise to come exactly on time. TRACK_EN is cleared
+// in an open window, which ends and is the last, and TRK_STATUS is checked
+// against the windows counted at the ports.
 PMR_TEST(regs_windows_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   pmr_set_watchdog(3 * kTrainBoot);
-  const uint32_t interval = 300;
+  const uint32_t intervals[2] = {300, 900};
   start_mission(env);
-  bench.apb_write(PMR_TRK_INTERVAL, interval);
-  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
   std::vector<uint64_t> &rises = env.log.requests;
-  if (!bench.run_until([&]() { return rises.size() >= 6; }, 20 * interval))
-    bench.error("fewer than six window requests");
-  check_rises(env, [&](size_t) { return interval; });
 
-  if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
-    bench.error("no window opened");
-  bench.apb_write(PMR_TRK_CFG, kNoProbes);
-  size_t open = rises.size();
-  if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
-    bench.error("the open window did not end");
-  bench.run_clk(3 * interval);
-  if (rises.size() != open)
-    bench.error("%zu requests after TRACK_EN was cleared",
-                rises.size() - open);
+  for (uint32_t interval : intervals) {
+    bench.apb_write(PMR_TRK_INTERVAL, interval);
+    size_t first = rises.size();
+    bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
+    uint64_t enabled = bench.clk_cycles;
+    if (!bench.run_until([&]() { return rises.size() >= first + 6; },
+                         20 * interval))
+      bench.error("fewer than six window requests at interval %u", interval);
+    check_rises(env, first, enabled, [&](size_t) { return interval; });
+
+    if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
+      bench.error("no window opened");
+    bench.apb_write(PMR_TRK_CFG, kNoProbes);
+    size_t open = rises.size();
+    if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
+      bench.error("the open window did not end");
+    bench.run_clk(3 * interval);
+    if (rises.size() != open)
+      bench.error("%zu requests after TRACK_EN was cleared",
+                  rises.size() - open);
+  }
 
   uint32_t status = bench.apb_read(PMR_TRK_STATUS);
   unsigned longest = 0;
@@ -1689,9 +1731,11 @@ PMR_TEST(regs_cfg_in_mission) {
   const uint32_t interval_a = 300, interval_b = 700;
   start_mission(env);
   bench.apb_write(PMR_TRK_INTERVAL, interval_a);
-  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
   std::vector<uint64_t> &rises = env.log.requests;
-  if (!bench.run_until([&]() { return rises.size() >= 4; }, 20000)) {
+  size_t first = rises.size();
+  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
+  uint64_t enabled = bench.clk_cycles;
+  if (!bench.run_until([&]() { return rises.size() >= first + 4; }, 20000)) {
     bench.error("fewer than four window requests");
     return static_cast<int>(bench.errors());
   }
@@ -1700,8 +1744,8 @@ PMR_TEST(regs_cfg_in_mission) {
   size_t sampled = rises.size();  // the first rise that samples interval_b
   if (!bench.run_until([&]() { return rises.size() >= sampled + 3; }, 20000))
     bench.error("fewer than three requests after the write");
-  check_rises(env, [&](size_t rise) {
-    return rise < sampled ? interval_a : interval_b;
+  check_rises(env, first, enabled, [&](size_t rise) {
+    return rise <= sampled ? interval_a : interval_b;
   });
   return static_cast<int>(bench.errors());
 }
@@ -1765,8 +1809,11 @@ void check_window(Bench &bench, const ProbeSetting &set, unsigned n,
               want.size());
 }
 
-// Tracking stays enabled. Each setting is written right after a window has
-// ended, so the next rise of maint_req samples it.
+// Tracking stays enabled. A window uses the setting that was in TRK_CFG when
+// its preparation started, at the edge after the fall of maint_req that
+// ended the window before. Settings are written alternately while a window
+// is open, so the next window takes them, and after a window has ended, when
+// its successor is already being prepared and the one after takes them.
 PMR_TEST(regs_trk_cfg_probes) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
@@ -1784,26 +1831,75 @@ PMR_TEST(regs_trk_cfg_probes) {
     return base | PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
            PMR_TRK_EDGE_SET(set.edge_set) | PMR_TRK_TRACK_EN;
   };
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  auto opened = [&](size_t index) {
+    return windows.size() > index && windows[index].ack_rise != 0;
+  };
+  auto ended = [&](size_t index) {
+    return windows.size() > index && windows[index].ack_fall != 0;
+  };
 
-  size_t first = env.ctrl.windows.size();
+  // writes, each with the edge that took it
+  size_t first = windows.size();
+  std::vector<uint64_t> write_edges;
   bench.apb_write(PMR_TRK_CFG, cfg(settings[0]));
-  unsigned n = 0;
-  for (size_t i = 0; i < settings.size(); i++) {
-    for (unsigned k = 0; k < windows_each; k++, n++) {
-      auto ended = [&]() {
-        return env.ctrl.windows.size() > first + n &&
-               env.ctrl.windows[first + n].ack_fall != 0;
-      };
-      if (!bench.run_until(ended, 4 * interval)) {
-        bench.error("window %u did not end", n);
-        return static_cast<int>(bench.errors());
-      }
-      if (k + 1 == windows_each && i + 1 < settings.size())
-        bench.apb_write(PMR_TRK_CFG, cfg(settings[i + 1]));
-      const WindowRecord &w = env.ctrl.windows[first + n];
-      if (w.early) bench.error("window %u dropped early", n);
-      check_window(bench, settings[i], n, window_commands(env.ctrl, w));
+  uint64_t enabled = bench.clk_cycles;
+  write_edges.push_back(enabled);
+  const size_t total = windows_each * settings.size() + 1;
+  for (size_t i = 1; i < settings.size(); i++) {
+    size_t at = first + windows_each * i - 1;
+    bool in_window = i % 2 == 1;
+    bool reached = in_window ? bench.run_until([&]() { return opened(at); },
+                                               4 * windows_each * interval)
+                             : bench.run_until([&]() { return ended(at); },
+                                               4 * windows_each * interval);
+    if (!reached) {
+      bench.error("window %zu did not %s", at - first,
+                  in_window ? "open" : "end");
+      return static_cast<int>(bench.errors());
     }
+    bench.apb_write(PMR_TRK_CFG, cfg(settings[i]));
+    write_edges.push_back(bench.clk_cycles);
+    if (in_window && ended(at))
+      bench.error("window %zu ended before the write inside it",
+                  at - first);
+  }
+  if (!bench.run_until([&]() { return ended(first + total - 1); },
+                       4 * windows_each * interval)) {
+    bench.error("window %zu did not end", total - 1);
+    return static_cast<int>(bench.errors());
+  }
+
+  // every window against the setting its preparation saw
+  std::vector<unsigned> used(settings.size(), 0);
+  for (unsigned n = 0; n < total; n++) {
+    const WindowRecord &w = windows[first + n];
+    if (w.early) bench.error("window %u dropped early", n);
+    // the write that enables tracking also starts the first preparation
+    int setting = 0;
+    bool close = false;
+    if (n > 0) {
+      uint64_t prepare_start = 0;
+      for (uint64_t end : env.log.ends)
+        if (end < w.ack_rise) prepare_start = end + 1;
+      setting = track_ref::setting_in_force(write_edges, prepare_start, close);
+    }
+    if (close || setting < 0) {
+      bench.error("window %u: a write at the edge its preparation started, "
+                  "the test cannot tell which setting applies",
+                  n);
+      continue;
+    }
+    used[setting]++;
+    check_window(bench, settings[setting], n, window_commands(env.ctrl, w));
+  }
+  for (size_t i = 0; i < settings.size(); i++) {
+    bench.info("SPAN %u TRK_READS %u EDGE_SET 0x%x in %u windows",
+               settings[i].span, settings[i].reads, settings[i].edge_set,
+               used[i]);
+    if (used[i] < 3)
+      bench.error("setting %zu used in %u windows, fewer than three", i,
+                  used[i]);
   }
   return static_cast<int>(bench.errors());
 }
