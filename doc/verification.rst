@@ -581,10 +581,10 @@ Register tests
 
 The register tests take the register map, reset values and access rules
 from the interface note, not from the register header. Tests named
-``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests`` and the
-tests of the watchdog, retry, fallback, recalibration, retrain, window and
-fault bits cover the tracking and recovery registers and the rules that
-came with them.
+``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests``,
+``regs_wdog_in_window`` and the tests of the watchdog, retry, fallback,
+recalibration, retrain, window and fault bits cover the tracking and
+recovery registers and the rules that came with them.
 
 .. list-table::
    :header-rows: 1
@@ -606,6 +606,14 @@ came with them.
    * - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``
      - a STICKY clear whose access phase ends on the edge that sets the bit,
        and on the edges either side of it
+   * - ``regs_w1c_win_drop``
+     - the same for ``WIN_DROP``, raised by an early drop six cycles into
+       the first window of a mission
+   * - ``regs_w1c_wdog_status``, ``regs_w1c_fallback``
+     - the same for a detail register, whose bit is set in the cycle of its
+       STICKY bit: ``WDOG_STATUS`` bit 1 from a tone check watchdog of one
+       cycle without retries, ``LANE_FALLBACK`` bit 0 and ``PI_FALLBACK``
+       bit 0 from a leveling fallback of lane 0
    * - ``regs_irq_*``
      - one test per STICKY bit that a stimulus can raise, with the bit's
        enable on and with every other enable on
@@ -615,6 +623,11 @@ came with them.
      - training fields, ``SWEEP``, ``START_CODE3`` and the enables written
        in WL, against the leveling and eye commands of that boot and of the
        recalibration after it
+   * - ``regs_cal_cfg_in_boot``
+     - ``RATIO_LIMIT`` written to 0xFFFF in CAL: it reads back at once, the
+       long check of that boot passes with the value held from the ``BOOT``
+       write, and the recalibration after it is refused with
+       ``TONE_RATIO``
    * - ``regs_settle_in_walk``
      - START walks of 64, 28 and 1 codes, up and down and across the wrap,
        at ``SETTLE`` 4, 24, 0 and 2, each written to another value after
@@ -650,12 +663,75 @@ came with them.
      - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
        and with the tone present
+   * - ``regs_ctrl_in_mission``
+     - ``CTRL.RETRAIN`` of a lane in a window, of the lane under retrain
+       and another lane during that retrain (the next retrain is of the
+       other lane), then ``CTRL.BOOT`` with ``CTRL.RETRAIN`` while that
+       retrain runs in an open window: RECHECK, the window ended before
+       CAL, no request while ``init_done`` is low, every lane tracked and
+       no retrain queued after DONE, and a window requested again
+   * - ``regs_wdog_in_window``
+     - ``WDOG4`` written to 1 in an open window: that window ends without
+       an expiry, the next one expires, and after the reset budget is
+       written back three windows end without one
    * - ``regs_apb_after_reset``
      - a read and a write after each reset alone, begun inside the reset or
        with the setup phase ending at edge 1, 2, 3 or 4 after the release:
        ``pready`` low at every edge up to edge 3 after ``rst_n`` and
        ``por_n``, completion at edge 4 or in the first access cycle after
        that, and no wait state after ``tone_rst_n``
+
+The register checks that the block must pass, and the tests that cover
+them, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - check
+     - tests
+   * - reset value of every register
+     - ``regs_reset``, ``regs_reset_mission``
+   * - read and write masks, writes to read-only registers, byte addresses
+     - ``regs_masks``, ``regs_masks_mission``, ``unit:regs``
+   * - W1C clear against a hardware set in the same cycle
+     - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``,
+       ``regs_w1c_win_drop`` (STICKY); ``regs_w1c_wdog_status``,
+       ``regs_w1c_fallback`` (detail registers); ``unit:regs`` for every
+       W1C bit
+   * - ``irq`` per bit and per enable
+     - ``regs_irq_*``, one test for each of the 16 STICKY bits; detail
+       registers reach ``irq`` in ``regs_irq_parity``, ``regs_irq_wdog``
+       and ``regs_irq_fallback``, and ``LANE_FAIL`` does not in
+       ``regs_masks``
+   * - ``pslverr`` on unmapped addresses
+     - ``regs_unmapped``; ``TBL_ENTRY`` with ``TBL_SEL`` above 12 in
+       ``regs_masks``
+   * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a boot runs
+     - ``regs_boot_in_boot``, ``regs_ctrl_requests``
+   * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a retrain or a window runs
+     - ``regs_ctrl_in_mission``
+   * - configuration written while an engine uses it
+     - ``regs_cfg_in_boot`` (``TRN_CFG``, ``SWEEP``, ``START_CODE3``, the
+       enables), ``regs_cal_cfg_in_boot`` (``RATIO_LIMIT``),
+       ``regs_settle_in_walk`` (``SETTLE``), ``regs_cfg_in_mission``
+       (``TRK_INTERVAL``), ``regs_trk_cfg_probes`` (``TRK_CFG``),
+       ``regs_windows_mission`` and ``regs_track_reenable``
+       (``TRACK_EN``), ``regs_wdog_in_window`` (``WDOG4``), ``regs_irq_*``
+       (``IRQ_EN``), ``regs_masks`` (``TBL_SEL``); ``unit:regs`` for the
+       held boot configuration of every field
+   * - an access in the first cycle after each reset
+     - ``regs_apb_after_reset``
+
+These rows of the table "Configuration changes" of the interface note have
+no top-level test yet: ``TRN_CFG``, ``SWEEP`` and ``TRN_LAT`` written in
+mission, ``LOST_LIMIT``, ``RECOVER_EN``, the other ``RETRY_CFG`` fields at
+the next retry, ``ACC`` acting on the window before it, and ``CAL_CFG``,
+``BAND_MIN``, ``BAND_MAX``, ``RATIO_QMAX`` and ``START_CODE0`` to 2 written
+during a boot. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL`` runs
+only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq`` from
+which a top-level test could find the edge, and a parity boot takes too long
+to repeat six times.
 
 The window tests place every rise of ``maint_req`` between two edges. The
 earliest is the latest of these: the edge at which the interval falls due,

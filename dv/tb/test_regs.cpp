@@ -686,7 +686,20 @@ struct EventCase {
   double tone_mhz;
   std::function<void(RegEnv &)> prepare;
   std::function<void(RegEnv &)> trigger;
+  uint32_t w1c_addr = PMR_STICKY;  // register cleared by the same-cycle test
+  uint32_t w1c_bit = 0;            // its bit, 0 for the STICKY bit
+  uint32_t target_bit() const { return w1c_bit ? w1c_bit : bit; }
 };
+
+// The same event seen in a detail register, which is set in the cycle of
+// its STICKY bit.
+EventCase in_detail(EventCase c, const char *name, uint32_t addr,
+                    uint32_t bit) {
+  c.name = name;
+  c.w1c_addr = addr;
+  c.w1c_bit = bit;
+  return c;
+}
 
 EventCase boot_done_case() {
   EventCase c{"BOOT_DONE", PMR_STK_BOOT_DONE, PMR_STK_TONE_LOST, kQuickBoot,
@@ -809,6 +822,18 @@ EventCase wdog_case() {
     env.bench.apb_write(PMR_WDOG(PMR_WDOG_TONE), 1);
   };
   c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+// one expiry only, because a retry of the tone check would expire again
+EventCase wdog_once_case() {
+  EventCase c = wdog_case();
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.cal.configure();
+    env.bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+    env.bench.apb_write(PMR_WDOG(PMR_WDOG_TONE), 1);
+  };
   return c;
 }
 
@@ -941,6 +966,9 @@ bool run_event(const TestArgs &args, const EventCase &c, const EdgeRun *run,
     event_edge = env.watch.irq_first;
     if (!(env.sticky() & c.bit))
       bench.error("%s: irq rose without the STICKY bit", c.name);
+    if (!(bench.apb_read(c.w1c_addr) & c.target_bit()))
+      bench.error("%s: bit 0x%x of register 0x%03x clear after the event",
+                  c.name, c.target_bit(), c.w1c_addr);
     return bench.errors() == 0;
   }
 
@@ -952,18 +980,18 @@ bool run_event(const TestArgs &args, const EventCase &c, const EdgeRun *run,
   bench.run_clk(access - 2 - bench.clk_cycles);
   uint32_t value = 0;
   if (run->write)
-    bench.apb_write(PMR_STICKY, c.bit);
+    bench.apb_write(c.w1c_addr, c.target_bit());
   else
-    value = bench.apb_read(PMR_STICKY);
+    value = bench.apb_read(c.w1c_addr);
   if (bench.clk_cycles != access || bench.apb_cycles != 1)
     bench.error("%s: access ended on edge %llu, meant for %llu", c.name,
                 static_cast<unsigned long long>(bench.clk_cycles),
                 static_cast<unsigned long long>(access));
   if (run->write) {
     bench.run_clk(4);
-    value = env.sticky();
+    value = bench.apb_read(c.w1c_addr);
   }
-  bit_after = value & c.bit;
+  bit_after = value & c.target_bit();
   if (env.watch.irq_first != event_edge)
     bench.error("%s: irq first rose on edge %llu, in the first run on %llu",
                 c.name, static_cast<unsigned long long>(env.watch.irq_first),
@@ -1118,6 +1146,20 @@ PMR_TEST(regs_unmapped) { return unmapped_test(args); }
 PMR_TEST(regs_w1c_boot_done) { return same_cycle_test(args, boot_done_case()); }
 PMR_TEST(regs_w1c_tone_lost) { return same_cycle_test(args, tone_lost_case()); }
 PMR_TEST(regs_w1c_wl_fail) { return same_cycle_test(args, wl_fail_case()); }
+PMR_TEST(regs_w1c_win_drop) { return same_cycle_test(args, win_drop_case()); }
+PMR_TEST(regs_w1c_wdog_status) {
+  return same_cycle_test(args, in_detail(wdog_once_case(), "WDOG_STATUS",
+                                         PMR_WDOG_STATUS,
+                                         PMR_WDOG_BIT(PMR_WDOG_TONE)));
+}
+PMR_TEST(regs_w1c_fallback) {
+  int errors = same_cycle_test(
+      args, in_detail(fallback_case(), "LANE_FALLBACK", PMR_LANE_FALLBACK, 1));
+  errors += same_cycle_test(
+      args, in_detail(fallback_case(), "PI_FALLBACK", PMR_PI_FALLBACK,
+                      1u << dram::pi_wdqs(0)));
+  return errors;
+}
 
 // IRQ
 PMR_TEST(regs_irq_boot_done) {
@@ -1450,6 +1492,232 @@ PMR_TEST(regs_ctrl_requests) {
   if (!passed) bench.error("RECHECK not seen or not left");
   env.wait_done(kTrainBoot);
   recovery("DONE after the recalibration", 0, 0xF);
+  return static_cast<int>(bench.errors());
+}
+
+// CALIBRATION FIELDS WRITTEN DURING A BOOT
+// RATIO_LIMIT at its top rejects every tone at order 1. Written in CAL it
+// reads back at once, the long check in FINE still uses the value held from
+// the BOOT write, and the recalibration that follows takes it in RECHECK.
+PMR_TEST(regs_cal_cfg_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kCalBoot);
+  env.reset_all();
+  env.cal.configure();
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+
+  bool written = false;
+  uint64_t limit = bench.clk_cycles + kCalBoot;
+  while (bench.clk_cycles < limit && !written) {
+    if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_CAL) continue;
+    bench.apb_write(PMR_RATIO_LIMIT, 0xFFFF);
+    uint32_t value = bench.apb_read(PMR_RATIO_LIMIT);
+    if (value != 0xFFFF)
+      bench.error("RATIO_LIMIT reads 0x%x right after a write of 0xffff",
+                  value);
+    written = true;
+  }
+  if (!written) {
+    bench.error("CAL never seen");
+    return static_cast<int>(bench.errors());
+  }
+  env.wait_done(kCalBoot);
+  uint32_t sticky = env.sticky();
+  uint32_t status = bench.apb_read(PMR_STATUS);
+  uint32_t valid = bench.apb_read(PMR_TABLE_VALID);
+  bench.info("boot with RATIO_LIMIT written in CAL: STICKY 0x%04x, "
+             "TABLE_VALID 0x%04x",
+             sticky, valid);
+  if ((sticky & PMR_STK_TONE_RATIO) || !(status & PMR_STATUS_TONE_OK))
+    bench.error("the long check took the RATIO_LIMIT written in CAL (STICKY "
+                "0x%04x, STATUS 0x%08x)",
+                sticky, status);
+
+  // the recalibration starts with the new limit
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+  if (!bench.run_until([&]() { return env.sticky() & PMR_STK_RECAL_REFUSED; },
+                       kQuickBoot))
+    bench.error("no RECAL_REFUSED with RATIO_LIMIT 0xffff in RECHECK");
+  sticky = env.sticky();
+  if (!(sticky & PMR_STK_TONE_RATIO))
+    bench.error("RECHECK refused without TONE_RATIO, STICKY 0x%04x", sticky);
+  if (bench.apb_read(PMR_TABLE_VALID) != valid)
+    bench.error("a refused recalibration changed TABLE_VALID");
+  return static_cast<int>(bench.errors());
+}
+
+// WATCHDOG BUDGET WRITTEN IN A WINDOW
+// Watchdog 4 loads its budget at the rise of maint_ack. A budget of 1
+// written in an open window leaves that window alone and expires in the
+// next one; the reset budget written back after it holds in later windows.
+PMR_TEST(regs_wdog_in_window) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const uint32_t bit = PMR_WDOG_BIT(PMR_WDOG_WIN);
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t first = windows.size();
+  auto wait_for = [&](size_t index, bool end) {
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() > index &&
+                 (end ? windows[index].ack_fall : windows[index].ack_rise) != 0;
+        },
+        20000);
+    if (!reached)
+      bench.error("window %zu did not %s", index - first,
+                  end ? "end" : "open");
+    return reached;
+  };
+
+  if (!wait_for(first + 1, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), 1);
+  if (!wait_for(first + 1, true)) return static_cast<int>(bench.errors());
+  uint32_t status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status & bit)
+    bench.error("the window open at the WDOG4 write expired (WDOG_STATUS "
+                "0x%02x, %llu cycles granted)",
+                status,
+                static_cast<unsigned long long>(windows[first + 1].length()));
+
+  if (!wait_for(first + 2, true)) return static_cast<int>(bench.errors());
+  status = bench.apb_read(PMR_WDOG_STATUS);
+  if (!(status & bit))
+    bench.error("the window after the WDOG4 write did not expire "
+                "(WDOG_STATUS 0x%02x)",
+                status);
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), PMR_WDOG_RESET(PMR_WDOG_WIN));
+  bench.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
+  if (!wait_for(first + 5, true)) return static_cast<int>(bench.errors());
+  status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status & bit)
+    bench.error("a window expired after the reset budget was written back "
+                "(WDOG_STATUS 0x%02x)",
+                status);
+  return static_cast<int>(bench.errors());
+}
+
+// CTRL REQUESTS IN MISSION
+// RETRAIN of a lane under retrain and of another lane, then BOOT together
+// with RETRAIN while the second retrain runs and a window is open. The lane
+// under retrain is not queued again, so the next retrain is of the other
+// lane. The BOOT write passes RECHECK, ends the window before CAL, empties
+// the queue and ignores the RETRAIN, and tracking resumes after DONE.
+PMR_TEST(regs_ctrl_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(4 * kTrainBoot);
+  env.reset_all();
+  env.cal.configure();
+  env.boot(kAllEnables);
+  if (!env.wait_done(kTrainBoot)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  auto retraining = [&]() {
+    return (bench.apb_read(PMR_LANE_STATE) >> 8) & 0xFu;
+  };
+  auto wait_open = [&](const std::function<bool()> &also, uint64_t cycles) {
+    return bench.run_until([&]() { return top->maint_ack && also(); },
+                           cycles);
+  };
+
+  // RETRAIN of lane 1 in an open window
+  if (!wait_open([]() { return true; }, 5000)) {
+    bench.error("no window opened");
+    return static_cast<int>(bench.errors());
+  }
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(0x2));
+  bench.info("RETRAIN of lane 1 written at edge %llu",
+             static_cast<unsigned long long>(bench.clk_cycles));
+  bench.run_clk(20);
+  uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+  uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+  if (PMR_LANE_TRACKED(lanes, 1) || PMR_RECOV_STATE(recov) == PMR_RECOV_IDLE)
+    bench.error("RETRAIN of lane 1 in a window: LANE_STATE 0x%04x "
+                "RECOV_STATUS 0x%08x, lane 1 not queued",
+                lanes, recov);
+
+  // RETRAIN of lanes 1 and 3 while lane 1 is retrained
+  if (!wait_open([&]() { return retraining() == 0x2; }, 200000)) {
+    bench.error("lane 1 never under retrain in an open window");
+    return static_cast<int>(bench.errors());
+  }
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(0xA));
+  bench.run_clk(20);
+  lanes = bench.apb_read(PMR_LANE_STATE);
+  if (PMR_LANE_TRACKED(lanes, 3) || !PMR_LANE_RETRAINING(lanes, 1))
+    bench.error("RETRAIN of lanes 1 and 3 during the retrain of lane 1: "
+                "LANE_STATE 0x%04x",
+                lanes);
+  uint32_t next = 0;
+  bench.run_until(
+      [&]() {
+        uint32_t now = retraining();
+        if (now != 0 && now != 0x2) next = now;
+        return next != 0;
+      },
+      600000);
+  if (next != 0x8)
+    bench.error("after the retrain of lane 1 RETRAINING is 0x%x, expected "
+                "lane 3 alone",
+                next);
+  bench.info("retrain of lane 3 seen at edge %llu",
+             static_cast<unsigned long long>(bench.clk_cycles));
+  if (!(env.sticky() & PMR_STK_RETRAIN_OK))
+    bench.info("no RETRAIN_OK from the retrain of lane 1");
+
+  // BOOT with RETRAIN of lane 0 while lane 3 is retrained in a window
+  if (!wait_open([&]() { return retraining() == 0x8; }, 200000)) {
+    bench.error("lane 3 never under retrain in an open window");
+    return static_cast<int>(bench.errors());
+  }
+  env.cal.probe.clear();
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(0x1));
+  bench.info("BOOT written at edge %llu with a window open",
+             static_cast<unsigned long long>(bench.clk_cycles));
+  bool recheck = false, cal = false;
+  uint64_t requests_after = 0;
+  uint64_t limit = bench.clk_cycles + kTrainBoot;
+  while (bench.clk_cycles < limit) {
+    uint32_t status = bench.apb_read(PMR_STATUS);
+    uint32_t state = PMR_STATUS_STATE(status);
+    if (state == PMR_BOOT_RECHECK) recheck = true;
+    if (state == PMR_BOOT_CAL && !cal) {
+      cal = true;
+      if (top->maint_req) bench.error("CAL with maint_req still high");
+    }
+    if (cal && !top->init_done && top->maint_req) requests_after++;
+    if (state == PMR_BOOT_DONE && cal) break;
+  }
+  if (!recheck || !cal)
+    bench.error("the BOOT write in a window ran RECHECK %d and CAL %d",
+                recheck, cal);
+  bench.info("recalibration in DONE at edge %llu",
+             static_cast<unsigned long long>(bench.clk_cycles));
+  if (requests_after)
+    bench.error("maint_req high in %llu polls with init_done low",
+                static_cast<unsigned long long>(requests_after));
+  if (!env.wait_done(kTrainBoot)) return static_cast<int>(bench.errors());
+  lanes = bench.apb_read(PMR_LANE_STATE);
+  recov = bench.apb_read(PMR_RECOV_STATUS);
+  if ((lanes & 0xFFF) != 0xF || PMR_RECOV_STATE(recov) != PMR_RECOV_IDLE)
+    bench.error("after the recalibration LANE_STATE 0x%04x RECOV_STATUS "
+                "0x%08x, expected every lane tracked and no retrain",
+                lanes, recov);
+  size_t rises = env.ctrl.req_rises.size();
+  if (!bench.run_until([&]() { return env.ctrl.req_rises.size() > rises; },
+                       1000 + track_ref::kPrepareCycles + 10))
+    bench.error("no window requested after the recalibration");
   return static_cast<int>(bench.errors());
 }
 
