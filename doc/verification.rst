@@ -624,10 +624,14 @@ recovery registers and the rules that came with them.
        in WL, against the leveling and eye commands of that boot and of the
        recalibration after it
    * - ``regs_cal_cfg_in_boot``
-     - ``RATIO_LIMIT`` written to 0xFFFF in CAL: it reads back at once, the
-       long check of that boot passes with the value held from the ``BOOT``
-       write, and the recalibration after it is refused with
-       ``TONE_RATIO``
+     - ``RATIO_LIMIT`` written to 0xFFFF and ``SAMPLE_LOG2`` to 8 in CAL:
+       both read back at once, the long check of that boot passes and its
+       long window spans 128 times the held sample count, and the
+       recalibration after it is refused with ``TONE_RATIO``
+   * - ``regs_lost_limit``
+     - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
+       then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
+       within 24 cycles; the tone back clears the live bit
    * - ``regs_settle_in_walk``
      - START walks of 64, 28 and 1 codes, up and down and across the wrap,
        at ``SETTLE`` 4, 24, 0 and 2, each written to another value after
@@ -649,8 +653,9 @@ recovery registers and the rules that came with them.
        steps of R reads and one write per write step, and the pattern of
        each
    * - ``regs_track_reenable``
-     - ``TRACK_EN`` cleared and set again: the first window after it is
-       window 0 again
+     - ``TRACK_EN`` cleared and set again, twice, with ``SPAN`` 2 and
+       ``TRK_READS`` 1: the first window after it is window 0 again, with
+       the center pattern and probe rotation of window 0
    * - ``regs_drop_in_slot``
      - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
        in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
@@ -674,6 +679,14 @@ recovery registers and the rules that came with them.
      - ``WDOG4`` written to 1 in an open window: that window ends without
        an expiry, the next one expires, and after the reset budget is
        written back three windows end without one
+   * - ``regs_trn_cfg_in_mission``
+     - ``TRN_CFG.READS`` and ``SWEEP`` written while the read eye of a
+       retrain runs, without retries: that read eye sends 128 points of 4
+       MPR reads, and the read eye of the next retrain 32 points of 2
+   * - ``regs_recover_en``
+     - a vanished read eye on lane 0 with ``RECOVER_EN`` clear: the lane is
+       faulty, untracked and not queued for 3,000 cycles, and is queued
+       within four cycles of ``RECOVER_EN`` being set
    * - ``regs_apb_after_reset``
      - a read and a write after each reset alone, begun inside the reset or
        with the setup phase ending at edge 1, 2, 3 or 4 after the release:
@@ -717,18 +730,20 @@ them, are listed below.
        ``regs_settle_in_walk`` (``SETTLE``), ``regs_cfg_in_mission``
        (``TRK_INTERVAL``), ``regs_trk_cfg_probes`` (``TRK_CFG``),
        ``regs_windows_mission`` and ``regs_track_reenable``
-       (``TRACK_EN``), ``regs_wdog_in_window`` (``WDOG4``), ``regs_irq_*``
-       (``IRQ_EN``), ``regs_masks`` (``TBL_SEL``); ``unit:regs`` for the
-       held boot configuration of every field
+       (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
+       ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
+       ``regs_lost_limit`` (``LOST_LIMIT``), ``regs_wdog_in_window``
+       (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
+       (``TBL_SEL``); ``regs_cal_cfg_in_boot`` also holds ``CAL_CFG``;
+       ``unit:regs`` for the held boot configuration of every field
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
 These rows of the table "Configuration changes" of the interface note have
-no top-level test yet: ``TRN_CFG``, ``SWEEP`` and ``TRN_LAT`` written in
-mission, ``LOST_LIMIT``, ``RECOVER_EN``, the other ``RETRY_CFG`` fields at
-the next retry, ``ACC`` acting on the window before it, and ``CAL_CFG``,
-``BAND_MIN``, ``BAND_MAX``, ``RATIO_QMAX`` and ``START_CODE0`` to 2 written
-during a boot. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL`` runs
+no top-level test yet: ``TRN_LAT`` written in mission, the other
+``RETRY_CFG`` fields at the next retry, ``ACC`` acting on the window before
+it, and ``BAND_MIN``, ``BAND_MAX``, ``RATIO_QMAX`` and ``START_CODE0`` to 2
+written during a boot. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL`` runs
 only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq`` from
 which a top-level test could find the edge, and a parity boot takes too long
 to repeat six times.

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <functional>
 #include <random>
@@ -1499,6 +1500,7 @@ PMR_TEST(regs_ctrl_requests) {
 // RATIO_LIMIT at its top rejects every tone at order 1. Written in CAL it
 // reads back at once, the long check in FINE still uses the value held from
 // the BOOT write, and the recalibration that follows takes it in RECHECK.
+// SAMPLE_LOG2 written with it leaves the long window of that boot alone.
 PMR_TEST(regs_cal_cfg_in_boot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
@@ -1512,6 +1514,8 @@ PMR_TEST(regs_cal_cfg_in_boot) {
   uint64_t limit = bench.clk_cycles + kCalBoot;
   while (bench.clk_cycles < limit && !written) {
     if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_CAL) continue;
+    uint32_t cal_cfg = bench.apb_read(PMR_CAL_CFG);
+    bench.apb_write(PMR_CAL_CFG, (cal_cfg & ~0xFu) | PMR_CAL_SAMPLE_LOG2(8));
     bench.apb_write(PMR_RATIO_LIMIT, 0xFFFF);
     uint32_t value = bench.apb_read(PMR_RATIO_LIMIT);
     if (value != 0xFFFF)
@@ -1535,6 +1539,14 @@ PMR_TEST(regs_cal_cfg_in_boot) {
                 "0x%04x, STATUS 0x%08x)",
                 sticky, status);
 
+  // the long window spans 128 times the sample count held at the BOOT write
+  double held = 128.0 * (1u << kSampleLog2) * 80.0 / kToneMhz;
+  uint32_t long_count = bench.apb_read(PMR_TONE_LONG);
+  if (std::abs(long_count - held) > 0.01 * held)
+    bench.error("TONE_LONG %u, expected about %.0f from SAMPLE_LOG2 %u held "
+                "through the CAL_CFG write",
+                long_count, held, kSampleLog2);
+
   // the recalibration starts with the new limit
   bench.apb_write(PMR_STICKY, PMR_STK_ALL);
   env.boot(0);
@@ -1546,6 +1558,169 @@ PMR_TEST(regs_cal_cfg_in_boot) {
     bench.error("RECHECK refused without TONE_RATIO, STICKY 0x%04x", sticky);
   if (bench.apb_read(PMR_TABLE_VALID) != valid)
     bench.error("a refused recalibration changed TABLE_VALID");
+  return static_cast<int>(bench.errors());
+}
+
+// TRAINING FIELDS WRITTEN IN A RETRAIN
+// TRN_CFG and SWEEP written while the read eye of a retrain runs leave that
+// run alone and are sampled by the next eye run. Without retries the read
+// eye of a retrain sends SWEEP_COUNT times READS MPR reads, and tracking
+// sends none.
+PMR_TEST(regs_trn_cfg_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kTrainBoot);
+  start_mission(env);
+  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const uint32_t trn_b =
+      PMR_TRN_WL_VOTES(5) | PMR_TRN_WL_CONFIRM(4) | PMR_TRN_READS(2);
+  const uint32_t sweep_b = PMR_SWEEP_FIRST(48) | PMR_SWEEP_COUNT(32);
+  auto recov_state = [&]() {
+    return PMR_RECOV_STATE(bench.apb_read(PMR_RECOV_STATUS));
+  };
+  auto mpr_reads = [&](uint64_t from, uint64_t to) {
+    unsigned count = 0;
+    for (const CmdRecord &cmd : env.ctrl.cmds)
+      if ((cmd.cmd & 0xF) == ctrl::kMprRead && cmd.cycle >= from &&
+          cmd.cycle <= to)
+        count++;
+    return count;
+  };
+  // one retrain of a lane, from the RETRAIN write to RECOV_STATE IDLE
+  auto retrain = [&](unsigned lane, bool write_in_read_eye, uint64_t &start,
+                     uint64_t &read_eye_end) {
+    start = bench.clk_cycles;
+    bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                  PMR_CTRL_RETRAIN_LANES(1u << lane));
+    if (!bench.run_until([&]() { return recov_state() == PMR_RECOV_RDEYE; },
+                         100000)) {
+      bench.error("lane %u: no read eye", lane);
+      return false;
+    }
+    if (write_in_read_eye) {
+      if (!bench.run_until([&]() { return mpr_reads(start, UINT64_MAX) > 0; },
+                           100000))
+        bench.error("lane %u: no MPR read in the read eye", lane);
+      bench.apb_write(PMR_TRN_CFG, trn_b);
+      bench.apb_write(PMR_SWEEP, sweep_b);
+      if (recov_state() != PMR_RECOV_RDEYE)
+        bench.error("lane %u: the read eye ended before the writes", lane);
+    }
+    if (!bench.run_until([&]() { return recov_state() != PMR_RECOV_RDEYE; },
+                         400000)) {
+      bench.error("lane %u: the read eye did not end", lane);
+      return false;
+    }
+    read_eye_end = bench.clk_cycles;
+    if (!bench.run_until([&]() { return recov_state() == PMR_RECOV_IDLE; },
+                         400000)) {
+      bench.error("lane %u: the retrain did not end", lane);
+      return false;
+    }
+    return true;
+  };
+
+  uint64_t start = 0, read_eye_end = 0;
+  if (!retrain(1, true, start, read_eye_end))
+    return static_cast<int>(bench.errors());
+  unsigned first = mpr_reads(start, read_eye_end);
+  bench.info("read eye of lane 1 with the writes inside it: %u MPR reads",
+             first);
+  if (first != 128 * 4)
+    bench.error("read eye of lane 1: %u MPR reads, expected 128 points of 4 "
+                "reads as at its start",
+                first);
+
+  if (!retrain(2, false, start, read_eye_end))
+    return static_cast<int>(bench.errors());
+  unsigned second = mpr_reads(start, read_eye_end);
+  bench.info("read eye of lane 2 after the writes: %u MPR reads", second);
+  if (second != 32 * 2)
+    bench.error("read eye of lane 2: %u MPR reads, expected 32 points of 2 "
+                "reads",
+                second);
+  if (env.sticky() & PMR_STK_RETRY)
+    bench.error("a retry ran with RETRY_MAX 0");
+  return static_cast<int>(bench.errors());
+}
+
+// RECOVER_EN
+// A faulty lane is not queued while RECOVER_EN is clear, and is queued in
+// the cycles after RECOVER_EN is set, because the rule is checked all the
+// time.
+PMR_TEST(regs_recover_en) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  EventCase c = lane_fault_case();
+  c.prepare(env);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  c.trigger(env);
+  if (!bench.run_until([&]() { return env.sticky() & PMR_STK_LANE_FAULT; },
+                       c.budget)) {
+    bench.error("no LANE_FAULT");
+    return static_cast<int>(bench.errors());
+  }
+  bench.run_clk(3000);
+  uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+  uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+  if (!PMR_LANE_FAULTY(lanes, 0) || PMR_LANE_TRACKED(lanes, 0) ||
+      PMR_RECOV_STATE(recov) != PMR_RECOV_IDLE)
+    bench.error("faulty lane 0 with RECOVER_EN clear: LANE_STATE 0x%04x "
+                "RECOV_STATUS 0x%08x, expected faulty, untracked and not "
+                "queued",
+                lanes, recov);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  bench.run_clk(4);
+  recov = bench.apb_read(PMR_RECOV_STATUS);
+  if (PMR_RECOV_STATE(recov) == PMR_RECOV_IDLE)
+    bench.error("RECOVER_EN set with lane 0 faulty: RECOV_STATUS 0x%08x, "
+                "lane 0 not queued",
+                recov);
+  return static_cast<int>(bench.errors());
+}
+
+// LOST_LIMIT
+// With the tone stopped and a limit of 2,000 cycles no loss shows for 600
+// cycles. A limit of 100 written then acts in the next cycle, so the tone
+// shows as lost within 24 cycles more.
+PMR_TEST(regs_lost_limit) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(100000);
+  env.reset_all();
+  bench.apb_write(PMR_LOST_LIMIT, 2000);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  auto lost = [&]() {
+    return (bench.apb_read(PMR_STATUS) & PMR_STATUS_TONE_LOST) != 0;
+  };
+  env.cal.bank.set_tone_running(false);
+  uint64_t stopped = bench.clk_cycles;
+  while (bench.clk_cycles < stopped + 600)
+    if (lost()) {
+      bench.error("tone lost %llu cycles after it stopped, LOST_LIMIT 2000",
+                  static_cast<unsigned long long>(bench.clk_cycles - stopped));
+      break;
+    }
+  bench.apb_write(PMR_LOST_LIMIT, 100);
+  uint64_t written = bench.clk_cycles;
+  if (!bench.run_until(lost, 40)) {
+    bench.error("tone not lost 40 cycles after LOST_LIMIT 100 was written "
+                "with the tone stopped for 600");
+  } else {
+    bench.info("tone lost %llu cycles after LOST_LIMIT 100 was written",
+               static_cast<unsigned long long>(bench.clk_cycles - written));
+    if (bench.clk_cycles > written + 24 + 2)
+      bench.error("tone lost %llu cycles after the write, more than 24",
+                  static_cast<unsigned long long>(bench.clk_cycles - written));
+  }
+  if (!(env.sticky() & PMR_STK_TONE_LOST)) bench.error("STICKY.TONE_LOST clear");
+
+  env.cal.bank.set_tone_running(true);
+  if (!bench.run_until([&]() { return !lost(); }, 2000))
+    bench.error("tone still lost 2,000 cycles after it came back");
   return static_cast<int>(bench.errors());
 }
 
@@ -2180,11 +2355,16 @@ PMR_TEST(regs_track_reenable) {
   Vpmr_top *top = bench.top;
   pmr_set_watchdog(4 * kTrainBoot);
   const ProbeSetting set = {2, 1, 0xF};
-  const uint32_t on = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
+  const uint32_t off = (PMR_TRK_CFG_RESET &
+                        ~(PMR_TRK_SPAN_MASK | PMR_TRK_READS_MASK |
+                          PMR_TRK_EDGE_SET_MASK)) |
+                       PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
+                       PMR_TRK_EDGE_SET(set.edge_set);
+  const uint32_t on = off | PMR_TRK_TRACK_EN;
   start_mission(env);
   bench.apb_write(PMR_TRK_INTERVAL, 2000);
   for (unsigned round = 0; round < 2; round++) {
-    bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+    bench.apb_write(PMR_TRK_CFG, off);
     bench.run_until([&]() { return !top->maint_req && !top->maint_ack; },
                     20000);
     bench.run_clk(10);
