@@ -624,10 +624,16 @@ recovery registers and the rules that came with them.
        in WL, against the leveling and eye commands of that boot and of the
        recalibration after it
    * - ``regs_cal_cfg_in_boot``
-     - ``RATIO_LIMIT`` written to 0xFFFF and ``SAMPLE_LOG2`` to 8 in CAL:
-       both read back at once, the long check of that boot passes and its
-       long window spans 128 times the held sample count, and the
+     - a band that fails every tone written in TONE, and ``RATIO_LIMIT``
+       0xFFFF, ``SAMPLE_LOG2`` 8 and other start codes written in CAL: the
+       fields read back at once, while the boot passes both tone checks,
+       spans its long window over 128 times the held sample count and
+       starts every interpolator on its held start index; the
        recalibration after it is refused with ``TONE_RATIO``
+   * - ``regs_retry_cfg_in_boot``
+     - ``RETRY_CFG.READS`` written in attempt 0 of a read eye that fails on
+       lane 0, with one retry: 128 points of 4 MPR reads in attempt 0 and
+       of 2 in the retry, then ``RETRY`` and ``FALLBACK``
    * - ``regs_lost_limit``
      - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
        then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
@@ -726,24 +732,24 @@ them, are listed below.
      - ``regs_ctrl_in_mission``
    * - configuration written while an engine uses it
      - ``regs_cfg_in_boot`` (``TRN_CFG``, ``SWEEP``, ``START_CODE3``, the
-       enables), ``regs_cal_cfg_in_boot`` (``RATIO_LIMIT``),
-       ``regs_settle_in_walk`` (``SETTLE``), ``regs_cfg_in_mission``
+       enables in WL), ``regs_settle_in_walk`` (``SETTLE``), ``regs_cfg_in_mission``
        (``TRK_INTERVAL``), ``regs_trk_cfg_probes`` (``TRK_CFG``),
        ``regs_windows_mission`` and ``regs_track_reenable``
        (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
        ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
        ``regs_lost_limit`` (``LOST_LIMIT``), ``regs_wdog_in_window``
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
-       (``TBL_SEL``); ``regs_cal_cfg_in_boot`` also holds ``CAL_CFG``;
-       ``unit:regs`` for the held boot configuration of every field
+       (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
+       ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
+       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``); ``unit:regs`` for the
+       held boot configuration of every field
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
-These rows of the table "Configuration changes" of the interface note have
-no top-level test yet: ``TRN_LAT`` written in mission, the other
-``RETRY_CFG`` fields at the next retry, ``ACC`` acting on the window before
-it, and ``BAND_MIN``, ``BAND_MAX``, ``RATIO_QMAX`` and ``START_CODE0`` to 2
-written during a boot. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL`` runs
+These parts of the table "Configuration changes" of the interface note
+have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
+on the accumulation of the window before it, ``RATIO_QMAX`` written during
+a boot, and the ``RETRY_CFG`` fields other than ``READS``. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL`` runs
 only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq`` from
 which a top-level test could find the edge, and a parity boot takes too long
 to repeat six times.

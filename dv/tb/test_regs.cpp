@@ -1500,20 +1500,44 @@ PMR_TEST(regs_ctrl_requests) {
 // RATIO_LIMIT at its top rejects every tone at order 1. Written in CAL it
 // reads back at once, the long check in FINE still uses the value held from
 // the BOOT write, and the recalibration that follows takes it in RECHECK.
-// SAMPLE_LOG2 written with it leaves the long window of that boot alone.
+// SAMPLE_LOG2 and the start codes written with it, and band limits written
+// in TONE, leave that boot alone.
 PMR_TEST(regs_cal_cfg_in_boot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   pmr_set_watchdog(4 * kCalBoot);
   env.reset_all();
   env.cal.configure();
+  auto start_words = [&](int offset) {
+    for (int word = 0; word < 4; word++) {
+      uint32_t value = 0;
+      for (int n = 0; n < 4 && 4 * word + n < 13; n++)
+        value |= static_cast<uint32_t>((5 * (4 * word + n) + offset) % 128)
+                 << (8 * n);
+      bench.apb_write(PMR_START_CODE(4 * word), value);
+    }
+  };
+  start_words(3);
   bench.apb_write(PMR_STICKY, PMR_STK_ALL);
   env.boot(0);
 
-  bool written = false;
+  // band limits that fail every tone, written in TONE
+  bool in_tone = false;
   uint64_t limit = bench.clk_cycles + kCalBoot;
+  while (bench.clk_cycles < limit && !in_tone) {
+    uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
+    if (state > PMR_BOOT_TONE) break;
+    if (state != PMR_BOOT_TONE) continue;
+    bench.apb_write(PMR_BAND_MIN, 0x1FFFF);
+    bench.apb_write(PMR_BAND_MAX, 1000);
+    in_tone = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) == PMR_BOOT_TONE;
+  }
+  if (!in_tone) bench.error("TONE not seen, or left before the band writes");
+
+  bool written = false;
   while (bench.clk_cycles < limit && !written) {
     if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_CAL) continue;
+    start_words(70);
     uint32_t cal_cfg = bench.apb_read(PMR_CAL_CFG);
     bench.apb_write(PMR_CAL_CFG, (cal_cfg & ~0xFu) | PMR_CAL_SAMPLE_LOG2(8));
     bench.apb_write(PMR_RATIO_LIMIT, 0xFFFF);
@@ -1538,6 +1562,18 @@ PMR_TEST(regs_cal_cfg_in_boot) {
     bench.error("the long check took the RATIO_LIMIT written in CAL (STICKY "
                 "0x%04x, STATUS 0x%08x)",
                 sticky, status);
+  if (sticky & PMR_STK_TONE_BAND)
+    bench.error("the short check took the band written in TONE (STICKY "
+                "0x%04x)",
+                sticky);
+  for (int pi = 0; pi < 13; pi++) {
+    uint32_t work = bench.apb_read(PMR_WORK(pi));
+    int held = (5 * pi + 3) % 128;
+    if (static_cast<int>(PMR_WORK_INDEX(work)) != held)
+      bench.error("pi %d: working index %u, start index %d held from the "
+                  "BOOT write",
+                  pi, PMR_WORK_INDEX(work), held);
+  }
 
   // the long window spans 128 times the sample count held at the BOOT write
   double held = 128.0 * (1u << kSampleLog2) * 80.0 / kToneMhz;
@@ -1547,7 +1583,9 @@ PMR_TEST(regs_cal_cfg_in_boot) {
                 "through the CAL_CFG write",
                 long_count, held, kSampleLog2);
 
-  // the recalibration starts with the new limit
+  // the recalibration starts with the new ratio limit and the reset band
+  bench.apb_write(PMR_BAND_MIN, PMR_BAND_MIN_RESET);
+  bench.apb_write(PMR_BAND_MAX, PMR_BAND_MAX_RESET);
   bench.apb_write(PMR_STICKY, PMR_STK_ALL);
   env.boot(0);
   if (!bench.run_until([&]() { return env.sticky() & PMR_STK_RECAL_REFUSED; },
@@ -1558,6 +1596,56 @@ PMR_TEST(regs_cal_cfg_in_boot) {
     bench.error("RECHECK refused without TONE_RATIO, STICKY 0x%04x", sticky);
   if (bench.apb_read(PMR_TABLE_VALID) != valid)
     bench.error("a refused recalibration changed TABLE_VALID");
+  return static_cast<int>(bench.errors());
+}
+
+// RETRY_CFG WRITTEN IN A FIRST ATTEMPT
+// RETRY_CFG.READS written while attempt 0 of a failing read eye runs is
+// taken by the retry that follows, because the field is sampled at the
+// start of each retry. Attempt 0 sends 128 points of 4 MPR reads and the
+// retry 128 points of the new 2.
+PMR_TEST(regs_retry_cfg_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const uint32_t one_retry = (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u;
+  const uint32_t two_reads =
+      (one_retry & ~PMR_RETRY_READS_MASK) | (2u << PMR_RETRY_READS_SHIFT);
+  env.reset_all();
+  env.hold_tone_reset();
+  env.dram.lane[0].rd_width = 0;
+  bench.apb_write(PMR_RETRY_CFG, one_retry);
+  env.boot(PMR_CTRL_RDEYE_EN);
+
+  auto mpr_reads = [&]() {
+    unsigned count = 0;
+    for (const CmdRecord &cmd : env.ctrl.cmds)
+      if ((cmd.cmd & 0xF) == ctrl::kMprRead) count++;
+    return count;
+  };
+  if (!bench.run_until([&]() { return mpr_reads() >= 8; }, kTrainBoot)) {
+    bench.error("no MPR reads in the read eye");
+    return static_cast<int>(bench.errors());
+  }
+  uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+  bench.apb_write(PMR_RETRY_CFG, two_reads);
+  uint32_t status = bench.apb_read(PMR_STATUS);
+  if (PMR_STATUS_STATE(status) != PMR_BOOT_RDEYE ||
+      PMR_RECOV_ATTEMPT(recov) != 0)
+    bench.error("RETRY_CFG written outside attempt 0 of the read eye "
+                "(STATUS 0x%08x, RECOV_STATUS 0x%08x)",
+                status, recov);
+  env.wait_done(kTrainBoot);
+
+  unsigned reads = mpr_reads();
+  bench.info("read eye with one retry: %u MPR reads", reads);
+  if (reads != 128 * 4 + 128 * 2)
+    bench.error("%u MPR reads, expected 512 in attempt 0 and 256 in the "
+                "retry with READS 2",
+                reads);
+  uint32_t sticky = env.sticky();
+  if (!(sticky & PMR_STK_RETRY) || !(sticky & PMR_STK_FALLBACK))
+    bench.error("STICKY 0x%04x, expected RETRY and FALLBACK", sticky);
   return static_cast<int>(bench.errors());
 }
 
