@@ -762,9 +762,10 @@ the due edge, one edge after ``maint_ack`` is seen low, and 420 cycles after
 the preparation started. The preparation starts at the edge after the fall of
 ``maint_req``, or at the first edge at which tracking is enabled. When the
 interval is longer than the window and the preparation, the two bounds meet
-and the rise must come on the due edge. We checked that the rule can fail by
-tightening the 420 cycles below the preparation time of the design in a
-copy of the testbench, which failed the run.
+and the rise must come on the due edge. The design prepares a window in
+263 cycles. With the bound cut to 200 cycles in a copy of the testbench,
+``regs_windows_mission`` failed on the five rises that wait for the
+preparation, so the check can fail.
 
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
