@@ -679,8 +679,13 @@ recovery registers and the rules that came with them.
        and another lane during that retrain (the next retrain is of the
        other lane), then ``CTRL.BOOT`` with ``CTRL.RETRAIN`` while that
        retrain runs in an open window: RECHECK, the window ended before
-       CAL, no request while ``init_done`` is low, every lane tracked and
-       no retrain queued after DONE, and a window requested again
+       STATUS shows CAL, a request not granted at the fall of ``init_done``
+       gone at the next edge, no rise while ``init_done`` is low, every
+       lane tracked and no retrain queued after DONE, and a window
+       requested again. RECHECK lasts about 68,000 cycles, so the seed
+       decides what the fall of ``init_done`` meets: no request at seed 1,
+       a granted window at seed 2. No listed seed meets a request that is
+       not granted yet
    * - ``regs_wdog_in_window``
      - ``WDOG4`` written to 1 in an open window: that window ends without
        an expiry, the next one expires, and after the reset budget is

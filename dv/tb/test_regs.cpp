@@ -183,8 +183,13 @@ struct EdgeLog : public Agent {
   std::vector<uint64_t> ends;       // falls of maint_req after a grant
   std::vector<uint64_t> ack_lows;   // maint_ack low again after a window
   std::vector<unsigned> both_high;  // per window
+  std::vector<uint64_t> falls;      // every fall of maint_req
+  std::vector<uint64_t> init_falls;
+  bool request_at_init_fall = false;
+  bool granted_at_init_fall = false;
   bool last_strobe = false;
   bool last_request = false;
+  bool last_init = false;
   bool granted = false;
   bool ack_was_high = false;
 
@@ -203,13 +208,21 @@ struct EdgeLog : public Agent {
     bool strobe = bench.top->pi_update & 1u;
     bool request = bench.top->maint_req;
     if (strobe && !last_strobe) strobes.push_back(bench.clk_cycles);
+    bool init = bench.top->init_done;
+    if (!init && last_init) {
+      init_falls.push_back(bench.clk_cycles);
+      request_at_init_fall = last_request;
+      granted_at_init_fall = granted;
+    }
     if (request && !last_request) requests.push_back(bench.clk_cycles);
+    if (!request && last_request) falls.push_back(bench.clk_cycles);
     if (!request && last_request && granted) {
       ends.push_back(bench.clk_cycles);
       granted = false;
     }
     last_strobe = strobe;
     last_request = request;
+    last_init = init;
   }
 };
 
@@ -1946,10 +1959,10 @@ PMR_TEST(regs_ctrl_in_mission) {
   env.cal.probe.clear();
   bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT | PMR_CTRL_RETRAIN |
                                 PMR_CTRL_RETRAIN_LANES(0x1));
+  uint64_t boot_written = bench.clk_cycles;
   bench.info("BOOT written at edge %llu with a window open",
-             static_cast<unsigned long long>(bench.clk_cycles));
+             static_cast<unsigned long long>(boot_written));
   bool recheck = false, cal = false;
-  uint64_t requests_after = 0;
   uint64_t limit = bench.clk_cycles + kTrainBoot;
   while (bench.clk_cycles < limit) {
     uint32_t status = bench.apb_read(PMR_STATUS);
@@ -1957,19 +1970,47 @@ PMR_TEST(regs_ctrl_in_mission) {
     if (state == PMR_BOOT_RECHECK) recheck = true;
     if (state == PMR_BOOT_CAL && !cal) {
       cal = true;
-      if (top->maint_req) bench.error("CAL with maint_req still high");
+      if (top->maint_req)
+        bench.error("STATUS reads CAL at edge %llu with the window of the "
+                    "recalibration still open",
+                    static_cast<unsigned long long>(bench.clk_cycles));
     }
-    if (cal && !top->init_done && top->maint_req) requests_after++;
     if (state == PMR_BOOT_DONE && cal) break;
   }
   if (!recheck || !cal)
     bench.error("the BOOT write in a window ran RECHECK %d and CAL %d",
                 recheck, cal);
+  uint64_t done = bench.clk_cycles;
   bench.info("recalibration in DONE at edge %llu",
-             static_cast<unsigned long long>(bench.clk_cycles));
-  if (requests_after)
-    bench.error("maint_req high in %llu polls with init_done low",
-                static_cast<unsigned long long>(requests_after));
+             static_cast<unsigned long long>(done));
+
+  // the request or window that init_done met when it fell
+  const EdgeLog &log = env.log;
+  if (log.init_falls.empty() || log.init_falls.back() < boot_written) {
+    bench.error("init_done never fell after the BOOT write");
+    return static_cast<int>(bench.errors());
+  }
+  uint64_t fell = log.init_falls.back();
+  uint64_t request_fall = 0;
+  for (uint64_t edge : log.falls)
+    if (edge >= fell && request_fall == 0) request_fall = edge;
+  const char *met = !log.request_at_init_fall   ? "no request"
+                    : log.granted_at_init_fall ? "a granted window"
+                                               : "a request not granted";
+  bench.info("init_done fell at edge %llu with %s; maint_req fell at %llu",
+             static_cast<unsigned long long>(fell), met,
+             static_cast<unsigned long long>(request_fall));
+  if (log.request_at_init_fall && !log.granted_at_init_fall &&
+      (request_fall == 0 || request_fall > fell + 1))
+    bench.error("a request not granted fell at edge %llu, init_done at %llu",
+                static_cast<unsigned long long>(request_fall),
+                static_cast<unsigned long long>(fell));
+  if (log.request_at_init_fall && request_fall == 0)
+    bench.error("the window open at the fall of init_done never ended");
+  for (uint64_t rise : log.requests)
+    if (rise > fell && rise <= done)
+      bench.error("maint_req rose at edge %llu with init_done low",
+                  static_cast<unsigned long long>(rise));
   if (!env.wait_done(kTrainBoot)) return static_cast<int>(bench.errors());
   lanes = bench.apb_read(PMR_LANE_STATE);
   recov = bench.apb_read(PMR_RECOV_STATUS);
