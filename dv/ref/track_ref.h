@@ -247,8 +247,8 @@ class Tracker {
 // edge t is first seen high or low after edge t.
 const uint64_t kPrepareCycles = 420;  // preparation, at most
 
-// What a rise of maint_req waits for. The interval may be due at one of two
-// edges where the note counts from a cycle rather than an edge.
+// What a rise of maint_req waits for. The interval may fall due at one of
+// two edges when it is counted from a cycle rather than from an edge.
 struct RiseCause {
   uint64_t due_first = 0;
   uint64_t due_last = 0;
@@ -268,7 +268,7 @@ RiseBounds rise_bounds(const RiseCause &cause);
 // Which of several TRK_CFG writes a tracking window uses: the last one whose
 // access edge lies before the edge at which its preparation starts. Returns
 // -1 when none does, and sets close when a write lands on that edge or the
-// one before, where the note does not say which value is taken.
+// one before, where either value may be taken.
 int setting_in_force(const std::vector<uint64_t> &write_edges,
                      uint64_t prepare_start, bool &close);
 

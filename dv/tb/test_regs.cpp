@@ -2187,8 +2187,8 @@ const uint32_t kNoProbes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
 // Rises from index first on, where rise first is the first after tracking
 // was enabled by a TRK_CFG write taken at edge enabled. interval(i) is the
 // WINDOW_INTERVAL that times rise i. Tracking becomes enabled in the cycle
-// after the write, and the note counts the first interval from that cycle,
-// so the first rise may come at either of two edges.
+// after the write and the first interval counts from that cycle, so the
+// first rise may come at either of two edges.
 void check_rises(RegEnv &env, size_t first, uint64_t enabled,
                  const std::function<uint64_t(size_t)> &interval) {
   Bench &bench = env.bench;
