@@ -684,8 +684,12 @@ recovery registers and the rules that came with them.
        lane tracked and no retrain queued after DONE, and a window
        requested again. RECHECK lasts about 68,000 cycles, so the seed
        decides what the fall of ``init_done`` meets: no request at seed 1,
-       a granted window at seed 2. No listed seed meets a request that is
-       not granted yet
+       a granted window at seed 2
+   * - ``regs_ctrl_recal_pending``
+     - as ``regs_ctrl_in_mission``, with the controller granting no window
+       from 60,000 cycles into RECHECK until ``init_done`` falls, so that
+       the fall meets a request that is not granted: ``maint_req`` must
+       fall at the next edge
    * - ``regs_wdog_in_window``
      - ``WDOG4`` written to 1 in an open window: that window ends without
        an expiry, the next one expires, and after the reset budget is
@@ -734,7 +738,7 @@ them, are listed below.
    * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a boot runs
      - ``regs_boot_in_boot``, ``regs_ctrl_requests``
    * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a retrain or a window runs
-     - ``regs_ctrl_in_mission``
+     - ``regs_ctrl_in_mission``, ``regs_ctrl_recal_pending``
    * - configuration written while an engine uses it
      - ``regs_cfg_in_boot`` (``TRN_CFG``, ``SWEEP``, ``START_CODE3``, the
        enables in WL), ``regs_settle_in_walk`` (``SETTLE``), ``regs_cfg_in_mission``

@@ -1885,7 +1885,11 @@ PMR_TEST(regs_wdog_in_window) {
 // under retrain is not queued again, so the next retrain is of the other
 // lane. The BOOT write passes RECHECK, ends the window before CAL, empties
 // the queue and ignores the RETRAIN, and tracking resumes after DONE.
-PMR_TEST(regs_ctrl_in_mission) {
+// With hold_grants the controller grants no window from 60,000 cycles into
+// RECHECK until init_done falls, so that the fall meets a request that is
+// not granted. The short check of RECHECK spans 2^16 tone cycles, about
+// 67,800 cycles at this tone.
+static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   Vpmr_top *top = bench.top;
@@ -1962,12 +1966,24 @@ PMR_TEST(regs_ctrl_in_mission) {
   uint64_t boot_written = bench.clk_cycles;
   bench.info("BOOT written at edge %llu with a window open",
              static_cast<unsigned long long>(boot_written));
-  bool recheck = false, cal = false;
+  bool recheck = false, cal = false, init_low = false;
+  uint64_t recheck_start = 0;
   uint64_t limit = bench.clk_cycles + kTrainBoot;
   while (bench.clk_cycles < limit) {
     uint32_t status = bench.apb_read(PMR_STATUS);
     uint32_t state = PMR_STATUS_STATE(status);
-    if (state == PMR_BOOT_RECHECK) recheck = true;
+    if (state == PMR_BOOT_RECHECK && !recheck) {
+      recheck = true;
+      recheck_start = bench.clk_cycles;
+    }
+    if (!top->init_done) init_low = true;
+    if (hold_grants && recheck) {
+      bool hold = !init_low && bench.clk_cycles >= recheck_start + 60000;
+      if (hold && !env.ctrl.cfg.withhold)
+        bench.info("grants held from edge %llu",
+                   static_cast<unsigned long long>(bench.clk_cycles));
+      env.ctrl.cfg.withhold = hold;
+    }
     if (state == PMR_BOOT_CAL && !cal) {
       cal = true;
       if (top->maint_req)
@@ -2007,6 +2023,11 @@ PMR_TEST(regs_ctrl_in_mission) {
                 static_cast<unsigned long long>(fell));
   if (log.request_at_init_fall && request_fall == 0)
     bench.error("the window open at the fall of init_done never ended");
+  if (hold_grants &&
+      (!log.request_at_init_fall || log.granted_at_init_fall))
+    bench.error("init_done fell with %s, the test meant a request not "
+                "granted",
+                met);
   for (uint64_t rise : log.requests)
     if (rise > fell && rise <= done)
       bench.error("maint_req rose at edge %llu with init_done low",
@@ -2024,6 +2045,9 @@ PMR_TEST(regs_ctrl_in_mission) {
     bench.error("no window requested after the recalibration");
   return static_cast<int>(bench.errors());
 }
+
+PMR_TEST(regs_ctrl_in_mission) { return ctrl_in_mission(args, false); }
+PMR_TEST(regs_ctrl_recal_pending) { return ctrl_in_mission(args, true); }
 
 // SETTLE WRITTEN IN A WALK
 // Every code change and strobe of every interpolator, per edge.
