@@ -233,6 +233,9 @@ reading given here.
 * The controller runs application traffic in every cycle that the rule
   allows. An application command that finds the DRAM in MPR or leveling
   mode is reported.
+* A pattern write that a window takes after ``init_done`` has fallen
+  starts no write eye. The controller drops its write-eye move rule when
+  that window ends, because the boot goes on at CAL only then.
 
 Top-level tests
 ---------------
@@ -684,7 +687,7 @@ recovery registers and the rules that came with them.
        lane tracked and no retrain queued after DONE, and a window
        requested again. RECHECK lasts about 68,000 cycles, so the seed
        decides what the fall of ``init_done`` meets: no request at seed 1,
-       a granted window at seed 2
+       a granted window at seeds 2 and 4 (at seed 4 in a write-eye slot)
    * - ``regs_ctrl_recal_pending``
      - as ``regs_ctrl_in_mission``, with the controller granting no window
        from 60,000 cycles into RECHECK until ``init_done`` falls, so that

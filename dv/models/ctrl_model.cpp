@@ -604,6 +604,10 @@ void CtrlModel::clk_after_edge(Bench &b) {
   bool was_init = init_seen;
   init_seen = top->init_done;
   if (init_seen) write_phase = false;
+  // A pattern write taken after init_done fell, in the window that the fall
+  // met, must not carry the write-eye rule into the sweep, because the boot
+  // goes on at CAL only once that window has ended.
+  if (!init_seen && req_level && !top->maint_req) write_phase = false;
   bool maint_req = top->maint_req || req_level;
   for (int pi = 0; pi < PiBank::kPiNum; pi++) {
     int code = pi_code_of(top, pi);
