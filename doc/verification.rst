@@ -744,8 +744,9 @@ them, are listed below.
      - ``regs_ctrl_in_mission``, ``regs_ctrl_recal_pending``
    * - configuration written while an engine uses it
      - ``regs_cfg_in_boot`` (``TRN_CFG``, ``SWEEP``, ``START_CODE3``, the
-       enables in WL), ``regs_settle_in_walk`` (``SETTLE``), ``regs_cfg_in_mission``
-       (``TRK_INTERVAL``), ``regs_trk_cfg_probes`` (``TRK_CFG``),
+       enables in WL), ``regs_settle_in_walk`` (``SETTLE``),
+       ``regs_cfg_in_mission`` (``TRK_INTERVAL``), ``regs_trk_cfg_probes``
+       (``TRK_CFG``),
        ``regs_windows_mission`` and ``regs_track_reenable``
        (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
        ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
@@ -761,10 +762,10 @@ them, are listed below.
 These parts of the table "Configuration changes" of the interface note
 have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
 on the accumulation of the window before it, ``RATIO_QMAX`` written during
-a boot, and the ``RETRY_CFG`` fields other than ``READS``. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL`` runs
-only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq`` from
-which a top-level test could find the edge, and a parity boot takes too long
-to repeat six times.
+a boot, and the ``RETRY_CFG`` fields other than ``READS``. The same-cycle
+race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
+``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
+the edge, and a parity boot takes too long to repeat six times.
 
 The window tests place every rise of ``maint_req`` between two edges. The
 earliest is the latest of these: the edge at which the interval falls due,
