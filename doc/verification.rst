@@ -634,9 +634,11 @@ recovery registers and the rules that came with them.
        starts every interpolator on its held start index; the
        recalibration after it is refused with ``TONE_RATIO``
    * - ``regs_retry_cfg_in_boot``
-     - ``RETRY_CFG.READS`` written in attempt 0 of a read eye that fails on
-       lane 0, with one retry: 128 points of 4 MPR reads in attempt 0 and
-       of 2 in the retry, then ``RETRY`` and ``FALLBACK``
+     - with one retry, ``RETRY_CFG.READS`` written in attempt 0 of a read
+       eye that fails on lane 0 (128 points of 4 MPR reads in attempt 0 and
+       of 2 in the retry), and ``RETRY_CFG.WL_VOTES`` written in attempt 0
+       of a leveling run with stuck feedback on lane 0 (128 points of 5
+       pulses, then of 3); ``RETRY`` and ``FALLBACK`` after each
    * - ``regs_lost_limit``
      - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
        then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
@@ -762,7 +764,7 @@ them, are listed below.
 These parts of the table "Configuration changes" of the interface note
 have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
 on the accumulation of the window before it, ``RATIO_QMAX`` written during
-a boot, and the ``RETRY_CFG`` fields other than ``READS``. The same-cycle
+a boot, and ``RETRY_MAX`` and ``RETRY_CFG.SPAN``. The same-cycle
 race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
 the edge, and a parity boot takes too long to repeat six times.

@@ -1613,53 +1613,80 @@ PMR_TEST(regs_cal_cfg_in_boot) {
 }
 
 // RETRY_CFG WRITTEN IN A FIRST ATTEMPT
-// RETRY_CFG.READS written while attempt 0 of a failing read eye runs is
-// taken by the retry that follows, because the field is sampled at the
-// start of each retry. Attempt 0 sends 128 points of 4 MPR reads and the
-// retry 128 points of the new 2.
-PMR_TEST(regs_retry_cfg_in_boot) {
+// A RETRY_CFG field written while attempt 0 of a failing step runs is taken
+// by the retry that follows, because the field is sampled at the start of
+// each retry. Both attempts sweep 128 points, so the step sends 128 times
+// the per-point count of attempt 0 and then 128 times that of the retry.
+namespace {
+
+struct RetryCase {
+  const char *step;
+  uint32_t enable;    // CTRL enable of the step
+  uint32_t state;     // STATUS.STATE of the step
+  int opcode;         // command counted per point
+  unsigned first;     // per point in attempt 0
+  uint32_t written;   // RETRY_CFG written in attempt 0
+  unsigned retry;     // per point in the retry
+  std::function<void(RegEnv &)> fault;
+};
+
+int retry_cfg_case(const TestArgs &args, const RetryCase &c) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
-  const uint32_t one_retry = (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u;
-  const uint32_t two_reads =
-      (one_retry & ~PMR_RETRY_READS_MASK) | (2u << PMR_RETRY_READS_SHIFT);
   env.reset_all();
   env.hold_tone_reset();
-  env.dram.lane[0].rd_width = 0;
-  bench.apb_write(PMR_RETRY_CFG, one_retry);
-  env.boot(PMR_CTRL_RDEYE_EN);
+  c.fault(env);
+  bench.apb_write(PMR_RETRY_CFG, (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u);
+  env.boot(c.enable);
 
-  auto mpr_reads = [&]() {
+  auto commands = [&]() {
     unsigned count = 0;
     for (const CmdRecord &cmd : env.ctrl.cmds)
-      if ((cmd.cmd & 0xF) == ctrl::kMprRead) count++;
+      if ((cmd.cmd & 0xF) == c.opcode) count++;
     return count;
   };
-  if (!bench.run_until([&]() { return mpr_reads() >= 8; }, kTrainBoot)) {
-    bench.error("no MPR reads in the read eye");
+  if (!bench.run_until([&]() { return commands() >= 2 * c.first; },
+                       kTrainBoot)) {
+    bench.error("%s: no commands in attempt 0", c.step);
     return static_cast<int>(bench.errors());
   }
   uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
-  bench.apb_write(PMR_RETRY_CFG, two_reads);
+  bench.apb_write(PMR_RETRY_CFG, c.written);
   uint32_t status = bench.apb_read(PMR_STATUS);
-  if (PMR_STATUS_STATE(status) != PMR_BOOT_RDEYE ||
-      PMR_RECOV_ATTEMPT(recov) != 0)
-    bench.error("RETRY_CFG written outside attempt 0 of the read eye "
-                "(STATUS 0x%08x, RECOV_STATUS 0x%08x)",
-                status, recov);
+  if (PMR_STATUS_STATE(status) != c.state || PMR_RECOV_ATTEMPT(recov) != 0)
+    bench.error("%s: RETRY_CFG written outside attempt 0 (STATUS 0x%08x, "
+                "RECOV_STATUS 0x%08x)",
+                c.step, status, recov);
   env.wait_done(kTrainBoot);
 
-  unsigned reads = mpr_reads();
-  bench.info("read eye with one retry: %u MPR reads", reads);
-  if (reads != 128 * 4 + 128 * 2)
-    bench.error("%u MPR reads, expected 512 in attempt 0 and 256 in the "
-                "retry with READS 2",
-                reads);
+  unsigned count = commands();
+  bench.info("%s with one retry: %u commands of opcode %d", c.step, count,
+             c.opcode);
+  if (count != 128 * (c.first + c.retry))
+    bench.error("%s: %u commands of opcode %d, expected %u in attempt 0 and "
+                "%u in the retry",
+                c.step, count, c.opcode, 128 * c.first, 128 * c.retry);
   uint32_t sticky = env.sticky();
   if (!(sticky & PMR_STK_RETRY) || !(sticky & PMR_STK_FALLBACK))
-    bench.error("STICKY 0x%04x, expected RETRY and FALLBACK", sticky);
+    bench.error("%s: STICKY 0x%04x, expected RETRY and FALLBACK", c.step,
+                sticky);
   return static_cast<int>(bench.errors());
+}
+
+}  // namespace
+
+PMR_TEST(regs_retry_cfg_in_boot) {
+  pmr_set_watchdog(4 * kTrainBoot);
+  const uint32_t one_retry = (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u;
+  RetryCase eye{"read eye", PMR_CTRL_RDEYE_EN, PMR_BOOT_RDEYE,
+                ctrl::kMprRead, 4,
+                (one_retry & ~PMR_RETRY_READS_MASK) | PMR_RETRY_READS(2), 2,
+                [](RegEnv &env) { env.dram.lane[0].rd_width = 0; }};
+  RetryCase leveling{
+      "leveling", PMR_CTRL_WL_EN, PMR_BOOT_WL, ctrl::kWlPulse, 5,
+      (one_retry & ~PMR_RETRY_WL_VOTES_MASK) | PMR_RETRY_WL_VOTES(3), 3,
+      [](RegEnv &env) { env.dram.lane[0].feedback_stuck = 0; }};
+  return retry_cfg_case(args, eye) + retry_cfg_case(args, leveling);
 }
 
 // TRAINING FIELDS WRITTEN IN A RETRAIN
