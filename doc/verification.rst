@@ -683,9 +683,11 @@ recovery registers and the rules that came with them.
      - ``CTRL.RETRAIN`` of a lane in a window, of the lane under retrain
        and another lane during that retrain (the next retrain is of the
        other lane), then ``CTRL.BOOT`` with ``CTRL.RETRAIN`` while that
-       retrain runs in an open window: RECHECK, the window ended before
-       STATUS shows CAL, a request not granted at the fall of ``init_done``
-       gone at the next edge, no rise while ``init_done`` is low, every
+       retrain runs in an open window: RECHECK, STATUS in CAL as
+       ``init_done`` falls, no sweep move (CK/CA or a write DQS of a lane
+       not in retrain) before the window met by the fall has ended, a
+       request not granted at the fall gone at the next edge, no rise
+       while ``init_done`` is low, every
        lane tracked and no retrain queued after DONE, and a window
        requested again. RECHECK lasts about 68,000 cycles, so the seed
        decides what the fall of ``init_done`` meets: no request at seed 1,

@@ -187,6 +187,9 @@ struct EdgeLog : public Agent {
   std::vector<uint64_t> init_falls;
   bool request_at_init_fall = false;
   bool granted_at_init_fall = false;
+  bool record_changes = false;
+  std::vector<std::pair<uint64_t, int>> changes;  // edge and interpolator
+  unsigned last_codes[13] = {};
   bool last_strobe = false;
   bool last_request = false;
   bool last_init = false;
@@ -208,6 +211,12 @@ struct EdgeLog : public Agent {
     bool strobe = bench.top->pi_update & 1u;
     bool request = bench.top->maint_req;
     if (strobe && !last_strobe) strobes.push_back(bench.clk_cycles);
+    for (int pi = 0; pi < 13; pi++) {
+      unsigned code = pi_code_field(bench.top->pi_code, pi);
+      if (record_changes && code != last_codes[pi])
+        changes.push_back({bench.clk_cycles, pi});
+      last_codes[pi] = code;
+    }
     bool init = bench.top->init_done;
     if (!init && last_init) {
       init_falls.push_back(bench.clk_cycles);
@@ -1910,8 +1919,9 @@ PMR_TEST(regs_wdog_in_window) {
 // RETRAIN of a lane under retrain and of another lane, then BOOT together
 // with RETRAIN while the second retrain runs and a window is open. The lane
 // under retrain is not queued again, so the next retrain is of the other
-// lane. The BOOT write passes RECHECK, ends the window before CAL, empties
-// the queue and ignores the RETRAIN, and tracking resumes after DONE.
+// lane. The BOOT write passes RECHECK, shows CAL as init_done falls, starts
+// the sweep only after the window has ended, empties the queue, ignores the
+// RETRAIN, and tracking resumes after DONE.
 // With hold_grants the controller grants no window from 60,000 cycles into
 // RECHECK until init_done falls, so that the fall meets a request that is
 // not granted. The short check of RECHECK spans 2^16 tone cycles, about
@@ -1988,13 +1998,14 @@ static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
     return static_cast<int>(bench.errors());
   }
   env.cal.probe.clear();
+  env.log.record_changes = true;
   bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT | PMR_CTRL_RETRAIN |
                                 PMR_CTRL_RETRAIN_LANES(0x1));
   uint64_t boot_written = bench.clk_cycles;
   bench.info("BOOT written at edge %llu with a window open",
              static_cast<unsigned long long>(boot_written));
   bool recheck = false, cal = false, init_low = false;
-  uint64_t recheck_start = 0;
+  uint64_t recheck_start = 0, cal_seen = 0;
   uint64_t limit = bench.clk_cycles + kTrainBoot;
   while (bench.clk_cycles < limit) {
     uint32_t status = bench.apb_read(PMR_STATUS);
@@ -2013,10 +2024,7 @@ static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
     }
     if (state == PMR_BOOT_CAL && !cal) {
       cal = true;
-      if (top->maint_req)
-        bench.error("STATUS reads CAL at edge %llu with the window of the "
-                    "recalibration still open",
-                    static_cast<unsigned long long>(bench.clk_cycles));
+      cal_seen = bench.clk_cycles;
     }
     if (state == PMR_BOOT_DONE && cal) break;
   }
@@ -2050,6 +2058,32 @@ static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
                 static_cast<unsigned long long>(fell));
   if (log.request_at_init_fall && request_fall == 0)
     bench.error("the window open at the fall of init_done never ended");
+  if (cal_seen > fell + 8)
+    bench.error("STATUS first read CAL at edge %llu, init_done fell at %llu",
+                static_cast<unsigned long long>(cal_seen),
+                static_cast<unsigned long long>(fell));
+
+  // The sweep waits for the window. Neither the tracker nor a retrain of
+  // lane 3 moves CK/CA or the write DQS of lanes 0 to 2, so a change of
+  // one of them before the window has ended is a sweep move.
+  uint64_t first_sweep = 0;
+  for (const auto &change : log.changes) {
+    int pi = change.second;
+    bool sweep_only = pi == 12 || (pi % 3 == 0 && pi / 3 != 3);
+    if (sweep_only && change.first > fell) {
+      first_sweep = change.first;
+      break;
+    }
+  }
+  bench.info("first sweep move at edge %llu",
+             static_cast<unsigned long long>(first_sweep));
+  if (first_sweep == 0)
+    bench.error("no sweep move of CK/CA or a write DQS after init_done fell");
+  else if (log.request_at_init_fall && first_sweep < request_fall)
+    bench.error("a sweep move at edge %llu, before the window met by the "
+                "fall of init_done ended at %llu",
+                static_cast<unsigned long long>(first_sweep),
+                static_cast<unsigned long long>(request_fall));
   if (hold_grants &&
       (!log.request_at_init_fall || log.granted_at_init_fall))
     bench.error("init_done fell with %s, the test meant a request not "
