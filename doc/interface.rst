@@ -1071,6 +1071,14 @@ during another lane's retrain waits for it. A faulty lane that is not
 queued (``RECOVER_EN`` clear, or fallen back) is not tracked and does not
 move.
 
+A retrain is in progress, and its lane is shown in ``RETRAINING``, from the
+slot in which its first slice runs. The exception is a lane that is
+waiting when the retrain or tracking fallback walk ahead of it ends, with
+no tracking fallback walk waiting. The retrain of the lowest queued lane is
+then in progress from the next cycle, and its first slice runs in the next
+slot. ``RETRAINING`` therefore passes from one lane to the next in one
+cycle.
+
 A retrain is a read eye and then a write eye of the lane, each a step with
 the retries above. It needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
@@ -1131,7 +1139,8 @@ Recovery status
      - no retry in a boot and no retrain queued or running
    * - WAIT
      - 1
-     - lanes queued, waiting for a slot
+     - lanes waiting for a retrain or a tracking fallback walk, none in
+       progress
    * - RDEYE
      - 2
      - read eye of the lane in ``RECOV_LANE``
