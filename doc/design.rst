@@ -684,7 +684,9 @@ One lane is served at a time by a small sequencer.
        last attempt
    * - END
      - hands the slot back with ``win_slot_done`` and the lane to the
-       tracker
+       tracker; after the last slice or walk of a lane it takes the lowest
+       queued lane at once and goes to WAIT, unless a tracking fallback
+       walk is waiting
 
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the

@@ -162,6 +162,17 @@ module pmr_recovery_checker (
   a_pause_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) bs_mission && eye_pause |-> run_open_q);
 
+  // ONE LANE AT A TIME
+  a_one_lane_retraining :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_retraining));
+
+  a_lane_change_after_run :
+  assert property (@(posedge clk) disable iff (!rst_n) bs_mission && $changed(
+      recov_lane
+  ) |-> !$past(
+      run_open_q
+  ));
+
   // OUTCOMES
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(ev_retrain_ok && ev_lane_fallback != 0));

@@ -440,12 +440,18 @@ module pmr_recovery (
   wire pick;
   wire pick_fall;
   wire pick_retrain;
+  wire handover;
   wire [LANE_NUM-1:0] pick_bit;
 
   assign pick = (rseq_q == RSEQ_IDLE) & in_mission & ~cancel_q & win_slot_go & (waiting != NO_LANES);
   assign pick_bit = {{(LANE_NUM - 1) {1'b0}}, 1'b1} << pick_lane;
   assign pick_fall = pick & ((trk_fall_q & pick_bit) != NO_LANES);
   assign pick_retrain = pick & ~pick_fall;
+
+  // The next queued lane is taken as the lane ahead of it is handed back,
+  // not at the next slot, so RETRAINING passes straight from one to the other.
+  assign handover = (rseq_q == RSEQ_END) & final_q & ~park_due_q & ~cancel_q & ~bs_boot_start &
+      in_mission & (queued_q != NO_LANES) & (trk_fall_q == NO_LANES);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,7 +470,7 @@ module pmr_recovery (
     end else begin
       mission_q <= in_mission;
       faulty_q <= (faulty_q | new_fault) & ~(retrain_ok_now ? lane_bit : NO_LANES);
-      queued_q <= (queued_q | auto_queue | sw_queue) & ~(pick_retrain ? pick_bit : NO_LANES);
+      queued_q <= (queued_q | auto_queue | sw_queue) & ~((pick_retrain || handover) ? pick_bit : NO_LANES);
       trk_fall_q <= (trk_fall_q | trk_exhausted) & ~(pick_fall ? pick_bit : NO_LANES);
       hold_q <= (hold_q | ev_lane_fallback_q) & ~lane_fallback;
       if (in_mission && !mission_q) begin
@@ -678,7 +684,17 @@ module pmr_recovery (
           slot_q       <= 1'b0;
           slot_done_q  <= slot_q;
           lane_owner_q <= LOWN_TRK;
-          rseq_q       <= (cancel_q || (final_q && !park_due_q)) ? RSEQ_IDLE : RSEQ_WAIT;
+          if (handover) begin
+            lane_q      <= pick_lane;
+            fall_kind_q <= 1'b0;
+            step_wr_q   <= 1'b0;
+            attempt_q   <= {RETRY_W{1'b0}};
+            started_q   <= 1'b0;
+            final_q     <= 1'b0;
+            rseq_q      <= RSEQ_WAIT;
+          end else begin
+            rseq_q <= (cancel_q || (final_q && !park_due_q)) ? RSEQ_IDLE : RSEQ_WAIT;
+          end
         end
       endcase
     end
