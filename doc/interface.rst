@@ -1204,11 +1204,12 @@ In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
 short tone check with watchdog 1 and its retries while the mission goes on,
 with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
 
-* The check passes: ``TONE_OK`` is set, every table is marked invalid and
-  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
-  progress is stopped as on an expiry. The tracker ends a window in progress
-  by the abort rule. Once the window has ended and every interpolator is
-  settled, the boot goes on at CAL.
+* The check passes: ``TONE_OK`` is set, every table is marked invalid, and
+  in the next cycle ``init_done`` falls and ``STATUS.STATE`` reads CAL. The
+  queue is emptied and a slice in progress is stopped as on an expiry. The
+  tracker ends a window in progress by the abort rule. The sweep of CAL
+  starts only once that window has ended and every interpolator is
+  settled, so CAL can show while the window is still granted.
 * The band or ratio check fails, the tone is lost, or watchdog 1 expires in
   the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
   cause, and the block returns to DONE with its tables, codes, tracking and
