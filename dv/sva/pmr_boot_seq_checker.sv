@@ -90,6 +90,11 @@ module pmr_boot_seq_checker (
       mission_idle && (&st_settled) && !init_done
   ));
 
+  a_sweep_after_mission :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_start_sweep |-> $past(
+      !bs_mission || mission_idle
+  ));
+
   // CALIBRATION ABORT
   a_abort_held :
   assert property (@(posedge clk) disable iff (!rst_n) cal_abort && cal_busy |=> cal_abort);
