@@ -196,17 +196,19 @@ void Supervisor::retrain_end(bool passed, bool write_step) {
   finish(passed);
 }
 
+// A lane queued by software with no retrain running waits for the slot of
+// its first slice, so its retrain is started by the next window.
 void Supervisor::clear_fallback(unsigned lane_mask) {
   for (int l = 0; l < kLanes; l++)
     if (lane_mask >> l & 1u) lanes[l].fallback = false;
-  start_next();
+  update();
 }
 
 void Supervisor::request_retrain(unsigned lane_mask) {
   for (int l = 0; l < kLanes; l++)
     if ((lane_mask >> l & 1u) && !lanes[l].queued && current != l)
       lanes[l].requested = true;
-  start_next();
+  update();
 }
 
 void Supervisor::new_boot() {
@@ -240,6 +242,12 @@ uint32_t Supervisor::lane_state() const {
     value |= uint32_t(v.center_fail) << (12 + l);
   }
   return value;
+}
+
+unsigned Supervisor::queued_mask() const {
+  unsigned mask = 0;
+  for (int l = 0; l < kLanes; l++) mask |= unsigned(lanes[l].queued) << l;
+  return mask;
 }
 
 unsigned Supervisor::fallback_mask() const {

@@ -112,9 +112,11 @@ class Supervisor {
   void tracking(unsigned failed_lanes);
   // the attempt of the retrain step in progress has ended
   void step_result(bool passed);
-  // a whole retrain has ended, passed or fallen back in one of its steps
+  // A whole retrain has ended, passed or fallen back in one of its steps.
+  // The lowest queued lane is taken for its retrain at once.
   void retrain_end(bool passed, bool write_step = false);
-  // software clears LANE_FALLBACK bits or asks for a retrain
+  // software clears LANE_FALLBACK bits or asks for a retrain, which queues
+  // lanes until the next window
   void clear_fallback(unsigned lanes);
   void request_retrain(unsigned lanes);
   void new_boot();
@@ -123,6 +125,7 @@ class Supervisor {
 
   LaneView lane(int l) const { return lanes[l]; }
   uint32_t lane_state() const;  // LANE_STATE
+  unsigned queued_mask() const;
   unsigned fallback_mask() const;
   uint32_t pi_fallback() const { return pi_fallen; }
   int retraining() const { return current; }

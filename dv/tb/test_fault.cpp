@@ -386,11 +386,21 @@ void Mission::check_retrain(int lane, bool passed) {
       env.fail("lane %d: PI_FALLBACK 0x%04x without pi %d", lane, pi_fallback,
                pi);
   }
+  Poll after = env.poll();
   uint32_t want = ref.lane_state() & 0x0FFFu;
-  uint32_t seen = env.poll().lane_state & 0x0FFFu;
+  uint32_t seen = after.lane_state & 0x0FFFu;
   if (seen != want)
-    env.fail("lane %d after its retrain: LANE_STATE 0x%03x, reference 0x%03x",
-             lane, seen, want);
+    env.fail("lane %d after its retrain: LANE_STATE 0x%03x, reference 0x%03x "
+             "(RECOV_STATUS 0x%08x)",
+             lane, seen, want, after.recov);
+  // the lowest queued lane is taken as soon as this retrain has ended
+  int next = ref.retraining();
+  unsigned state = PMR_RECOV_STATE(after.recov);
+  if (next >= 0 && (state != PMR_RECOV_RDEYE ||
+                    int(PMR_RECOV_LANE(after.recov)) != next))
+    env.fail("lane %d after its retrain: RECOV_STATUS 0x%08x, expected the "
+             "read eye of lane %d",
+             lane, after.recov, next);
 }
 
 // LANE OUTCOMES
@@ -924,8 +934,9 @@ PMR_TEST(recov_rules) {
   s.step_result(true);
   expect("write eye after the read eye", s.write_step(), 1);
   s.step_result(true);
-  expect("lowest queued lane next", s.retraining(), 1);
   expect("lane 0 tracked", s.lane(0).tracked, 1);
+  expect("lowest queued lane taken at once", s.retraining(), 1);
+  expect("lanes still queued", s.queued_mask(), 0xC);
 
   // attempts: RETRY_MAX retries, then a fallback of the failed step
   for (unsigned n = 0; n < cfg.retry_max; n++) s.step_result(false);
@@ -937,11 +948,15 @@ PMR_TEST(recov_rules) {
   expect("PI_FALLBACK read DQS of lane 1", s.pi_fallback(), 1 << 5);
   expect("next lane", s.retraining(), 2);
 
-  // a fallen-back lane is queued again once its bit is cleared
+  // A fallen-back lane is queued again once its bit is cleared, and its
+  // retrain waits for a slot.
   for (int n = 0; n < 4; n++) s.step_result(true);
   expect("queue empty", s.retraining(), -1);
   s.clear_fallback(0x2);
-  expect("cleared lane queued", s.retraining(), 1);
+  expect("cleared lane queued", s.queued_mask(), 0x2);
+  expect("no retrain before its slot", s.retraining(), -1);
+  s.window(0x2);
+  expect("cleared lane retrained", s.retraining(), 1);
 
   // widened settings
   recov_ref::Attempt first;
