@@ -125,10 +125,22 @@ void FaultEnv::fail(const char *fmt, ...) {
   train.fail("%s", text);
 }
 
+// The worst latency of each fault kind is judged here, once per test.
 int FaultEnv::finish() {
-  for (auto &item : worst_latency)
-    bench.info("worst detection latency %s: %u windows (limit %u)",
-               item.first.c_str(), item.second, kDetectLimit);
+  for (auto &item : worst_latency) {
+    const char *kind = item.first.c_str();
+    if (item.second == kNotFlagged) {
+      bench.info("worst detection latency %s: never flagged (limit %u)", kind,
+                 kDetectLimit);
+      fail("a fault of kind %s was never flagged", kind);
+      continue;
+    }
+    bench.info("worst detection latency %s: %u windows (limit %u)", kind,
+               item.second, kDetectLimit);
+    if (item.second > kDetectLimit)
+      fail("worst detection latency of %s is %u windows, limit %u", kind,
+           item.second, kDetectLimit);
+  }
   if (isolated_lanes)
     bench.info("worst distance of a drifting isolated lane from its eye "
                "center: %.2f steps",
@@ -243,12 +255,12 @@ unsigned FaultEnv::latency(uint64_t injected, uint64_t detected) const {
 }
 
 void FaultEnv::report_latency(const std::string &kind, unsigned count) {
-  bench.info("detection latency %s: %u windows", kind.c_str(), count);
+  if (count == kNotFlagged)
+    bench.info("detection latency %s: never flagged", kind.c_str());
+  else
+    bench.info("detection latency %s: %u windows", kind.c_str(), count);
   unsigned &worst = worst_latency[kind];
   worst = std::max(worst, count);
-  if (count > kDetectLimit)
-    fail("%s detected after %u windows, limit %u", kind.c_str(), count,
-         kDetectLimit);
 }
 
 // LANE CHECKS

@@ -20,6 +20,7 @@ const uint32_t kRecovFallback = 4;
 const unsigned kWindowInterval = 1000;  // cycles between window requests
 const unsigned kPollCycles = 40;
 const unsigned kDetectLimit = 2;        // windows from a fault to its flag
+const unsigned kNotFlagged = ~0u;       // latency of a fault never flagged
 const double kDriftStepsPerCycle = 1.0 / 20000.0;
 const int kSliceMax = 8;                // sweep points per retrain slice
 
@@ -154,7 +155,8 @@ class FaultEnv {
 
   // DETECTION LATENCY
   unsigned latency(uint64_t injected, uint64_t detected) const;
-  // prints and records the latency of one fault, failing above the limit
+  // prints and records the latency of one fault; finish() fails a kind
+  // whose worst latency is above the limit
   void report_latency(const std::string &kind, unsigned windows);
 
   // LANE CHECKS

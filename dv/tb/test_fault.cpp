@@ -231,11 +231,16 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
   b.apb_write(PMR_IRQ_EN, saved_irq);
   if (!seen) {
     env.fail("%s: LANE_STATE.FAULTY never set", describe(f).c_str());
-    env.report_latency(kind, 99);
+    env.report_latency(kind, kNotFlagged);
     return false;
   }
-  if (!rise || !env.first_seen[kStickyLaneFault])
-    env.fail("%s: LANE_FAULT or its irq missing", describe(f).c_str());
+  // A poll reads STICKY ahead of LANE_STATE, so a fault marked between the
+  // two reads has its sticky bit only in a later read.
+  bool sticky = env.first_seen[kStickyLaneFault] ||
+                (b.apb_read(PMR_STICKY) & PMR_STK_LANE_FAULT);
+  if (!rise || !sticky)
+    env.fail("%s: LANE_FAULT %s, irq %s", describe(f).c_str(),
+             sticky ? "set" : "missing", rise ? "raised" : "missing");
   env.report_latency(kind, env.latency(injected, env.last.cycle));
   unsigned detect = PMR_RECOV_DETECT(env.last.recov);
   if (detect != 1)
@@ -766,9 +771,14 @@ PMR_TEST(fault_parity) {
   env.clear_sticky(PMR_STK_ALL);
   b.apb_write(PMR_PARITY_PI, PMR_PI_MASK);
   env.mark_isolation(1u << lane);
+  uint64_t injected = b.clk_cycles;
   corrupt(env, spots);
-  if (!env.wait_sticky(PMR_STK_PARITY, 6 * env.interval))
+  if (env.wait_sticky(PMR_STK_PARITY, 6 * env.interval)) {
+    env.report_latency("parity", env.latency(injected, env.last.cycle));
+  } else {
     env.fail("tracking: no PARITY after corrupting pi %d", pi);
+    env.report_latency("parity", kNotFlagged);
+  }
   env.wait_between_windows();
   if (env.sram.active()) env.fail("tracking: flips still in place");
   uint32_t parity_pi = b.apb_read(PMR_PARITY_PI);
@@ -1158,8 +1168,12 @@ PMR_TEST(wdog_gnt) {
   env.wait_windows(kSettleWindows);
   env.mark_isolation(0);
   b.run_until([&] { return env.windows.open(b); }, 4 * env.interval);
+  uint64_t stalled = b.clk_cycles;
   stall_grants(env, stall);
   env.wait_windows(3);
+  uint64_t expired = env.first_seen[bit_index(PMR_STK_WDOG)];
+  env.report_latency("grant stall",
+                     expired ? env.latency(stalled, expired) : kNotFlagged);
   expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_PORT), "mission");
   expect_sticky_bits(env, PMR_STK_RETRY,
                      PMR_STK_FALLBACK | PMR_STK_LANE_FAULT, "mission");
@@ -1375,9 +1389,15 @@ PMR_TEST(wdog_maint_ack) {
   env.poll();
   clear_status(env);
   b.apb_write(PMR_WDOG(PMR_WDOG_WIN), 16);
-  if (!b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) != 0; },
-                   4 * env.interval))
+  uint64_t budget_set = b.clk_cycles;
+  if (b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) != 0; },
+                  4 * env.interval)) {
+    env.report_latency("tracker budget",
+                       env.latency(budget_set, b.clk_cycles));
+  } else {
     env.fail("tracker watchdog did not expire on a budget of 16 cycles");
+    env.report_latency("tracker budget", kNotFlagged);
+  }
   b.apb_write(PMR_WDOG(PMR_WDOG_WIN), env.wdog[PMR_WDOG_WIN]);
   env.wait_between_windows();
   for (int l = 0; l < dram::kLanes; l++)
