@@ -101,7 +101,8 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
       bench(train.bench),
       sram(train.bench),
       windows(train.ctrl),
-      drift(train.dram) {
+      drift(train.dram),
+      steps(train.bench) {
   // 128 samples, so that a table rarely needs a retry
   train.sample_log2 = 7;
   // a failing read returns random data, as the tracker's counts expect
@@ -111,6 +112,7 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
   bench.add_agent(&codes);
   bench.add_agent(&irq);
   bench.add_agent(&drift);
+  bench.add_agent(&steps);
   for (unsigned n = 0; n < recov_ref::kWatchdogs; n++)
     wdog[n] = PMR_WDOG_RESET(n);
   if (!sram.found()) fail("table SRAM model memory not found");
@@ -176,6 +178,40 @@ void FaultEnv::start_mission() {
   clear_sticky(PMR_STK_ALL);
   train.ctrl.clear_log();
   bench.apb_write(PMR_TRK_CFG, trk_cfg);
+  sync_steps();
+}
+
+// STEP CHECK
+void FaultEnv::sync_steps() {
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    if (train.tables.size() > size_t(pi) && train.tables[pi].valid)
+      steps.set_table(pi, train.tables[pi].code);
+    else
+      steps.clear_table(pi);
+  }
+  steps.set_index(dram::kPiCkca, working(dram::kPiCkca));
+  steps_tracked = 0;
+  steps.unchecked = PMR_PI_MASK & ~(1u << dram::kPiCkca);
+  follow_tracked(bench.apb_read(PMR_LANE_STATE));
+}
+
+// A lane that leaves tracking is left out of the step check, and one that
+// comes back is checked again from its working indices.
+void FaultEnv::follow_tracked(uint32_t lane_state) {
+  uint32_t tracked = lane_state & 0xFu;
+  for (int l = 0; l < dram::kLanes; l++) {
+    bool now = tracked >> l & 1u;
+    if (now == bool(steps_tracked >> l & 1u)) continue;
+    uint32_t pis = 7u << (3 * l);
+    if (!now) {
+      steps.unchecked |= pis;
+      continue;
+    }
+    for (int k = 0; k < 3; k++)
+      steps.set_index(lane_pi(l, k), working(lane_pi(l, k)));
+    steps.unchecked &= ~pis;
+  }
+  steps_tracked = tracked;
 }
 
 // POLLING
@@ -192,6 +228,7 @@ Poll FaultEnv::poll() {
   for (int bit = 0; bit < 16; bit++)
     if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
   last = p;
+  follow_tracked(p.lane_state);
   if (on_poll) on_poll(p);
   while (windows_seen < ended) {
     windows_seen++;

@@ -115,6 +115,9 @@ class FaultEnv {
   CodeWatch codes;
   IrqWatch irq;
   DriftAgent drift;
+  // One step per window on every interpolator of a tracked lane, judged
+  // from the codes at the ports. Lanes out of tracking are left out.
+  StepMonitor steps;
 
   // MISSION REGISTERS
   uint32_t trk_cfg = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
@@ -135,6 +138,8 @@ class FaultEnv {
   // power-on, a checked boot with tracking off, then tracking on
   void boot_to_mission();
   void start_mission();
+  // tables and working indices of the step check, from the registers
+  void sync_steps();
 
   // MISSION RUN
   // Polls the status registers every kPollCycles cycles and keeps the cycle
@@ -184,6 +189,8 @@ class FaultEnv {
 
  private:
   void step_to_poll();
+  void follow_tracked(uint32_t lane_state);
+  uint32_t steps_tracked = 0;
   std::vector<std::string> messages;
   unsigned isolated_lanes = 0;
   uint64_t isolation_cycle = 0;
