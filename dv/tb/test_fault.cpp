@@ -840,8 +840,13 @@ PMR_TEST(fault_parity) {
         },
         uint64_t(m.recovery_windows()) * 3 * env.interval);
     env.wait_between_windows();
+    env.clear_sticky(PMR_STK_PARITY);
     corrupt(env, spots);
     expect_fallback(env, m, third, false);
+    // the widened sweep of the last attempt reads every corrupt entry
+    if (!(b.apb_read(PMR_STICKY) & PMR_STK_PARITY))
+      env.fail("fallback: no PARITY from the corrupt entries of pi %d",
+               third_rdqs);
     env.sram.restore();
   }
   return env.finish();
