@@ -206,6 +206,7 @@ void PiBank::clk_after_edge(Bench &b) {
     if (!(rising >> pi & 1u)) continue;
     taken[pi] = gray_to_binary(pi_code_field(b.top->pi_code, pi));
     strobe_count[pi]++;
+    blind_until[pi] = b.tone_cycles + pd_blind_cycles[pi];
   }
 }
 
@@ -218,6 +219,10 @@ void PiBank::tone_before_edge(Bench &b) {
   for (int pi = 0; pi < kPiNum; pi++) {
     double theta = phase_steps(pi) / kCodeNum;
     if (sigma > 0.0) theta += sigma * gauss(rng);
+    if (b.tone_cycles < blind_until[pi]) {
+      if (reference) xor_bits |= 1u << pi;
+      continue;
+    }
     bool output = frac(cycles - theta) < 0.5;
     if (reference != output) xor_bits |= 1u << pi;
     if (early_of(theta)) early_bits |= 1u << pi;
@@ -227,6 +232,9 @@ void PiBank::tone_before_edge(Bench &b) {
 }
 
 void PiBank::on_por(Bench &) {
-  for (int pi = 0; pi < kPiNum; pi++) taken[pi] = 0;
+  for (int pi = 0; pi < kPiNum; pi++) {
+    taken[pi] = 0;
+    blind_until[pi] = 0;
+  }
   last_update = 0;
 }

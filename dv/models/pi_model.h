@@ -52,6 +52,11 @@ class PiBank : public Agent {
   void set_tone_running(bool running);
 
   double jitter_ps = 3.0;  // rms phase jitter of every output
+  // Blind phase detector: for this many tone cycles after each strobe the
+  // detector of the interpolator sees no output edge, so pd_xor follows the
+  // reference alone and pd_early stays low. The bias of a count falls with
+  // the sample count.
+  unsigned pd_blind_cycles[kPiNum] = {};
 
   void clk_after_edge(Bench &bench) override;
   void tone_before_edge(Bench &bench) override;
@@ -66,6 +71,7 @@ class PiBank : public Agent {
   int taken[kPiNum];
   uint64_t strobe_count[kPiNum];
   uint32_t last_update = 0;
+  uint64_t blind_until[kPiNum] = {};  // tone cycle
 
   void harmonics(std::vector<double> &curve, double inl_steps,
                  double reach_min = 0.25);

@@ -1466,9 +1466,43 @@ PMR_TEST(wdog_step) {
   return env.finish();
 }
 
+namespace {
+
+const unsigned kBlindToneCycles = 768;
+const uint64_t kSlowCalCycles = 12000000;  // two sweeps of 2^14 and 2^15
+const double kLongCountSlack = 2.0;
+
+// TONE_LONG of the last attempt is the clk count over 128 times its sample
+// count, which shows the sample count that the attempt used
+void expect_long_count(FaultEnv &env, int sample_log2, const char *when) {
+  Bench &b = env.bench;
+  double ideal = std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, sample_log2 + 7);
+  uint32_t count = b.apb_read(PMR_TONE_LONG);
+  b.info("%s: TONE_LONG %u, %.1f at %u samples", when, count, ideal,
+         1u << sample_log2);
+  if (std::fabs(double(count) - ideal) > kLongCountSlack)
+    env.fail("%s: TONE_LONG %u, expected %.1f from %u samples per code", when,
+             count, ideal, 1u << sample_log2);
+}
+
+// polls STATUS sparsely, for boots longer than the training wait allows
+bool wait_state_from(FaultEnv &env, uint32_t state, uint64_t max_cycles) {
+  Bench &b = env.bench;
+  uint64_t limit = b.clk_cycles + max_cycles;
+  while (b.clk_cycles < limit) {
+    uint32_t now = PMR_STATUS_STATE(b.apb_read(PMR_STATUS));
+    if (now >= state && now != kBootRecheck) return true;
+    b.run_clk(1000);
+  }
+  return false;
+}
+
+}  // namespace
+
 // The first attempt fails and the widened one passes: a leveling edge and a
-// read eye outside a partial sweep, then tables that fail their gap check
-// at 32 samples and pass at 64.
+// read eye outside a partial sweep, tables that fail their gap check at 32
+// samples and pass at 64, and a table that fails at 16,384 samples and
+// passes at 32,768.
 PMR_TEST(retry_widened) {
   FaultEnv env(args.seed);
   Bench &b = env.bench;
@@ -1517,6 +1551,38 @@ PMR_TEST(retry_widened) {
   expect_sticky_bits(env, PMR_STK_RETRY | PMR_STK_TABLE_FAIL,
                      PMR_STK_FALLBACK, "tables");
   if (b.apb_read(PMR_PI_FALLBACK) != 0) env.fail("PI_FALLBACK set");
+  expect_long_count(env, 6, "tables at 64 samples");
+
+  // A blind phase detector biases the counts near both folds by the blind
+  // share of the count, which opens a gap of about 1,960 units at 16,384
+  // samples and 1,240 at 32,768, against the limit of 1,536.
+  int blind = int(b.rng() % PiBank::kPiNum);
+  env.train.bank.make_near_ideal(blind);
+  env.train.bank.pd_blind_cycles[blind] = kBlindToneCycles;
+  env.train.sample_log2 = 14;
+  env.retry.retry_max = 1;
+  b.info("pi %d blind for %u tone cycles after each update", blind,
+         kBlindToneCycles);
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  if (!wait_state_from(env, PMR_BOOT_START, kSlowCalCycles))
+    env.fail("calibration at 16,384 samples and its retry did not end");
+  env.train.check(env.train.wait_done());
+  valid = b.apb_read(PMR_TABLE_VALID);
+  uint32_t failed = b.apb_read(PMR_FAIL_MONO) | b.apb_read(PMR_FAIL_GAP) |
+                    b.apb_read(PMR_FAIL_SPAN);
+  if (valid != PMR_PI_MASK || failed != 0)
+    env.fail("table of pi %d at 32,768 samples: TABLE_VALID 0x%04x, failed "
+             "checks 0x%04x",
+             blind, valid, failed);
+  expect_sticky_bits(env, PMR_STK_RETRY | PMR_STK_TABLE_FAIL,
+                     PMR_STK_FALLBACK, "tables at 16,384 samples");
+  uint32_t pi_fallback = b.apb_read(PMR_PI_FALLBACK);
+  if (pi_fallback != 0)
+    env.fail("tables at 16,384 samples: PI_FALLBACK 0x%04x", pi_fallback);
+  expect_long_count(env, 15, "retry of a table at 16,384 samples");
   return env.finish();
 }
 
