@@ -1669,6 +1669,31 @@ PMR_TEST(fallback) {
   return env.finish();
 }
 
+namespace {
+
+// The open window holds a slice start (MPR_EXIT then WL_EXIT) and the last
+// command taken is an MPR command of the read eye (mpr) or a pattern
+// command of the write eye.
+bool slice_point(const CtrlModel &ctrl, uint64_t window_start, bool mpr) {
+  const std::vector<CmdRecord> &cmds = ctrl.cmds;
+  if (cmds.empty() || cmds.back().cycle < window_start) return false;
+  int last = cmds.back().cmd & 0xF;
+  bool entered = false;
+  for (size_t i = cmds.size() - 1; i > 0; i--) {
+    if (cmds[i - 1].cycle < window_start) break;
+    int op = cmds[i].cmd & 0xF;
+    entered |= op == ctrl::kMprEnter;
+    if ((cmds[i - 1].cmd & 0xF) != ctrl::kMprExit || op != ctrl::kWlExit)
+      continue;
+    if (mpr)
+      return entered && (last == ctrl::kMprEnter || last == ctrl::kMprRead);
+    return !entered && (last == ctrl::kPatWrite || last == ctrl::kPatRead);
+  }
+  return false;
+}
+
+}  // namespace
+
 // rst_n alone in a retrain slice outside its MPR part, inside it, and in a
 // fallback walk of the boot, each followed by an APB access in the first
 // cycle after the reset and a boot that must pass
@@ -1687,14 +1712,15 @@ PMR_TEST(fault_resets) {
     if (run < 2) {
       if (!m.detect(f, "stuck bit")) break;
       remove(env, f);
-      // a window with a slice, then the cut
+      // The cut comes inside a slice of the open window, which starts at
+      // its MPR_EXIT and WL_EXIT pair. Outside MPR it falls on a pattern
+      // command of the write eye, so that the tracker's own center check
+      // is never taken for a slice.
       bool cut = b.run_until(
           [&] {
-            if (!env.windows.open(b) || ctrl.cmds.empty()) return false;
-            int op = ctrl.cmds.back().cmd & 0xF;
-            bool mpr = op == ctrl::kMprEnter || op == ctrl::kMprRead;
-            bool write_part = op == ctrl::kPatWrite;
-            return run == 1 ? mpr : write_part;
+            if (!env.windows.open(b) || env.windows.starts.empty())
+              return false;
+            return slice_point(ctrl, env.windows.starts.back(), run == 1);
           },
           uint64_t(m.recovery_windows()) * 3 * env.interval);
       if (!cut) env.fail("run %d: no %s seen", run, names[run]);
@@ -1725,6 +1751,11 @@ PMR_TEST(fault_resets) {
     if (id != PMR_ID_VALUE || slverr)
       env.fail("run %d: ID read 0x%08x (slverr %d) after rst_n", run, id,
                slverr);
+    // setup ends at edge 1, so pready is low at edges 2 and 3 and high at 4
+    if (b.apb_cycles != 3)
+      env.fail("run %d: ID read in the first cycle after rst_n took %u "
+               "access cycles, expected 3",
+               run, b.apb_cycles);
     uint32_t status = b.apb_read(PMR_STATUS);
     if (PMR_STATUS_STATE(status) != PMR_BOOT_IDLE || b.top->init_done)
       env.fail("run %d: STATUS 0x%08x after rst_n", run, status);
