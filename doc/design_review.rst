@@ -67,7 +67,8 @@ First review
        fallbacks need no lookup, and a parity error fails the step.
      - ``parity_start`` (parity error on a start-code lookup);
        ``unit:stepper`` (``work_good``); ``fault_parity`` (a tracking
-       lookup, a retrain lookup and a fallback)
+       lookup, a retrain lookup and a fallback walk over corrupt entries).
+       The retry of a tracking step failed by parity is a known issue.
    * - One lost or extra ``smp_valid`` shifts the pairing of every later
        burst.
      - high
@@ -106,7 +107,8 @@ First review
      - medium
      - Every window runs the center check of every lane, and the error
        supervisor watches every lane that is not faulty or in retrain.
-     - ``fault_second_lane``; ``unit:recovery``
+     - ``fault_second_lane`` (the second fault is flagged within two
+       windows); ``unit:recovery``
    * - A lost tone that froze all codes would let drift break the one-step
        bound.
      - low

@@ -364,15 +364,16 @@ Top-level tests
    * - ``retry_widened``
      - a leveling edge and a read eye outside a partial sweep, found by the
        full-circle retry; tables that fail their gap check at 32 samples
-       and pass at 64
+       and pass at 64; a table that fails at 16,384 samples and passes at
+       32,768
    * - ``fallback``
      - a stuck sampler bit that fails both eyes of a lane in every attempt
        and a table that fails its span check at every sample count: last-good
        codes, ``FALLBACK``, ``irq``, the other lanes track on
    * - ``fault_resets``
-     - ``rst_n`` alone in a retrain slice, inside its MPR part and in a
-       fallback walk, an APB access in the first cycle after it, and a boot
-       that must pass
+     - ``rst_n`` alone in a write-eye slice of a retrain, inside the MPR
+       part of a read-eye slice and in a fallback walk, an APB access in the
+       first cycle after it, and a boot that must pass
 
 Fault tests
 -----------
@@ -384,8 +385,9 @@ controller model with its default delays, and a test that must keep windows
 shut sets ``withhold``. A window ends at the fall of ``maint_req``, at an
 early drop or at a reset. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
-window in which the sticky bit was set, and the worst latency of each fault
-kind. A latency above two windows fails the test. The recovery reference
+window in which the sticky bit was set. At its end it prints the worst
+latency of each fault kind, and it fails when a kind is above two windows or
+a fault was never flagged. The recovery reference
 runs alongside every mission test. It takes the noise-free center check of
 every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
@@ -409,6 +411,111 @@ Where the interface note leaves a reading open, the tests take these.
   watchdog.
 * With still eyes, "no code moves" means that no working code moves.
   Probe moves within a window are the lane's own tracking.
+
+Coverage of the fault list
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case of the fault list is covered by the tests and seeds below. Lanes,
+bits, fault values and interpolators are drawn from the seed and printed in
+the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - case
+     - test and seeds
+     - what runs
+   * - stuck sampler bits at 0 and 1 under drift
+     - ``fault_stuck_bit`` 1, 2
+     - four faults a seed on random lanes and bits other than DQ0, stuck at
+       0, 1, 0 and 1 in turn, with all four eyes drifting. The first two
+       are removed once flagged, so the retrain passes. The last two stay,
+       so the lane falls back in its read eye, and software retrains it
+       once the fault is gone.
+   * - an eye that closes for good and one that closes and returns
+     - ``fault_eye_vanish`` 1, 2
+     - a read or a write eye (drawn) closes and returns after the flag, and
+       the retrain passes. Then the other kind of eye closes for good on
+       another lane, which falls back in that eye.
+   * - lost tone under drift
+     - ``fault_tone_lost`` 1
+     - ``TONE_LOST`` and ``irq`` within ``LOST_LIMIT`` + 24 cycles, ten
+       windows of tracking, a refused recalibration, and one that passes
+       RECHECK once the tone is back
+   * - a second lane faults during a retrain
+     - ``fault_second_lane`` 1, 2
+     - a stuck bit on one lane, and two windows into its retrain a stuck bit
+       or a closed read eye on another lane, flagged within two windows,
+       retrained after the first, never two lanes in retrain
+   * - isolation with still and with drifting eyes
+     - ``fault_isolation`` 1, 2
+     - run 0: the other eyes stand still and no working code of another
+       lane moves from the injection to the end of the retrain. Run 1: the
+       other eyes drift, the fault stays, and every other working code stays
+       within one step of its eye center through the fallback and ten
+       windows after it.
+   * - a fault that never clears
+     - ``fault_permanent`` 1
+     - one fallback, no retrain in 30 windows, none ten windows after the
+       fault is gone, and a retrain once ``LANE_FALLBACK`` is cleared, while
+       the other lanes drift and track
+   * - parity errors
+     - ``fault_parity`` 1
+     - every entry of a read DQS table corrupted until the first
+       ``PARITY``, between windows (a tracking lookup), then in the read eye
+       of a retrain (a retrain lookup, which must be retried and pass), then
+       from the last attempt of a retrain that falls back (the fallback walk
+       needs no lookup and must reach the last-good codes)
+   * - a controller that never grants
+     - ``wdog_gnt`` 1
+     - grants withheld for three port budgets in leveling, in the read eye
+       and in a window: ``WDOG`` bit 5, a retry that passes
+   * - a DRAM that never returns bursts
+     - ``wdog_bursts`` 1
+     - no leveling bursts from one lane in the boot, then no read bursts
+       from another lane in mission: reads expire, both lanes fall back,
+       no watchdog
+   * - a tone that stops mid-sweep
+     - ``wdog_tone`` 1
+     - the tone stops in the short window and in the sweep past their
+       budgets (the retry passes), then for good (``TONE_LOST``, no retry)
+   * - a ``maint_ack`` that never comes
+     - ``wdog_maint_ack`` 1
+     - five intervals without a grant (nothing moves, no watchdog, no
+       window counted), then a tracker budget of 16 cycles
+   * - the other engine budgets
+     - ``wdog_engines`` 1, 2; ``wdog_step`` 1
+     - leveling and eye budgets of 3,000 cycles, and a START walk cut by
+       the stepper budget
+   * - the widened attempt succeeds
+     - ``retry_widened`` 1, 2
+     - a leveling edge and a read eye outside a sweep of 48 points, found
+       by the full-circle retry. Tables that fail at 32 samples and pass at
+       64. A table that fails its gap or span check at 16,384 samples
+       (``SAMPLE_LOG2`` 14) and passes at 32,768, with ``RETRY_MAX`` 1 and
+       ``QMAX`` 16. Its phase detector sees no output for 768 tone cycles
+       after each update, which opens a gap of about 1,960 units at the
+       folds at 16,384 samples and 1,240 at 32,768. ``TONE_LONG`` after
+       each retry must show the doubled sample count.
+   * - every retry fails
+     - ``fallback`` 1, 2
+     - a stuck bit that fails both eyes of a lane in every attempt and a
+       table that fails its span check at every sample count: last-good
+       codes, ``FALLBACK``, ``irq``, the other lanes track on
+   * - resets
+     - ``fault_resets`` 1
+     - ``rst_n`` alone in a write-eye slice of a retrain, in the MPR part of
+       a read-eye slice and in a fallback walk of the boot. Each is followed
+       by an ID read whose setup phase is the first cycle after the reset
+       (``pready`` low at edges 2 and 3, high at edge 4) and by a boot that
+       must pass.
+
+Every fault test runs the interpolator monitor and the bound checkers. In
+mission the step monitor also checks that every window leaves each
+interpolator of a tracked lane within one linear step of its working index,
+from the codes at the ports. A lane leaves that check while it is out of
+tracking and comes back from its ``WORK`` registers.
 
 Tracking tests
 --------------
@@ -734,6 +841,10 @@ Not yet covered
   repeat the first difference.
 * Early drops are placed at random points, sixteen per run, not swept over
   every cycle of a walk.
+* The fault tests do not run the tracking reference. The moves of the
+  other lanes are held to one step a window, to no move of a working code
+  with still eyes and to one step from the center with drifting eyes, but
+  they are not compared with the tracker's decisions.
 
 Line and branch coverage and formal proofs are not run yet.
 
