@@ -231,11 +231,16 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
   b.apb_write(PMR_IRQ_EN, saved_irq);
   if (!seen) {
     env.fail("%s: LANE_STATE.FAULTY never set", describe(f).c_str());
-    env.report_latency(kind, 99);
+    env.report_latency(kind, kNotFlagged);
     return false;
   }
-  if (!rise || !env.first_seen[kStickyLaneFault])
-    env.fail("%s: LANE_FAULT or its irq missing", describe(f).c_str());
+  // A poll reads STICKY ahead of LANE_STATE, so a fault marked between the
+  // two reads has its sticky bit only in a later read.
+  bool sticky = env.first_seen[kStickyLaneFault] ||
+                (b.apb_read(PMR_STICKY) & PMR_STK_LANE_FAULT);
+  if (!rise || !sticky)
+    env.fail("%s: LANE_FAULT %s, irq %s", describe(f).c_str(),
+             sticky ? "set" : "missing", rise ? "raised" : "missing");
   env.report_latency(kind, env.latency(injected, env.last.cycle));
   unsigned detect = PMR_RECOV_DETECT(env.last.recov);
   if (detect != 1)
@@ -386,11 +391,21 @@ void Mission::check_retrain(int lane, bool passed) {
       env.fail("lane %d: PI_FALLBACK 0x%04x without pi %d", lane, pi_fallback,
                pi);
   }
+  Poll after = env.poll();
   uint32_t want = ref.lane_state() & 0x0FFFu;
-  uint32_t seen = env.poll().lane_state & 0x0FFFu;
+  uint32_t seen = after.lane_state & 0x0FFFu;
   if (seen != want)
-    env.fail("lane %d after its retrain: LANE_STATE 0x%03x, reference 0x%03x",
-             lane, seen, want);
+    env.fail("lane %d after its retrain: LANE_STATE 0x%03x, reference 0x%03x "
+             "(RECOV_STATUS 0x%08x)",
+             lane, seen, want, after.recov);
+  // the lowest queued lane is taken as soon as this retrain has ended
+  int next = ref.retraining();
+  unsigned state = PMR_RECOV_STATE(after.recov);
+  if (next >= 0 && (state != PMR_RECOV_RDEYE ||
+                    int(PMR_RECOV_LANE(after.recov)) != next))
+    env.fail("lane %d after its retrain: RECOV_STATUS 0x%08x, expected the "
+             "read eye of lane %d",
+             lane, after.recov, next);
 }
 
 // LANE OUTCOMES
@@ -586,6 +601,7 @@ PMR_TEST(fault_tone_lost) {
   if (!(b.apb_read(PMR_STATUS) & PMR_STATUS_TONE_OK))
     env.fail("STATUS.TONE_OK clear after the recalibration");
   b.apb_write(PMR_TRK_CFG, env.trk_cfg);
+  env.sync_steps();
   env.wait_windows(kSettleWindows);
   return env.finish();
 }
@@ -756,9 +772,14 @@ PMR_TEST(fault_parity) {
   env.clear_sticky(PMR_STK_ALL);
   b.apb_write(PMR_PARITY_PI, PMR_PI_MASK);
   env.mark_isolation(1u << lane);
+  uint64_t injected = b.clk_cycles;
   corrupt(env, spots);
-  if (!env.wait_sticky(PMR_STK_PARITY, 6 * env.interval))
+  if (env.wait_sticky(PMR_STK_PARITY, 6 * env.interval)) {
+    env.report_latency("parity", env.latency(injected, env.last.cycle));
+  } else {
     env.fail("tracking: no PARITY after corrupting pi %d", pi);
+    env.report_latency("parity", kNotFlagged);
+  }
   env.wait_between_windows();
   if (env.sram.active()) env.fail("tracking: flips still in place");
   uint32_t parity_pi = b.apb_read(PMR_PARITY_PI);
@@ -819,8 +840,13 @@ PMR_TEST(fault_parity) {
         },
         uint64_t(m.recovery_windows()) * 3 * env.interval);
     env.wait_between_windows();
+    env.clear_sticky(PMR_STK_PARITY);
     corrupt(env, spots);
     expect_fallback(env, m, third, false);
+    // the widened sweep of the last attempt reads every corrupt entry
+    if (!(b.apb_read(PMR_STICKY) & PMR_STK_PARITY))
+      env.fail("fallback: no PARITY from the corrupt entries of pi %d",
+               third_rdqs);
     env.sram.restore();
   }
   return env.finish();
@@ -924,8 +950,9 @@ PMR_TEST(recov_rules) {
   s.step_result(true);
   expect("write eye after the read eye", s.write_step(), 1);
   s.step_result(true);
-  expect("lowest queued lane next", s.retraining(), 1);
   expect("lane 0 tracked", s.lane(0).tracked, 1);
+  expect("lowest queued lane taken at once", s.retraining(), 1);
+  expect("lanes still queued", s.queued_mask(), 0xC);
 
   // attempts: RETRY_MAX retries, then a fallback of the failed step
   for (unsigned n = 0; n < cfg.retry_max; n++) s.step_result(false);
@@ -937,11 +964,15 @@ PMR_TEST(recov_rules) {
   expect("PI_FALLBACK read DQS of lane 1", s.pi_fallback(), 1 << 5);
   expect("next lane", s.retraining(), 2);
 
-  // a fallen-back lane is queued again once its bit is cleared
+  // A fallen-back lane is queued again once its bit is cleared, and its
+  // retrain waits for a slot.
   for (int n = 0; n < 4; n++) s.step_result(true);
   expect("queue empty", s.retraining(), -1);
   s.clear_fallback(0x2);
-  expect("cleared lane queued", s.retraining(), 1);
+  expect("cleared lane queued", s.queued_mask(), 0x2);
+  expect("no retrain before its slot", s.retraining(), -1);
+  s.window(0x2);
+  expect("cleared lane retrained", s.retraining(), 1);
 
   // widened settings
   recov_ref::Attempt first;
@@ -1143,8 +1174,12 @@ PMR_TEST(wdog_gnt) {
   env.wait_windows(kSettleWindows);
   env.mark_isolation(0);
   b.run_until([&] { return env.windows.open(b); }, 4 * env.interval);
+  uint64_t stalled = b.clk_cycles;
   stall_grants(env, stall);
   env.wait_windows(3);
+  uint64_t expired = env.first_seen[bit_index(PMR_STK_WDOG)];
+  env.report_latency("grant stall",
+                     expired ? env.latency(stalled, expired) : kNotFlagged);
   expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_PORT), "mission");
   expect_sticky_bits(env, PMR_STK_RETRY,
                      PMR_STK_FALLBACK | PMR_STK_LANE_FAULT, "mission");
@@ -1360,9 +1395,15 @@ PMR_TEST(wdog_maint_ack) {
   env.poll();
   clear_status(env);
   b.apb_write(PMR_WDOG(PMR_WDOG_WIN), 16);
-  if (!b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) != 0; },
-                   4 * env.interval))
+  uint64_t budget_set = b.clk_cycles;
+  if (b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) != 0; },
+                  4 * env.interval)) {
+    env.report_latency("tracker budget",
+                       env.latency(budget_set, b.clk_cycles));
+  } else {
     env.fail("tracker watchdog did not expire on a budget of 16 cycles");
+    env.report_latency("tracker budget", kNotFlagged);
+  }
   b.apb_write(PMR_WDOG(PMR_WDOG_WIN), env.wdog[PMR_WDOG_WIN]);
   env.wait_between_windows();
   for (int l = 0; l < dram::kLanes; l++)
@@ -1425,9 +1466,43 @@ PMR_TEST(wdog_step) {
   return env.finish();
 }
 
+namespace {
+
+const unsigned kBlindToneCycles = 768;
+const uint64_t kSlowCalCycles = 12000000;  // two sweeps of 2^14 and 2^15
+const double kLongCountSlack = 2.0;
+
+// TONE_LONG of the last attempt is the clk count over 128 times its sample
+// count, which shows the sample count that the attempt used
+void expect_long_count(FaultEnv &env, int sample_log2, const char *when) {
+  Bench &b = env.bench;
+  double ideal = std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, sample_log2 + 7);
+  uint32_t count = b.apb_read(PMR_TONE_LONG);
+  b.info("%s: TONE_LONG %u, %.1f at %u samples", when, count, ideal,
+         1u << sample_log2);
+  if (std::fabs(double(count) - ideal) > kLongCountSlack)
+    env.fail("%s: TONE_LONG %u, expected %.1f from %u samples per code", when,
+             count, ideal, 1u << sample_log2);
+}
+
+// polls STATUS sparsely, for boots longer than the training wait allows
+bool wait_state_from(FaultEnv &env, uint32_t state, uint64_t max_cycles) {
+  Bench &b = env.bench;
+  uint64_t limit = b.clk_cycles + max_cycles;
+  while (b.clk_cycles < limit) {
+    uint32_t now = PMR_STATUS_STATE(b.apb_read(PMR_STATUS));
+    if (now >= state && now != kBootRecheck) return true;
+    b.run_clk(1000);
+  }
+  return false;
+}
+
+}  // namespace
+
 // The first attempt fails and the widened one passes: a leveling edge and a
-// read eye outside a partial sweep, then tables that fail their gap check
-// at 32 samples and pass at 64.
+// read eye outside a partial sweep, tables that fail their gap check at 32
+// samples and pass at 64, and a table that fails at 16,384 samples and
+// passes at 32,768.
 PMR_TEST(retry_widened) {
   FaultEnv env(args.seed);
   Bench &b = env.bench;
@@ -1476,6 +1551,38 @@ PMR_TEST(retry_widened) {
   expect_sticky_bits(env, PMR_STK_RETRY | PMR_STK_TABLE_FAIL,
                      PMR_STK_FALLBACK, "tables");
   if (b.apb_read(PMR_PI_FALLBACK) != 0) env.fail("PI_FALLBACK set");
+  expect_long_count(env, 6, "tables at 64 samples");
+
+  // A blind phase detector biases the counts near both folds by the blind
+  // share of the count, which opens a gap of about 1,960 units at 16,384
+  // samples and 1,240 at 32,768, against the limit of 1,536.
+  int blind = int(b.rng() % PiBank::kPiNum);
+  env.train.bank.make_near_ideal(blind);
+  env.train.bank.pd_blind_cycles[blind] = kBlindToneCycles;
+  env.train.sample_log2 = 14;
+  env.retry.retry_max = 1;
+  b.info("pi %d blind for %u tone cycles after each update", blind,
+         kBlindToneCycles);
+  b.power_on();
+  env.configure();
+  env.train.start_boot();
+  clear_status(env);
+  if (!wait_state_from(env, PMR_BOOT_START, kSlowCalCycles))
+    env.fail("calibration at 16,384 samples and its retry did not end");
+  env.train.check(env.train.wait_done());
+  valid = b.apb_read(PMR_TABLE_VALID);
+  uint32_t failed = b.apb_read(PMR_FAIL_MONO) | b.apb_read(PMR_FAIL_GAP) |
+                    b.apb_read(PMR_FAIL_SPAN);
+  if (valid != PMR_PI_MASK || failed != 0)
+    env.fail("table of pi %d at 32,768 samples: TABLE_VALID 0x%04x, failed "
+             "checks 0x%04x",
+             blind, valid, failed);
+  expect_sticky_bits(env, PMR_STK_RETRY | PMR_STK_TABLE_FAIL,
+                     PMR_STK_FALLBACK, "tables at 16,384 samples");
+  uint32_t pi_fallback = b.apb_read(PMR_PI_FALLBACK);
+  if (pi_fallback != 0)
+    env.fail("tables at 16,384 samples: PI_FALLBACK 0x%04x", pi_fallback);
+  expect_long_count(env, 15, "retry of a table at 16,384 samples");
   return env.finish();
 }
 
@@ -1562,6 +1669,31 @@ PMR_TEST(fallback) {
   return env.finish();
 }
 
+namespace {
+
+// The open window holds a slice start (MPR_EXIT then WL_EXIT) and the last
+// command taken is an MPR command of the read eye (mpr) or a pattern
+// command of the write eye.
+bool slice_point(const CtrlModel &ctrl, uint64_t window_start, bool mpr) {
+  const std::vector<CmdRecord> &cmds = ctrl.cmds;
+  if (cmds.empty() || cmds.back().cycle < window_start) return false;
+  int last = cmds.back().cmd & 0xF;
+  bool entered = false;
+  for (size_t i = cmds.size() - 1; i > 0; i--) {
+    if (cmds[i - 1].cycle < window_start) break;
+    int op = cmds[i].cmd & 0xF;
+    entered |= op == ctrl::kMprEnter;
+    if ((cmds[i - 1].cmd & 0xF) != ctrl::kMprExit || op != ctrl::kWlExit)
+      continue;
+    if (mpr)
+      return entered && (last == ctrl::kMprEnter || last == ctrl::kMprRead);
+    return !entered && (last == ctrl::kPatWrite || last == ctrl::kPatRead);
+  }
+  return false;
+}
+
+}  // namespace
+
 // rst_n alone in a retrain slice outside its MPR part, inside it, and in a
 // fallback walk of the boot, each followed by an APB access in the first
 // cycle after the reset and a boot that must pass
@@ -1580,14 +1712,15 @@ PMR_TEST(fault_resets) {
     if (run < 2) {
       if (!m.detect(f, "stuck bit")) break;
       remove(env, f);
-      // a window with a slice, then the cut
+      // The cut comes inside a slice of the open window, which starts at
+      // its MPR_EXIT and WL_EXIT pair. Outside MPR it falls on a pattern
+      // command of the write eye, so that the tracker's own center check
+      // is never taken for a slice.
       bool cut = b.run_until(
           [&] {
-            if (!env.windows.open(b) || ctrl.cmds.empty()) return false;
-            int op = ctrl.cmds.back().cmd & 0xF;
-            bool mpr = op == ctrl::kMprEnter || op == ctrl::kMprRead;
-            bool write_part = op == ctrl::kPatWrite;
-            return run == 1 ? mpr : write_part;
+            if (!env.windows.open(b) || env.windows.starts.empty())
+              return false;
+            return slice_point(ctrl, env.windows.starts.back(), run == 1);
           },
           uint64_t(m.recovery_windows()) * 3 * env.interval);
       if (!cut) env.fail("run %d: no %s seen", run, names[run]);
@@ -1618,6 +1751,11 @@ PMR_TEST(fault_resets) {
     if (id != PMR_ID_VALUE || slverr)
       env.fail("run %d: ID read 0x%08x (slverr %d) after rst_n", run, id,
                slverr);
+    // setup ends at edge 1, so pready is low at edges 2 and 3 and high at 4
+    if (b.apb_cycles != 3)
+      env.fail("run %d: ID read in the first cycle after rst_n took %u "
+               "access cycles, expected 3",
+               run, b.apb_cycles);
     uint32_t status = b.apb_read(PMR_STATUS);
     if (PMR_STATUS_STATE(status) != PMR_BOOT_IDLE || b.top->init_done)
       env.fail("run %d: STATUS 0x%08x after rst_n", run, status);
