@@ -1105,6 +1105,14 @@ during another lane's retrain waits for it. A faulty lane that is not
 queued (``RECOVER_EN`` clear, or fallen back) is not tracked and does not
 move.
 
+A retrain is in progress, and its lane is shown in ``RETRAINING``, from the
+slot in which its first slice runs. The exception is a lane that is
+waiting when the retrain or tracking fallback walk ahead of it ends, with
+no tracking fallback walk waiting. The retrain of the lowest queued lane is
+then in progress from the next cycle, and its first slice runs in the next
+slot. ``RETRAINING`` therefore passes from one lane to the next in one
+cycle.
+
 A retrain is a read eye and then a write eye of the lane, each a step with
 the retries above. It needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
@@ -1165,7 +1173,8 @@ Recovery status
      - no retry in a boot and no retrain queued or running
    * - WAIT
      - 1
-     - lanes queued, waiting for a slot
+     - lanes waiting for a retrain or a tracking fallback walk, none in
+       progress
    * - RDEYE
      - 2
      - read eye of the lane in ``RECOV_LANE``
@@ -1229,11 +1238,12 @@ In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
 short tone check with watchdog 1 and its retries while the mission goes on,
 with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
 
-* The check passes: ``TONE_OK`` is set, every table is marked invalid and
-  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
-  progress is stopped as on an expiry. The tracker ends a window in progress
-  by the abort rule. Once the window has ended and every interpolator is
-  settled, the boot goes on at CAL.
+* The check passes: ``TONE_OK`` is set, every table is marked invalid, and
+  in the next cycle ``init_done`` falls and ``STATUS.STATE`` reads CAL. The
+  queue is emptied and a slice in progress is stopped as on an expiry. The
+  tracker ends a window in progress by the abort rule. The sweep of CAL
+  starts only once that window has ended and every interpolator is
+  settled, so CAL can show while the window is still granted.
 * The band or ratio check fails, the tone is lost, or watchdog 1 expires in
   the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
   cause, and the block returns to DONE with its tables, codes, tracking and
