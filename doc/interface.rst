@@ -718,13 +718,19 @@ of a signed integer, so it rounds toward minus infinity.
 Edge estimates
 ~~~~~~~~~~~~~~
 
-Each tracked interpolator has two edge estimates, left (toward lower
-phase) and right, each a phase E. A lane is armed when a tracking window is
-prepared with the lane tracked and not yet armed. Arming sets, for the read DQS, ``E_left = (512*RD_LEFT - 256) mod
-2^16`` and ``E_right = (512*RD_RIGHT + 256) mod 2^16``, and the same for
-the write DQ from ``WR_LEFT`` and ``WR_RIGHT``, and clears the history of
-all four edges. A lane is disarmed whenever tracking is disabled or the
-lane is not tracked when a tracking window is prepared.
+Each tracked interpolator has two edge estimates, left (toward lower phase)
+and right, each a phase E. A lane is armed when a tracking window is
+prepared with the lane tracked and not yet armed. Arming clears the history
+of all four edges and centers the edges of each tracked interpolator on its
+working phase ``P = ph(W)``, the center that training or tracking left. For
+the read DQS, with ``w = (RD_RIGHT - RD_LEFT) mod 128`` the eye width in
+indices, ``E_left = (P - 256*w - 256) mod 2^16`` and
+``E_right = (P + 256*w + 256) mod 2^16``, and the same for the write DQ
+from ``WR_LEFT`` and ``WR_RIGHT``. When the lookup of W finds a parity
+error, arming takes ``E_left = (512*RD_LEFT - 256) mod 2^16`` and
+``E_right = (512*RD_RIGHT + 256) mod 2^16`` instead. A lane is disarmed
+whenever tracking is disabled or the lane is not tracked when a tracking
+window is prepared.
 
 Windows probe the edges in a fixed rotation by n mod 4.
 
