@@ -1033,6 +1033,11 @@ edge. At reset the fetch takes about 280 cycles and the whole preparation
 about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
 410 cycles.
 
+A lane armed in this preparation re-centers its edge estimates on the
+working entry as it returns, so the lanes take their probe bases in the
+same cycle as their centers, after the working entries and before the
+first probe point lookup.
+
 A parity error in these lookups is known to the lane before the window
 opens. The lane then holds both its interpolators for the window and skips
 the probe of the interpolator concerned. The error supervisor still counts

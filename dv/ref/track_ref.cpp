@@ -295,6 +295,19 @@ Plan Tracker::prepare() {
       estimates[l][RD_RIGHT] = wrap16(512 * int64_t(s.rd_right) + 256);
       estimates[l][WR_LEFT] = wrap16(512 * int64_t(s.wr_left) - 256);
       estimates[l][WR_RIGHT] = wrap16(512 * int64_t(s.wr_right) + 256);
+      // a tracked interpolator centers its edges on its working phase
+      if (s.rd_ok) {
+        int p = ph(tables[pi_rdqs(l)], work_index[pi_rdqs(l)]);
+        int half = 256 * mod128(s.rd_right - s.rd_left);
+        estimates[l][RD_LEFT] = wrap16(int64_t(p) - half - 256);
+        estimates[l][RD_RIGHT] = wrap16(int64_t(p) + half + 256);
+      }
+      if (s.wr_ok) {
+        int p = ph(tables[pi_wdq(l)], work_index[pi_wdq(l)]);
+        int half = 256 * mod128(s.wr_right - s.wr_left);
+        estimates[l][WR_LEFT] = wrap16(int64_t(p) - half - 256);
+        estimates[l][WR_RIGHT] = wrap16(int64_t(p) + half + 256);
+      }
       for (int e = 0; e < kEdgeNum; e++) history[l][e].clear();
       lane_armed[l] = true;
       edge_valid[l] = true;

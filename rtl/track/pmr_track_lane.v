@@ -154,6 +154,7 @@ module pmr_track_lane (
 
   // ARMING
   reg armed_q;
+  reg fresh_q;  // armed in this preparation
   reg [TRK_EDGE_NUM*PHASE_W-1:0] est_q;  // edge estimates, by EDGE_*
   reg [TRK_EDGE_NUM*HIST_NUM-1:0] hist_valid_q;
 
@@ -163,10 +164,15 @@ module pmr_track_lane (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b0;
+      fresh_q <= 1'b0;
     end else if (disarm) begin
       armed_q <= 1'b0;
+      fresh_q <= 1'b0;
     end else if (arm) begin
       armed_q <= 1'b1;
+      fresh_q <= 1'b1;
+    end else if (decide) begin
+      fresh_q <= 1'b0;
     end
   end
 
@@ -188,9 +194,9 @@ module pmr_track_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [POINT_CNT_W-1:0] points;
 
-  assign est_rd_plan = plan_rd_right ? est_q[EDGE_RD_RIGHT*PHASE_W+:PHASE_W] :
+  assign est_rd_plan = rd_right_q ? est_q[EDGE_RD_RIGHT*PHASE_W+:PHASE_W] :
       est_q[EDGE_RD_LEFT*PHASE_W+:PHASE_W];
-  assign est_wr_plan = plan_wr_right ? est_q[EDGE_WR_RIGHT*PHASE_W+:PHASE_W] :
+  assign est_wr_plan = wr_right_q ? est_q[EDGE_WR_RIGHT*PHASE_W+:PHASE_W] :
       est_q[EDGE_WR_LEFT*PHASE_W+:PHASE_W];
   assign points = {span_q, 1'b0};
 
@@ -409,8 +415,6 @@ module pmr_track_lane (
       wr_right_q <= plan_wr_right;
       rd_probe_q <= plan_rd_want && rd_tracked;
       wr_probe_q <= plan_wr_want && wr_tracked;
-      rd_base_q <= est_rd_plan[PHASE_W-1:STEP_SHIFT];
-      wr_base_q <= est_wr_plan[PHASE_W-1:STEP_SHIFT];
       rd_found_q <= 1'b0;
       wr_found_q <= 1'b0;
       rd_err_q <= 1'b0;
@@ -445,6 +449,8 @@ module pmr_track_lane (
         rd_probe_q <= 1'b0;
       end
     end else if (center_calc) begin
+      rd_base_q <= est_rd_plan[PHASE_W-1:STEP_SHIFT];
+      wr_base_q <= est_wr_plan[PHASE_W-1:STEP_SHIFT];
       rd_center_q <= rd_center_rel;
       wr_center_q <= wr_center_rel;
       rd_up_q <= !rd_center_rel[PHASE_W-1];
@@ -797,6 +803,25 @@ module pmr_track_lane (
     end
   end
 
+  // SEED OF A FRESH LANE
+  // The edges of a lane armed in this preparation are centered on the
+  // working phase, which the training left on the eye center, so the first
+  // decision keeps the code. An entry with a parity error keeps the edges
+  // that arming took from the eye indices.
+  wire [CODE_W-1:0] rd_width_index;
+  wire [CODE_W-1:0] wr_width_index;
+  wire [PHASE_W-1:0] rd_half_width;
+  wire [PHASE_W-1:0] wr_half_width;
+  wire seed_rd;
+  wire seed_wr;
+
+  assign rd_width_index = eye_rd_right - eye_rd_left;
+  assign wr_width_index = eye_wr_right - eye_wr_left;
+  assign rd_half_width = {1'b0, rd_width_index, {(STEP_SHIFT - 1) {1'b0}}};
+  assign wr_half_width = {1'b0, wr_width_index, {(STEP_SHIFT - 1) {1'b0}}};
+  assign seed_rd = fresh_q && fetch_ack && (item == ITEM_WORK_RD) && !lk_perr;
+  assign seed_wr = fresh_q && fetch_ack && (item == ITEM_WORK_WR) && !lk_perr;
+
   // ESTIMATES AND HISTORY FLAGS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -808,6 +833,12 @@ module pmr_track_lane (
       est_q[EDGE_WR_LEFT*PHASE_W+:PHASE_W] <= {eye_wr_left, {STEP_SHIFT{1'b0}}} - HALF_STEP_UNITS;
       est_q[EDGE_WR_RIGHT*PHASE_W+:PHASE_W] <= {eye_wr_right, {STEP_SHIFT{1'b0}}} + HALF_STEP_UNITS;
       hist_valid_q <= {(TRK_EDGE_NUM * HIST_NUM) {1'b0}};
+    end else if (seed_rd) begin
+      est_q[EDGE_RD_LEFT*PHASE_W+:PHASE_W]  <= item_phase - rd_half_width - HALF_STEP_UNITS;
+      est_q[EDGE_RD_RIGHT*PHASE_W+:PHASE_W] <= item_phase + rd_half_width + HALF_STEP_UNITS;
+    end else if (seed_wr) begin
+      est_q[EDGE_WR_LEFT*PHASE_W+:PHASE_W]  <= item_phase - wr_half_width - HALF_STEP_UNITS;
+      est_q[EDGE_WR_RIGHT*PHASE_W+:PHASE_W] <= item_phase + wr_half_width + HALF_STEP_UNITS;
     end else begin
       if (acc_state_q == ACC_WRITE && edge_tracked) begin
         hist_valid_q[{acc_edge_q, acc_slot_q}] <= new_valid;

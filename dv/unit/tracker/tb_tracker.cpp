@@ -74,6 +74,8 @@ static void make_table(Rng &rng, Table &t, double perr_rate) {
 // REFERENCE MODEL OF ONE LANE, from the interface note
 struct LaneModel {
   bool armed = false;
+  bool fresh = false;            // armed in this window's preparation
+  int eye[2][2] = {{0, 0}, {0, 0}};  // read and write eye edges, left and right
   int est[kEdges] = {0, 0, 0, 0};
   bool hist_ok[kEdges][kSlots] = {};
   int hist[kEdges][kSlots] = {};
@@ -327,6 +329,7 @@ struct Stats {
   unsigned dropped = 0;
   unsigned skipped = 0;  // neighbours of another code within HYST or behind
   unsigned expired = 0;  // reads with no burst
+  unsigned seeded = 0;   // edges centered on the working phase at arming
   unsigned lost = 0;     // probes with a point whose reads all expired
 };
 
@@ -368,7 +371,13 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
     int wcenter = rng.range(0, 127);
     set_field(wrl, l, 7, wrap128(wcenter - half));
     set_field(wrr, l, 7, wrap128(wcenter + half));
+    m.eye[0][0] = wrap128(center - half);
+    m.eye[0][1] = wrap128(center + half);
+    m.eye[1][0] = wrap128(wcenter - half);
+    m.eye[1][1] = wrap128(wcenter + half);
+    m.fresh = false;
     if (!m.armed && track) {
+      m.fresh = true;
       arm_mask |= 1 << l;
       m.armed = true;
       m.est[0] = (512 * wrap128(center - half) - 256) & 0xFFFF;
@@ -428,6 +437,15 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
   for (int l = 0; l < kLanes; l++) {
     LaneModel &m = lanes[l];
     for (int side = 0; side < 2; side++) {
+      // a fresh lane centers its edges on the working phase
+      int pi = 3 * l + (side == 0 ? 2 : 1);
+      if (m.fresh && m.tracked[side] && !t.perr[pi][m.work[side]]) {
+        int p = t.phase(pi, m.work[side]);
+        int half = 256 * wrap128(m.eye[side][1] - m.eye[side][0]);
+        m.est[2 * side] = (p - half - 256) & 0xFFFF;
+        m.est[2 * side + 1] = (p + half + 256) & 0xFFFF;
+        st.seeded++;
+      }
       m.right[side] = side == 0 ? rd_right : wr_right;
       int e = 2 * side + (m.right[side] ? 1 : 0);
       m.base[side] = (m.est[e] >> 9) & 0x7F;
@@ -962,7 +980,7 @@ int main(int argc, char **argv) {
          (unsigned long long)seed, st.windows, st.dropped, st.probes, st.moves, st.repeats_crossed, st.skipped,
          st.parity, st.expired, st.lost);
   b.check(st.moves > 0 && st.repeats_crossed > 0 && st.skipped > 0 && st.parity > 0 && st.dropped > 0 &&
-              st.expired > 0 && st.lost > 0,
+              st.expired > 0 && st.lost > 0 && st.seeded > 0,
           "every case was reached");
   if (b.ctx->gotError()) {
     b.failed++;
