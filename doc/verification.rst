@@ -953,6 +953,20 @@ interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
 eye and window watchdogs, and a boot in the middle of a retrain.
 
+``unit:tracker`` runs the fetch engine and the four lanes of the drift
+tracker for 2,000 windows against its own model of the interface note,
+section Mission. Tables carry repeated and backward codes and random
+parity errors, settings change every seventh window, and reads expire at
+random. It checks every lookup and its order, the decisions, targets and
+probe points, the seeding of a freshly armed lane, the window estimates
+with expired reads left out, the history, the estimates and the
+``TRK_EDGE`` fields. The same testbench runs the window controller and the
+step sequencer with the command port and steppers played as always ready.
+It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
+``TRACK_EN`` is cleared at four different points and set again, the report
+of a failed preparation in step 1 of its window and its loss on an abort,
+and that a lane with a failed move saves nothing.
+
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
 failing tables, random counts, sample counts and tolerances across their
