@@ -805,9 +805,8 @@ module pmr_track_lane (
 
   // SEED OF A FRESH LANE
   // The edges of a lane armed in this preparation are centered on the
-  // working phase, which the training left on the eye center, so the first
-  // decision keeps the code. An entry with a parity error keeps the edges
-  // that arming took from the eye indices.
+  // working phase, so its first decision keeps the code. An entry with a
+  // parity error leaves the edges that arming took from the eye indices.
   wire [CODE_W-1:0] rd_width_index;
   wire [CODE_W-1:0] wr_width_index;
   wire [PHASE_W-1:0] rd_half_width;
