@@ -852,6 +852,13 @@ wide. Lane vectors carry lane L in bit L.
        limit, 8 in mission), exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
+   * - ``eye_hold``
+     - top level
+     - eye trainer
+     - level, ``init_done`` is high and the window is not open with
+       ``maint_ack`` high; no move is handed to a stepper and a move in
+       progress gets its abort in the same cycle, so that no step starts
+       after an early drop while the supervisor's abort is on its way
    * - ``mv_abort``
      - owner of the move port, or the stepper's watchdog
      - stepper

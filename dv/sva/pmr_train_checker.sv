@@ -127,6 +127,7 @@ module pmr_engine_checker #(
     input logic fail,
     input logic pause,
     input logic resume,
+    input logic hold,
     input logic [RESULT_W-1:0] results,
     input logic [12:0] mv_valid,
     input logic [25:0] mv_kind,
@@ -286,8 +287,13 @@ module pmr_engine_checker #(
   else $error("results changed after an abort");
 
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mv_abort != '0 |-> $past(abort))
-  else $error("move abort without an engine abort");
+  assert property (@(posedge clk) disable iff (!rst_n) mv_abort != '0 |-> $past(abort) || hold)
+  else $error("move abort without an engine abort or a closed window");
+
+  // CLOSED WINDOW
+  a_hold_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> mv_valid == '0)
+  else $error("move requested with the window of the slot closed");
 
   // PAUSE
   a_pause_idle_port :
@@ -313,6 +319,7 @@ bind pmr_wl_engine pmr_engine_checker #(
     .fail(ev_wl_fail),
     .pause(1'b0),
     .resume(1'b0),
+    .hold(1'b0),
     .results({wl_ok, wl_edge}),
     .mv_valid(wl_mv_valid),
     .mv_kind(wl_mv_kind),
@@ -338,6 +345,7 @@ bind pmr_eye_trainer pmr_engine_checker #(
     .fail(ev_eye_fail),
     .pause(eye_pause),
     .resume(eye_resume),
+    .hold(eye_hold),
     .results({rd_ok, rd_left, rd_right, rd_center, wr_ok, wr_left, wr_right, wr_center}),
     .mv_valid(eye_mv_valid),
     .mv_kind(eye_mv_kind),

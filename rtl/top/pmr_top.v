@@ -196,6 +196,7 @@ module pmr_top (
   wire [LANE_NUM-1:0] eye_lanes;
   wire eye_wide;
   wire [SLICE_W-1:0] eye_slice;
+  wire eye_hold;
   wire eye_pause;
   wire eye_done;
   wire [PI_NUM-1:0] wl_mv_abort;
@@ -755,6 +756,9 @@ module pmr_top (
   );
 
   // TRAINING ENGINES
+  // In mission the eye trainer moves only inside its slot, and it must see
+  // the grant fall in the same cycle, not after the registered drop pulse.
+  assign eye_hold = init_done && !(win_open && maint_ack);
 
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
@@ -802,6 +806,7 @@ module pmr_top (
       .eye_lanes      (eye_lanes),
       .eye_wide       (eye_wide),
       .eye_slice      (eye_slice),
+      .eye_hold       (eye_hold),
       .eye_resume     (eye_resume),
       .eye_abort      (eye_abort),
       .eye_pause      (eye_pause),

@@ -12,6 +12,7 @@ module pmr_eye_trainer (
     eye_lanes,
     eye_wide,
     eye_slice,
+    eye_hold,
     eye_resume,
     eye_abort,
     eye_pause,
@@ -63,6 +64,7 @@ module pmr_eye_trainer (
   input [LANE_NUM-1:0] eye_lanes;  // lanes of the next run
   input eye_wide;  // full circle with the retry reads
   input [7:0] eye_slice;  // points per slice, 0 for no limit
+  input eye_hold;  // the window of the slot is closed
   input eye_resume;  // pulse
   input eye_abort;  // pulse
   output eye_pause;  // pulse
@@ -411,6 +413,7 @@ module pmr_eye_trainer (
       .move_start  (move_start),
       .move_final  (move_final),
       .move_park   (move_park),
+      .hold        (eye_hold),
       .move_mask   (move_mask),
       .sweep_target(sweep_target),
       .final_target(final_target),

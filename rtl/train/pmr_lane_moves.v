@@ -8,6 +8,7 @@ module pmr_lane_moves (
     move_start,
     move_final,
     move_park,
+    hold,
     move_mask,
     sweep_target,
     final_target,
@@ -40,6 +41,7 @@ module pmr_lane_moves (
   input move_start;
   input move_final;  // the moves to the trained codes
   input move_park;  // to the last-good codes
+  input hold;  // window closed, launch nothing
   input [PI_NUM-1:0] move_mask;
   input [CODE_W-1:0] sweep_target;
   input [PI_NUM*CODE_W-1:0] final_target;
@@ -88,7 +90,10 @@ module pmr_lane_moves (
   end
 
   // REQUEST AND TRACKING PER INTERPOLATOR
-  // A lane that cannot be trained goes back to its last-good code.
+  // A lane that cannot be trained goes back to its last-good code. While
+  // hold is high no move is handed over and a move in progress is aborted
+  // in the same cycle, because the engine's own abort comes two cycles
+  // after an early drop and a step launched then would land too late.
   genvar pi;
   generate
     for (pi = 0; pi < PI_NUM; pi = pi + 1) begin : g_move
@@ -109,7 +114,7 @@ module pmr_lane_moves (
         assign lane_plan_ok = 1'b1;
       end
 
-      assign take   = req_q && mv_ready[pi];
+      assign take   = req_q && mv_ready[pi] && !hold;
       assign kind   = (move_park || (move_final && !lane_plan_ok)) ? MV_GOOD : MV_LIN;
       assign target = move_final ? final_target[pi*CODE_W+:CODE_W] : sweep_target;
 
@@ -141,8 +146,8 @@ module pmr_lane_moves (
       if (pi < LANE_PI_NUM) begin : g_err
         assign pi_err[pi] = (pend_q || take) && mv_err[pi];
       end
-      assign mv_valid[pi] = req_q;
-      assign mv_abort[pi] = abort_q && pend_q;
+      assign mv_valid[pi] = req_q && !hold;
+      assign mv_abort[pi] = (abort_q || hold) && pend_q;
       assign mv_kind[pi*MV_KIND_W+:MV_KIND_W] = kind_q;
       assign mv_target[pi*CODE_W+:CODE_W] = target_q;
     end

@@ -262,6 +262,7 @@ module pmr_wl_engine (
       .move_start  (move_start),
       .move_final  (move_final),
       .move_park   (1'b0),
+      .hold        (1'b0),
       .move_mask   (move_mask),
       .sweep_target(sweep_target),
       .final_target(final_target),

@@ -203,6 +203,7 @@ module pmr_engines_tb (
       .eye_lanes      (eye_lanes),
       .eye_wide       (eye_wide),
       .eye_slice      (eye_slice),
+      .eye_hold       (1'b0),
       .eye_resume     (eye_resume),
       .eye_abort      (eye_abort),
       .eye_pause      (eye_pause),
