@@ -156,7 +156,7 @@ module pmr_engine_checker #(
   logic paused;
   logic mpr_mode;
   logic wl_mode;
-  logic [PIS-1:0] moved;
+  logic [PIS-1:0] moved;  // since the start or the last pause
   logic [PIS*2-1:0] last_kind;
   logic cmd_take;
 
@@ -240,7 +240,7 @@ module pmr_engine_checker #(
       if (!rst_n) begin
         moved[pi] <= 1'b0;
         last_kind[pi*2+:2] <= '0;
-      end else if (load) begin
+      end else if (load || pause) begin
         moved[pi] <= 1'b0;
       end else if (take) begin
         moved[pi] <= 1'b1;
@@ -258,7 +258,7 @@ module pmr_engine_checker #(
 
     a_move_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mv_valid[pi] && !mv_ready[pi] |=> aborted || (mv_valid[pi] && $stable(
+        mv_valid[pi] && !mv_ready[pi] |=> aborted || hold || (mv_valid[pi] && $stable(
         mv_kind[pi*2+:2]
     )))
     else $error("move request of interpolator %0d withdrawn", pi);
