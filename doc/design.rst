@@ -567,6 +567,31 @@ per-lane point records of ``pmr_run_search`` are written once per sweep
 position and kept across a pause, so the search at the end sees the whole
 sweep.
 
+A slice also pauses on time. ``eye_slice_cycles`` (300 in mission, 0 at
+boot) is the budget, and three saturating 12-bit counters in
+``pmr_sweep_seq`` measure the slice so far, its walk out and the point just
+measured. The walk out stands for the walk back and the last point for the
+next one, so a pause is decided when their sum reaches the budget and the
+slot ends close to it. The first point of a slice always runs. The decision
+is registered, one cycle behind the counters, to keep the adder out of the
+path to the move requests.
+
+The cost of the slot is mostly walking. The sweep covers the whole circle at
+reset settings, so the swept interpolator is on average 32 codes from its
+last-good code, 192 cycles each way at one code every six cycles, and up to
+384 cycles each way. A slice far from the eye therefore measures one point
+in about 800 cycles, and a slice near it up to eight in about 300 to 600.
+Eight fixed points made slots of 800 to 1,500 cycles and windows of up to
+2,500 cycles, so the tracked lanes fell behind their drift.
+
+The price is the recovery time in windows. A slice measures at least one
+point, so an attempt of N points takes at most N slots and a widened one
+128, and a retrain ends within ``2*(N + 128*R)`` slots, 1,024 at reset
+settings against 128 with eight points a slice. The bound is reached only
+when every slice stops after its first point. In ``fault_isolation`` seed 1
+a retrain that passed took 214 windows (64 before), and windows with a slot
+lasted 1,100 to 1,600 cycles (1,300 to 2,500 before).
+
 The write eye moves write DQ only, at the points, at a pause and at the
 end. Read DQS therefore stays on its last-good code, which the supervisor
 sets to the new read center when the read eye of the retrain passes, and
@@ -849,7 +874,8 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit, 8 in mission), exits MPR mode, parks its lanes on their
+       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (300 in
+       mission) is used up, exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
    * - ``eye_hold``

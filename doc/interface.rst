@@ -525,10 +525,19 @@ Slices
 ~~~~~~
 
 In mission a retrain runs one slice of an eye run per slot (section Errors
-and recovery), and a boot never slices. With s points per slice, a slice
-sends MPR_EXIT and WL_EXIT, then MPR_ENTER for the read eye, and measures up
-to s points. When points of the sweep remain after the s-th, the engine
-pauses:
+and recovery), and a boot never slices. A slice sends MPR_EXIT and WL_EXIT,
+then MPR_ENTER for the read eye, and measures at least one point and at most
+s points (eight in mission). A slice is also bounded in time. We count these
+cycles:
+
+* T, the cycles since the slice started, just ahead of its first MPR_EXIT;
+* W, the value of T when the swept interpolators of the first point of the
+  slice had settled, which stands for the walk back;
+* P, the cycles since the swept interpolators of the point just measured had
+  settled, which stands for the next point.
+
+After a point that is not the last of the sweep, the engine pauses when the
+slice has measured s points or when ``T + W + P`` reaches 300 cycles:
 
 #. The read eye sends MPR_EXIT. The write eye sends nothing.
 #. Once the port is idle, the swept interpolator of each lane in the run
@@ -545,10 +554,13 @@ are kept, and the eye is searched over the whole sweep as at boot. The
 slice that measures the last point of the sweep ends the run, with its
 final moves, instead of pausing.
 
-A read eye of n points in k = ceil(n/s) slices therefore sends k groups of
-MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice and MPR_EXIT. A
-write eye sends k groups of MPR_EXIT, WL_EXIT and the PAT_WRITEs and
-PAT_READs of the slice.
+A read eye of n points in k slices, with ceil(n/s) <= k <= n, therefore
+sends k groups of MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice
+and MPR_EXIT. A write eye sends k groups of MPR_EXIT, WL_EXIT and the
+PAT_WRITEs and PAT_READs of the slice. How many points a slice measures
+depends on the grants and latencies of the controller and on the distance
+from the last-good code to the points. A slice that pauses with fewer than
+s points does so only once ``T + W + P`` has reached the bound.
 
 The write eye of a retrain needs read DQS at the new read center. As the
 write eye never moves read DQS, not even at a pause, read DQS stays on its
@@ -1081,9 +1093,12 @@ interpolators and the command port belong to the eye trainer. Outside
 slots the lane is parked on its last-good codes. The interpolators of the
 tracked lanes stay with the tracker throughout.
 
-Each slot runs one slice of at most eight sweep points. A slice begins
-with the exit commands of any mode that may have been left entered
-(MPR_EXIT, WL_EXIT), walks to its first point and measures its points.
+Each slot runs one slice of one to eight sweep points, bounded in time as
+in section Eye training, Slices. A slot therefore lasts about as long as
+that bound, or as long as the walks out and back and a single point when
+these take longer. A slice begins with the exit commands of any mode that
+may have been left entered (MPR_EXIT, WL_EXIT), walks to its first point and
+measures its points.
 Unless the run has ended, it then sends MPR_EXIT (read eye only), walks the
 lane back to its last-good codes and ends the slot. The next slice goes on
 from the next point. The slice in which a run ends also makes its final
@@ -1107,15 +1122,15 @@ The outcome of a retrain is one of these.
 
 Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
 0 acting as 1 and values above 128 as 128) and R be ``RETRY_MAX``. An eye
-attempt takes ``ceil(N/8)`` slices at attempt 0 and 16 slices on a retry.
-One retrain therefore ends within ``2*(ceil(N/8) + 16*R)`` slots, 128 at
-reset settings, and a tracking fallback within one slot. Counted in
-windows, a recovery ends at most that many windows after the window of its
-``LANE_FAULT`` (the first slice may run in that window or the next), plus
-one window for every window without a slot (a restore window or a window
-ended by a tracker abort), plus two for every slot cut by a dropped window
-(the cut slot and the walk), plus the recoveries of the lanes queued ahead
-of it.
+attempt takes ``ceil(N/8)`` to N slices at attempt 0 and 16 to 128 slices
+on a retry, because a slice measures one to eight points. One retrain
+therefore ends within ``2*(N + 128*R)`` slots, 1,024 at reset settings, and
+a tracking fallback within one slot. Counted in windows, a recovery ends
+at most that many windows after the window of its ``LANE_FAULT`` (the first
+slice may run in that window or the next), plus one window for every window
+without a slot (a restore window or a window ended by a tracker abort),
+plus two for every slot cut by a dropped window (the cut slot and the
+walk), plus the recoveries of the lanes queued ahead of it.
 
 Recovery status
 ~~~~~~~~~~~~~~~

@@ -76,6 +76,7 @@ module pmr_recovery (
     eye_lanes,
     eye_wide,
     eye_slice,
+    eye_slice_cycles,
     eye_done,
     eye_pause,
     rd_ok,
@@ -172,6 +173,7 @@ module pmr_recovery (
   output [LANE_NUM-1:0] eye_lanes;
   output eye_wide;
   output [SLICE_W-1:0] eye_slice;
+  output [SLICE_TIME_W-1:0] eye_slice_cycles;
   input eye_done;  // pulse
   input eye_pause;  // pulse
   input [LANE_NUM-1:0] rd_ok;
@@ -786,6 +788,7 @@ module pmr_recovery (
   assign eye_lanes = bs_mission ? lane_bit : bs_eye_lanes;
   assign eye_wide = bs_mission ? (attempt_q != {RETRY_W{1'b0}}) : bs_eye_wide;
   assign eye_slice = bs_mission ? SLICE_POINTS : {SLICE_W{1'b0}};
+  assign eye_slice_cycles = bs_mission ? SLICE_CYCLES : {SLICE_TIME_W{1'b0}};
   assign wd_run = {
     win_open & ~slot_seen_q, bs_wd_run[WDOG_EYE] | (rseq_q == RSEQ_RUN), bs_wd_run[WDOG_EYE-1:0]
   };

@@ -12,6 +12,7 @@ module pmr_eye_trainer (
     eye_lanes,
     eye_wide,
     eye_slice,
+    eye_slice_cycles,
     eye_hold,
     eye_resume,
     eye_abort,
@@ -64,6 +65,7 @@ module pmr_eye_trainer (
   input [LANE_NUM-1:0] eye_lanes;  // lanes of the next run
   input eye_wide;  // full circle with the retry reads
   input [7:0] eye_slice;  // points per slice, 0 for no limit
+  input [10:0] eye_slice_cycles;  // cycles per slice, 0 for no limit
   input eye_hold;  // the window of the slot is closed
   input eye_resume;  // pulse
   input eye_abort;  // pulse
@@ -180,6 +182,7 @@ module pmr_eye_trainer (
       .bracket        (!eye_mode_wr),
       .wide           (eye_wide),
       .slice          (eye_slice),
+      .slice_cycles   (eye_slice_cycles),
       .resume         (eye_resume),
       .abort          (eye_abort),
       .cfg_sweep_first(cfg_sweep_first),

@@ -7,6 +7,7 @@ module pmr_sweep_seq (
     bracket,
     wide,
     slice,
+    slice_cycles,
     resume,
     abort,
     cfg_sweep_first,
@@ -55,6 +56,8 @@ module pmr_sweep_seq (
   localparam RUN_W = 8;
   localparam PAT_SEL_W = 2;
   localparam SLICE_W = 8;
+  localparam BUDGET_W = 11;
+  localparam TIME_W = 12;  // saturating slice timers
 
   input clk;
   input rst_n;
@@ -62,6 +65,7 @@ module pmr_sweep_seq (
   input bracket;  // the sweep opens and closes with a command
   input wide;  // full circle
   input [SLICE_W-1:0] slice;  // points per slice, 0 for no limit
+  input [BUDGET_W-1:0] slice_cycles;  // cycles per slice, 0 for no limit
   input resume;  // pulse, taken when paused
   input abort;  // pulse
   input [CODE_W-1:0] cfg_sweep_first;
@@ -194,17 +198,76 @@ module pmr_sweep_seq (
   reg [SLICE_W-1:0] slice_q;
   reg [SLICE_W-1:0] slice_done_q;  // points done in this slice
 
-  assign slice_end = (slice_q != {SLICE_W{1'b0}}) && (slice_done_q + 1'b1 == slice_q);
+  reg [BUDGET_W-1:0] budget_q;
+  reg time_up_q;
+  wire slice_open;
+
+  assign slice_open = load || (paused && resume);
+  assign slice_end = ((slice_q != {SLICE_W{1'b0}}) && (slice_done_q + 1'b1 == slice_q)) ||
+      time_up_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_q <= {SLICE_W{1'b0}};
       slice_done_q <= {SLICE_W{1'b0}};
-    end else if (load || (paused && resume)) begin
+      budget_q <= {BUDGET_W{1'b0}};
+    end else if (slice_open) begin
       slice_q <= slice;
       slice_done_q <= {SLICE_W{1'b0}};
+      budget_q <= slice_cycles;
     end else if (point_end) begin
       slice_done_q <= slice_done_q + 1'b1;
+    end
+  end
+
+  // SLICE TIME
+  // A slice pauses after a point once its time so far, plus that of its
+  // walk out as an estimate of the walk back, plus that of the point just
+  // measured as an estimate of the next one, reaches the budget. The first
+  // point always runs, so every slice makes progress.
+  localparam [TIME_W-1:0] TIME_TOP = {TIME_W{1'b1}};
+  localparam SUM_W = TIME_W + 2;
+
+  reg [TIME_W-1:0] slice_time_q;  // since the slice opened
+  reg [TIME_W-1:0] walk_time_q;  // until the first point was settled
+  reg [TIME_W-1:0] point_time_q;  // since the point was settled
+  reg walked_q;
+  wire point_settled;
+  wire [SUM_W-1:0] time_sum;
+
+  assign point_settled = (state_q == ST_MOVE) && !moves_busy;
+  assign time_sum = {2'b00, slice_time_q} + {2'b00, walk_time_q} + {2'b00, point_time_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_time_q <= {TIME_W{1'b0}};
+      walk_time_q <= {TIME_W{1'b0}};
+      point_time_q <= {TIME_W{1'b0}};
+      walked_q <= 1'b0;
+      time_up_q <= 1'b0;
+    end else begin
+      if (slice_open) begin
+        slice_time_q <= {TIME_W{1'b0}};
+      end else if (slice_time_q != TIME_TOP) begin
+        slice_time_q <= slice_time_q + 1'b1;
+      end
+
+      if (slice_open) begin
+        walked_q <= 1'b0;
+        walk_time_q <= {TIME_W{1'b0}};
+      end else if (point_settled && !walked_q) begin
+        walked_q <= 1'b1;
+        walk_time_q <= slice_time_q;
+      end
+
+      if (point_settled) begin
+        point_time_q <= {TIME_W{1'b0}};
+      end else if (point_time_q != TIME_TOP) begin
+        point_time_q <= point_time_q + 1'b1;
+      end
+
+      time_up_q <= (budget_q != {BUDGET_W{1'b0}}) &&
+          (time_sum >= {{(SUM_W - BUDGET_W) {1'b0}}, budget_q});
     end
   end
 

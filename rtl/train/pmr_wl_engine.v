@@ -141,6 +141,7 @@ module pmr_wl_engine (
       .bracket        (1'b1),
       .wide           (wl_wide),
       .slice          (8'd0),
+      .slice_cycles   (11'd0),
       .resume         (1'b0),
       .abort          (wl_abort),
       .cfg_sweep_first(cfg_sweep_first),

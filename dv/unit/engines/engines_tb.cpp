@@ -158,6 +158,7 @@ struct RunSpec {
   int retry_votes = 9;
   int retry_reads = 8;
   std::vector<int> slices;  // slice length at the start and at each resume
+  int slice_cycles = 0;     // 1 ends every slice on time after one point
   int abort_at = -1;        // cycles after the start pulse, -1 for none
   int resume_delay_max = 30;
 };
@@ -194,6 +195,12 @@ int slice_at(const RunSpec &spec, size_t index) {
   return spec.slices[std::min(index, spec.slices.size() - 1)];
 }
 
+// Points a slice measures, with the time budget of one cycle taken as
+// already spent when the first point ends
+int points_in_slice(const RunSpec &spec, size_t index) {
+  return spec.slice_cycles == 1 ? 1 : slice_at(spec, index);
+}
+
 // Command stream of a whole run, with the slices it would be cut into.
 std::vector<ExpectedCmd> expected_stream(const RunSpec &spec) {
   std::vector<ExpectedCmd> out;
@@ -213,7 +220,7 @@ std::vector<ExpectedCmd> expected_stream(const RunSpec &spec) {
       if (spec.kind == RUN_WRITE) out.push_back({kOpPatRead, i % 4, i});
     }
     in_slice++;
-    int slice = slice_at(spec, slice_index);
+    int slice = points_in_slice(spec, slice_index);
     if (slice != 0 && in_slice == slice && i < n - 1) {
       if (spec.kind == RUN_READ) out.push_back({kOpMprExit, 0, -1});
       out.push_back({kOpMprExit, 0, -1});
@@ -235,7 +242,7 @@ int pause_count(const RunSpec &spec) {
   int pauses = 0;
   for (int i = 0; i < n; i++) {
     in_slice++;
-    int slice = slice_at(spec, slice_index);
+    int slice = points_in_slice(spec, slice_index);
     if (slice != 0 && in_slice == slice && i < n - 1) {
       pauses++;
       slice_index++;
@@ -265,6 +272,7 @@ struct Inputs {
   int eye_lanes = 0xF;
   bool eye_wide = false;
   int eye_slice = 0;
+  int eye_slice_cycles = 0;
   bool eye_resume = false;
   bool eye_abort = false;
 };
@@ -497,6 +505,7 @@ class Bench {
     t->eye_lanes = in.eye_lanes;
     t->eye_wide = in.eye_wide;
     t->eye_slice = in.eye_slice;
+    t->eye_slice_cycles = in.eye_slice_cycles;
     t->eye_resume = in.eye_resume;
     t->eye_abort = in.eye_abort;
 
@@ -770,6 +779,7 @@ class Runner {
     bench.in.eye_wide = spec.wide;
     bench.in.eye_mode_wr = spec.kind == RUN_WRITE;
     bench.in.eye_slice = slice_at(spec, 0);
+    bench.in.eye_slice_cycles = spec.slice_cycles;
     bench.move_allowed = 0;
     for (int l = 0; l < kLanes; l++) {
       if (!in_lanes(spec, l)) continue;
@@ -1111,6 +1121,26 @@ int test_eye_slices(uint64_t seed) {
   return b.result();
 }
 
+// A budget of one cycle pauses after every point, whatever the point limit.
+int test_eye_slice_time(uint64_t seed) {
+  Bench b(seed);
+  b.power_on();
+  for (int run = 0; run < 20 && b.ok(); run++) {
+    random_dram(b, true);
+    random_codes(b);
+    RunSpec spec = random_spec(b, run % 2 ? RUN_WRITE : RUN_READ);
+    spec.wide = false;
+    spec.count = 1 + b.random(10);
+    spec.slices = {b.chance(0.2) ? 0 : 1 + b.random(12)};
+    spec.slice_cycles = 1;
+    RunOutcome out = Runner(b).run(spec);
+    if (out.pauses != points_of(spec) - 1)
+      b.report.error("%d pauses in a run of %d points with a one-cycle budget", out.pauses,
+                     points_of(spec));
+  }
+  return b.result();
+}
+
 // An abort at every cycle offset of a short run, each followed by a plain
 // run that must clear the DRAM mode and train as usual.
 int abort_sweep(uint64_t seed, RunKind kind, bool sliced) {
@@ -1156,6 +1186,7 @@ struct TestCase {
 
 const TestCase kTests[] = {
     {"wl_runs", test_wl_runs},       {"eye_runs", test_eye_runs},       {"eye_slices", test_eye_slices},
+    {"eye_slice_time", test_eye_slice_time},
     {"wl_abort", test_wl_abort},     {"read_abort", test_read_abort},   {"write_abort", test_write_abort},
 };
 
