@@ -348,15 +348,17 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
         (reads.empty() ||
          reads[0]->codes[swept] != tables[swept].code[ea.settings.sweep.point(0)]))
       continue;
+    // A slice that runs out of time measures fewer points, but never none.
     unsigned per_point = ea.settings.reads;
     int count = ea.settings.sweep.count;
-    int expected = std::min(kSlicePoints, count - position);
-    if (reads.size() != size_t(expected) * per_point) {
+    int most = std::min(kSlicePoints, count - position);
+    int expected = int(reads.size() / per_point);
+    if (reads.size() % per_point != 0 || expected < 1 || expected > most) {
       out.errors.push_back(format(
-          "lane %d %s eye attempt %u slice %d: %zu reads, expected %d "
+          "lane %d %s eye attempt %u slice %d: %zu reads, expected 1 to %d "
           "points of %u",
           lane, ea.write ? "write" : "read", ea.attempt, ea.slices,
-          reads.size(), expected, per_point));
+          reads.size(), most, per_point));
       return out;
     }
 

@@ -21,7 +21,6 @@ const unsigned kWindowInterval = 1000;  // cycles between window requests
 const unsigned kPollCycles = 40;
 const unsigned kDetectLimit = 2;        // windows from a fault to its flag
 const double kDriftStepsPerCycle = 1.0 / 20000.0;
-const int kSliceMax = 8;                // sweep points per retrain slice
 
 // MAINTENANCE WINDOWS
 // The controller model grants the windows. This log follows its grant

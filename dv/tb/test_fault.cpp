@@ -109,9 +109,6 @@ class Mission {
   Outcome recover(int lane);
   // windows a recovery may take, by the bound of the interface note
   unsigned recovery_windows() const;
-  unsigned slice_count(unsigned points) const {
-    return (points + kSliceMax - 1) / kSliceMax;
-  }
 
  private:
   uint32_t last_faulty = 0;
@@ -244,9 +241,11 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
   return true;
 }
 
+// A slice measures at least one point, so an attempt takes at most one
+// slot per sweep point.
 unsigned Mission::recovery_windows() const {
   uint32_t count = std::min(std::max(env.train.cfg.sweep.count, 1), 128);
-  return 2 * (slice_count(count) + 16 * env.retry.retry_max) + 2;
+  return 2 * (count + 128 * env.retry.retry_max) + 2;
 }
 
 // The lane's own bits tell its outcome, because another lane's retrain can
