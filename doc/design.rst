@@ -724,7 +724,10 @@ the window can always close. A dropped window ends the slot with no
 ``win_slot_done``. The eye run is aborted and its launched steps land in
 the restore window. The walk back to the last-good codes then waits for the
 lane's next slot, so that no walk of the supervisor straddles a window it
-does not own.
+does not own. A walk of the supervisor that a dropped window cuts
+(``FALL``) hands over no further move and lets its launched step land. The
+lane walks again in its next slot, and the fallback events wait for that
+walk.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused
 eye run and returns to IDLE without a walk.
 
@@ -878,13 +881,14 @@ wide. Lane vectors carry lane L in bit L.
        mission) is used up, exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
-   * - ``eye_hold``
+   * - ``slot_hold``
      - top level
-     - eye trainer
+     - eye trainer (``eye_hold``), supervisor
      - level, ``init_done`` is high and the window is not open with
-       ``maint_ack`` high; no move is handed to a stepper and a move in
-       progress gets its abort in the same cycle, so that no step starts
-       after an early drop while the supervisor's abort is on its way
+       ``maint_ack`` high; neither unit hands a move to a stepper, and a
+       move in progress gets its abort in the same cycle, so that no step
+       starts after an early drop while the registered ``win_drop`` is on
+       its way
    * - ``mv_abort``
      - owner of the move port, or the stepper's watchdog
      - stepper

@@ -50,6 +50,7 @@ module pmr_recovery (
     maint_req,
     win_open,
     win_drop,
+    slot_hold,
     win_slot_req,
     win_slot_go,
     win_slot_done,
@@ -143,6 +144,7 @@ module pmr_recovery (
   input maint_req;
   input win_open;
   input win_drop;  // pulse
+  input slot_hold;  // window closed in mission, no move may start
   output win_slot_req;
   input win_slot_go;  // pulse
   output win_slot_done;  // pulse
@@ -666,7 +668,10 @@ module pmr_recovery (
         end
 
         RSEQ_FALL: begin
-          if (moves_over && (fall_load == NO_PIS) && lane_settled) begin
+          if (moves_over && (fall_load == NO_PIS) && lane_settled && dropped_q) begin
+            park_due_q <= ~cancel_q;
+            rseq_q     <= RSEQ_END;
+          end else if (moves_over && (fall_load == NO_PIS) && lane_settled) begin
             if (final_q && !cancel_q) begin
               ev_fallback_q      <= 1'b1;
               ev_pi_fallback_q   <= fall_pis;
@@ -689,7 +694,12 @@ module pmr_recovery (
   // OWN MOVES
   // A move that meets a parity error ends with mv_err and an aborted one
   // with neither pulse, so a taken move also counts as ended once its
-  // stepper shows settled again.
+  // stepper shows settled again. A walk cut by a dropped window hands over
+  // nothing more, and the lane walks again in its next slot.
+  wire [PI_NUM-1:0] sup_take;
+
+  assign sup_take = sup_mv_ready & ~{PI_NUM{slot_hold}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_pend_q <= NO_PIS;
@@ -697,8 +707,11 @@ module pmr_recovery (
     end else if (fall_load != NO_PIS) begin
       move_pend_q <= fall_load;
       done_pend_q <= fall_load;
+    end else if ((rseq_q == RSEQ_FALL) && dropped_q) begin
+      move_pend_q <= NO_PIS;
+      done_pend_q <= done_pend_d;
     end else begin
-      move_pend_q <= move_pend_q & ~sup_mv_ready;
+      move_pend_q <= move_pend_q & ~sup_take;
       done_pend_q <= done_pend_d;
     end
   end
@@ -777,7 +790,7 @@ module pmr_recovery (
   assign rc_trk_abort = trk_abort_q;
   assign own_sel = bs_mission ? mission_own : bs_own_sel;
   assign tp_sel = bs_mission ? (eye_owned ? TP_SEL_EYE : TP_SEL_TRK) : bs_tp_sel;
-  assign sup_mv_valid = bs_mission ? move_pend_q : bs_mv_valid;
+  assign sup_mv_valid = bs_mission ? (move_pend_q & ~{PI_NUM{slot_hold}}) : bs_mv_valid;
   assign sup_mv_kind = bs_mission ? {PI_NUM{MV_GOOD}} : bs_mv_kind;
   assign sup_mv_target = bs_mission ? {(PI_NUM * CODE_W) {1'b0}} : bs_mv_target;
   assign sup_save = bs_save | save_q;

@@ -197,7 +197,7 @@ module pmr_top (
   wire eye_wide;
   wire [SLICE_W-1:0] eye_slice;
   wire [SLICE_TIME_W-1:0] eye_slice_cycles;
-  wire eye_hold;
+  wire slot_hold;
   wire eye_pause;
   wire eye_done;
   wire [PI_NUM-1:0] wl_mv_abort;
@@ -645,7 +645,7 @@ module pmr_top (
       .sup_mv_kind  (sup_mv_kind),
       .sup_mv_target(sup_mv_target),
       .sup_mv_ready (sup_mv_ready),
-      .sup_mv_abort (wd_step_expire),
+      .sup_mv_abort (wd_step_expire | {PI_NUM{slot_hold}}),
       .cal_mv_valid (cal_mv_valid),
       .cal_mv_kind  (cal_mv_kind),
       .cal_mv_target(cal_mv_target),
@@ -757,9 +757,10 @@ module pmr_top (
   );
 
   // TRAINING ENGINES
-  // In mission the eye trainer moves only inside its slot, and it must see
-  // the grant fall in the same cycle, not after the registered drop pulse.
-  assign eye_hold = init_done && !(win_open && maint_ack);
+  // In mission the eye trainer and the supervisor move a lane only inside
+  // its slot, and they must see the grant fall in the same cycle, not after
+  // the registered drop pulse.
+  assign slot_hold = init_done && !(win_open && maint_ack);
 
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
@@ -808,7 +809,7 @@ module pmr_top (
       .eye_wide        (eye_wide),
       .eye_slice       (eye_slice),
       .eye_slice_cycles(eye_slice_cycles),
-      .eye_hold        (eye_hold),
+      .eye_hold        (slot_hold),
       .eye_resume      (eye_resume),
       .eye_abort       (eye_abort),
       .eye_pause       (eye_pause),
@@ -979,6 +980,7 @@ module pmr_top (
       .maint_req          (maint_req),
       .win_open           (win_open),
       .win_drop           (ev_win_drop),
+      .slot_hold          (slot_hold),
       .win_slot_req       (win_slot_req),
       .win_slot_go        (win_slot_go),
       .win_slot_done      (win_slot_done),

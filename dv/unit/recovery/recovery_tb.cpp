@@ -208,6 +208,7 @@ class Bench {
     dut->cfg_retry_max = retry_max;
     dut->cfg_recover_en = recover_en;
     dut->lane_fallback = lane_fallback;
+    dut->slot_hold = dut->init_done && !dut->win_open;
     dut->clk = 1;
     dut->eval();
     context->timeInc(1);
