@@ -108,11 +108,14 @@ int probe_points(int estimate, int span, bool left, int points[kMaxPoints]) {
 }
 
 int window_estimate(const int *phases, const int *matches, int count,
-                    int reads, bool left) {
+                    int reads, bool left, const int *arrived) {
   int d = left ? 1 : -1;
   std::vector<int64_t> g(count);
-  for (int i = 0; i < count; i++)
-    g[i] = std::max<int64_t>(0, 2 * int64_t(matches[i]) - 64 * int64_t(reads));
+  for (int i = 0; i < count; i++) {
+    int64_t got = arrived ? arrived[i] : reads;
+    int64_t corrected = 2 * int64_t(matches[i]) - 64 * got;
+    g[i] = got ? std::max<int64_t>(0, corrected) * (reads / got) : 0;
+  }
   int64_t area = 0;
   for (int i = 0; i + 1 < count; i++)
     area += (g[i] + g[i + 1]) * d * sd(phases[i + 1] - phases[i]);
@@ -174,6 +177,31 @@ Decision decide(const train_ref::Table &table, int work, int left, int right,
 int edge_field(int estimate, int work) {
   int64_t value = shift_down(sd(estimate - 512 * int64_t(work)) + 64, 7);
   return int(std::min<int64_t>(127, std::max<int64_t>(-128, value)));
+}
+
+// WINDOW PROTOCOL
+// The rise falls due with the interval and is held until maint_ack has been
+// seen low and the preparation has finished. A condition that ends at edge t
+// lets the rise come at t, or at t + 1 where the block registers it first.
+RiseBounds rise_bounds(const RiseCause &cause) {
+  RiseBounds bounds;
+  bounds.first = std::max({cause.due_first, cause.ack_low,
+                           cause.prepare_start + 1});
+  bounds.last = std::max({cause.due_last, cause.ack_low + 1,
+                          cause.prepare_start + kPrepareCycles});
+  return bounds;
+}
+
+int setting_in_force(const std::vector<uint64_t> &write_edges,
+                     uint64_t prepare_start, bool &close) {
+  int chosen = -1;
+  close = false;
+  for (size_t i = 0; i < write_edges.size(); i++) {
+    uint64_t edge = write_edges[i];
+    if (edge + 1 >= prepare_start && edge <= prepare_start) close = true;
+    if (edge + 1 < prepare_start) chosen = static_cast<int>(i);
+  }
+  return chosen;
 }
 
 int dq_matches(const Command &read, int lane) {
@@ -665,21 +693,25 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
       h.valid[slot] = false;
       if (p.probed[l][e] && in_order && seen >= own) {
         int m = p.count[l][e];
-        int phases[kMaxPoints], matches[kMaxPoints];
+        int phases[kMaxPoints], matches[kMaxPoints], arrived[kMaxPoints];
+        bool lost = false;  // a point with every read expired
         for (int i = 0; i < m; i++) {
           int k = m - 1 - i;
           phases[i] = ph(tables[edge_pi(l, e)], p.points[l][e][i]);
           matches[i] = 0;
+          arrived[i] = 0;
           for (int r = 0; r < reads; r++) {
             size_t at = is_read_edge(e) ? 2 + size_t(k) * reads + r
                                         : read_end + size_t(k) * (1 + reads) +
                                               1 + r;
             matches[i] += dq_matches(log.commands[at], l);
+            arrived[i] += log.commands[at].matched[l];
           }
+          lost = lost || arrived[i] == 0;
         }
-        h.slot[slot] =
-            window_estimate(phases, matches, m, reads, is_left_edge(e));
-        h.valid[slot] = true;
+        h.slot[slot] = window_estimate(phases, matches, m, reads,
+                                       is_left_edge(e), arrived);
+        h.valid[slot] = !lost;
         stats.probes[e]++;
       }
       estimates[l][e] =

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <functional>
 #include <random>
@@ -11,6 +12,7 @@
 #include "Vpmr_top.h"
 #include "cal_env.h"
 #include "pmr_fields.h"
+#include "track_ref.h"
 
 namespace {
 
@@ -181,8 +183,16 @@ struct EdgeLog : public Agent {
   std::vector<uint64_t> ends;       // falls of maint_req after a grant
   std::vector<uint64_t> ack_lows;   // maint_ack low again after a window
   std::vector<unsigned> both_high;  // per window
+  std::vector<uint64_t> falls;      // every fall of maint_req
+  std::vector<uint64_t> init_falls;
+  bool request_at_init_fall = false;
+  bool granted_at_init_fall = false;
+  bool record_changes = false;
+  std::vector<std::pair<uint64_t, int>> changes;  // edge and interpolator
+  unsigned last_codes[13] = {};
   bool last_strobe = false;
   bool last_request = false;
+  bool last_init = false;
   bool granted = false;
   bool ack_was_high = false;
 
@@ -201,13 +211,27 @@ struct EdgeLog : public Agent {
     bool strobe = bench.top->pi_update & 1u;
     bool request = bench.top->maint_req;
     if (strobe && !last_strobe) strobes.push_back(bench.clk_cycles);
+    for (int pi = 0; pi < 13; pi++) {
+      unsigned code = pi_code_field(bench.top->pi_code, pi);
+      if (record_changes && code != last_codes[pi])
+        changes.push_back({bench.clk_cycles, pi});
+      last_codes[pi] = code;
+    }
+    bool init = bench.top->init_done;
+    if (!init && last_init) {
+      init_falls.push_back(bench.clk_cycles);
+      request_at_init_fall = last_request;
+      granted_at_init_fall = granted;
+    }
     if (request && !last_request) requests.push_back(bench.clk_cycles);
+    if (!request && last_request) falls.push_back(bench.clk_cycles);
     if (!request && last_request && granted) {
       ends.push_back(bench.clk_cycles);
       granted = false;
     }
     last_strobe = strobe;
     last_request = request;
+    last_init = init;
   }
 };
 
@@ -685,7 +709,20 @@ struct EventCase {
   double tone_mhz;
   std::function<void(RegEnv &)> prepare;
   std::function<void(RegEnv &)> trigger;
+  uint32_t w1c_addr = PMR_STICKY;  // register cleared by the same-cycle test
+  uint32_t w1c_bit = 0;            // its bit, 0 for the STICKY bit
+  uint32_t target_bit() const { return w1c_bit ? w1c_bit : bit; }
 };
+
+// The same event seen in a detail register, which is set in the cycle of
+// its STICKY bit.
+EventCase in_detail(EventCase c, const char *name, uint32_t addr,
+                    uint32_t bit) {
+  c.name = name;
+  c.w1c_addr = addr;
+  c.w1c_bit = bit;
+  return c;
+}
 
 EventCase boot_done_case() {
   EventCase c{"BOOT_DONE", PMR_STK_BOOT_DONE, PMR_STK_TONE_LOST, kQuickBoot,
@@ -808,6 +845,18 @@ EventCase wdog_case() {
     env.bench.apb_write(PMR_WDOG(PMR_WDOG_TONE), 1);
   };
   c.trigger = [](RegEnv &env) { env.boot(0); };
+  return c;
+}
+
+// one expiry only, because a retry of the tone check would expire again
+EventCase wdog_once_case() {
+  EventCase c = wdog_case();
+  c.prepare = [](RegEnv &env) {
+    env.reset_all();
+    env.cal.configure();
+    env.bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+    env.bench.apb_write(PMR_WDOG(PMR_WDOG_TONE), 1);
+  };
   return c;
 }
 
@@ -940,6 +989,9 @@ bool run_event(const TestArgs &args, const EventCase &c, const EdgeRun *run,
     event_edge = env.watch.irq_first;
     if (!(env.sticky() & c.bit))
       bench.error("%s: irq rose without the STICKY bit", c.name);
+    if (!(bench.apb_read(c.w1c_addr) & c.target_bit()))
+      bench.error("%s: bit 0x%x of register 0x%03x clear after the event",
+                  c.name, c.target_bit(), c.w1c_addr);
     return bench.errors() == 0;
   }
 
@@ -951,18 +1003,18 @@ bool run_event(const TestArgs &args, const EventCase &c, const EdgeRun *run,
   bench.run_clk(access - 2 - bench.clk_cycles);
   uint32_t value = 0;
   if (run->write)
-    bench.apb_write(PMR_STICKY, c.bit);
+    bench.apb_write(c.w1c_addr, c.target_bit());
   else
-    value = bench.apb_read(PMR_STICKY);
+    value = bench.apb_read(c.w1c_addr);
   if (bench.clk_cycles != access || bench.apb_cycles != 1)
     bench.error("%s: access ended on edge %llu, meant for %llu", c.name,
                 static_cast<unsigned long long>(bench.clk_cycles),
                 static_cast<unsigned long long>(access));
   if (run->write) {
     bench.run_clk(4);
-    value = env.sticky();
+    value = bench.apb_read(c.w1c_addr);
   }
-  bit_after = value & c.bit;
+  bit_after = value & c.target_bit();
   if (env.watch.irq_first != event_edge)
     bench.error("%s: irq first rose on edge %llu, in the first run on %llu",
                 c.name, static_cast<unsigned long long>(env.watch.irq_first),
@@ -1117,6 +1169,20 @@ PMR_TEST(regs_unmapped) { return unmapped_test(args); }
 PMR_TEST(regs_w1c_boot_done) { return same_cycle_test(args, boot_done_case()); }
 PMR_TEST(regs_w1c_tone_lost) { return same_cycle_test(args, tone_lost_case()); }
 PMR_TEST(regs_w1c_wl_fail) { return same_cycle_test(args, wl_fail_case()); }
+PMR_TEST(regs_w1c_win_drop) { return same_cycle_test(args, win_drop_case()); }
+PMR_TEST(regs_w1c_wdog_status) {
+  return same_cycle_test(args, in_detail(wdog_once_case(), "WDOG_STATUS",
+                                         PMR_WDOG_STATUS,
+                                         PMR_WDOG_BIT(PMR_WDOG_TONE)));
+}
+PMR_TEST(regs_w1c_fallback) {
+  int errors = same_cycle_test(
+      args, in_detail(fallback_case(), "LANE_FALLBACK", PMR_LANE_FALLBACK, 1));
+  errors += same_cycle_test(
+      args, in_detail(fallback_case(), "PI_FALLBACK", PMR_PI_FALLBACK,
+                      1u << dram::pi_wdqs(0)));
+  return errors;
+}
 
 // IRQ
 PMR_TEST(regs_irq_boot_done) {
@@ -1452,6 +1518,598 @@ PMR_TEST(regs_ctrl_requests) {
   return static_cast<int>(bench.errors());
 }
 
+// CALIBRATION FIELDS WRITTEN DURING A BOOT
+// RATIO_LIMIT at its top rejects every tone at order 1. Written in CAL it
+// reads back at once, the long check in FINE still uses the value held from
+// the BOOT write, and the recalibration that follows takes it in RECHECK.
+// SAMPLE_LOG2 and the start codes written with it, and band limits written
+// in TONE, leave that boot alone.
+PMR_TEST(regs_cal_cfg_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kCalBoot);
+  env.reset_all();
+  env.cal.configure();
+  auto start_words = [&](int offset) {
+    for (int word = 0; word < 4; word++) {
+      uint32_t value = 0;
+      for (int n = 0; n < 4 && 4 * word + n < 13; n++)
+        value |= static_cast<uint32_t>((5 * (4 * word + n) + offset) % 128)
+                 << (8 * n);
+      bench.apb_write(PMR_START_CODE(4 * word), value);
+    }
+  };
+  start_words(3);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+
+  // band limits that fail every tone, written in TONE
+  bool in_tone = false;
+  uint64_t limit = bench.clk_cycles + kCalBoot;
+  while (bench.clk_cycles < limit && !in_tone) {
+    uint32_t state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
+    if (state > PMR_BOOT_TONE) break;
+    if (state != PMR_BOOT_TONE) continue;
+    bench.apb_write(PMR_BAND_MIN, 0x1FFFF);
+    bench.apb_write(PMR_BAND_MAX, 1000);
+    in_tone = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) == PMR_BOOT_TONE;
+  }
+  if (!in_tone) bench.error("TONE not seen, or left before the band writes");
+
+  bool written = false;
+  while (bench.clk_cycles < limit && !written) {
+    if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_CAL) continue;
+    start_words(70);
+    uint32_t cal_cfg = bench.apb_read(PMR_CAL_CFG);
+    bench.apb_write(PMR_CAL_CFG, (cal_cfg & ~0xFu) | PMR_CAL_SAMPLE_LOG2(8));
+    bench.apb_write(PMR_RATIO_LIMIT, 0xFFFF);
+    uint32_t value = bench.apb_read(PMR_RATIO_LIMIT);
+    if (value != 0xFFFF)
+      bench.error("RATIO_LIMIT reads 0x%x right after a write of 0xffff",
+                  value);
+    written = true;
+  }
+  if (!written) {
+    bench.error("CAL never seen");
+    return static_cast<int>(bench.errors());
+  }
+  env.wait_done(kCalBoot);
+  uint32_t sticky = env.sticky();
+  uint32_t status = bench.apb_read(PMR_STATUS);
+  uint32_t valid = bench.apb_read(PMR_TABLE_VALID);
+  bench.info("boot with RATIO_LIMIT written in CAL: STICKY 0x%04x, "
+             "TABLE_VALID 0x%04x",
+             sticky, valid);
+  if ((sticky & PMR_STK_TONE_RATIO) || !(status & PMR_STATUS_TONE_OK))
+    bench.error("the long check took the RATIO_LIMIT written in CAL (STICKY "
+                "0x%04x, STATUS 0x%08x)",
+                sticky, status);
+  if (sticky & PMR_STK_TONE_BAND)
+    bench.error("the short check took the band written in TONE (STICKY "
+                "0x%04x)",
+                sticky);
+  for (int pi = 0; pi < 13; pi++) {
+    uint32_t work = bench.apb_read(PMR_WORK(pi));
+    int held = (5 * pi + 3) % 128;
+    if (static_cast<int>(PMR_WORK_INDEX(work)) != held)
+      bench.error("pi %d: working index %u, start index %d held from the "
+                  "BOOT write",
+                  pi, PMR_WORK_INDEX(work), held);
+  }
+
+  // the long window spans 128 times the sample count held at the BOOT write
+  double held = 128.0 * (1u << kSampleLog2) * 80.0 / kToneMhz;
+  uint32_t long_count = bench.apb_read(PMR_TONE_LONG);
+  if (std::abs(long_count - held) > 0.01 * held)
+    bench.error("TONE_LONG %u, expected about %.0f from SAMPLE_LOG2 %u held "
+                "through the CAL_CFG write",
+                long_count, held, kSampleLog2);
+
+  // the recalibration starts with the new ratio limit and the reset band
+  bench.apb_write(PMR_BAND_MIN, PMR_BAND_MIN_RESET);
+  bench.apb_write(PMR_BAND_MAX, PMR_BAND_MAX_RESET);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+  if (!bench.run_until([&]() { return env.sticky() & PMR_STK_RECAL_REFUSED; },
+                       kQuickBoot))
+    bench.error("no RECAL_REFUSED with RATIO_LIMIT 0xffff in RECHECK");
+  sticky = env.sticky();
+  if (!(sticky & PMR_STK_TONE_RATIO))
+    bench.error("RECHECK refused without TONE_RATIO, STICKY 0x%04x", sticky);
+  if (bench.apb_read(PMR_TABLE_VALID) != valid)
+    bench.error("a refused recalibration changed TABLE_VALID");
+  return static_cast<int>(bench.errors());
+}
+
+// RETRY_CFG WRITTEN IN A FIRST ATTEMPT
+// A RETRY_CFG field written while attempt 0 of a failing step runs is taken
+// by the retry that follows, because the field is sampled at the start of
+// each retry. Both attempts sweep 128 points, so the step sends 128 times
+// the per-point count of attempt 0 and then 128 times that of the retry.
+namespace {
+
+struct RetryCase {
+  const char *step;
+  uint32_t enable;    // CTRL enable of the step
+  uint32_t state;     // STATUS.STATE of the step
+  int opcode;         // command counted per point
+  unsigned first;     // per point in attempt 0
+  uint32_t written;   // RETRY_CFG written in attempt 0
+  unsigned retry;     // per point in the retry
+  std::function<void(RegEnv &)> fault;
+};
+
+int retry_cfg_case(const TestArgs &args, const RetryCase &c) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  env.reset_all();
+  env.hold_tone_reset();
+  c.fault(env);
+  bench.apb_write(PMR_RETRY_CFG, (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u);
+  env.boot(c.enable);
+
+  auto commands = [&]() {
+    unsigned count = 0;
+    for (const CmdRecord &cmd : env.ctrl.cmds)
+      if ((cmd.cmd & 0xF) == c.opcode) count++;
+    return count;
+  };
+  if (!bench.run_until([&]() { return commands() >= 2 * c.first; },
+                       kTrainBoot)) {
+    bench.error("%s: no commands in attempt 0", c.step);
+    return static_cast<int>(bench.errors());
+  }
+  uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+  bench.apb_write(PMR_RETRY_CFG, c.written);
+  uint32_t status = bench.apb_read(PMR_STATUS);
+  if (PMR_STATUS_STATE(status) != c.state || PMR_RECOV_ATTEMPT(recov) != 0)
+    bench.error("%s: RETRY_CFG written outside attempt 0 (STATUS 0x%08x, "
+                "RECOV_STATUS 0x%08x)",
+                c.step, status, recov);
+  env.wait_done(kTrainBoot);
+
+  unsigned count = commands();
+  bench.info("%s with one retry: %u commands of opcode %d", c.step, count,
+             c.opcode);
+  if (count != 128 * (c.first + c.retry))
+    bench.error("%s: %u commands of opcode %d, expected %u in attempt 0 and "
+                "%u in the retry",
+                c.step, count, c.opcode, 128 * c.first, 128 * c.retry);
+  uint32_t sticky = env.sticky();
+  if (!(sticky & PMR_STK_RETRY) || !(sticky & PMR_STK_FALLBACK))
+    bench.error("%s: STICKY 0x%04x, expected RETRY and FALLBACK", c.step,
+                sticky);
+  return static_cast<int>(bench.errors());
+}
+
+}  // namespace
+
+PMR_TEST(regs_retry_cfg_in_boot) {
+  pmr_set_watchdog(4 * kTrainBoot);
+  const uint32_t one_retry = (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u;
+  RetryCase eye{"read eye", PMR_CTRL_RDEYE_EN, PMR_BOOT_RDEYE,
+                ctrl::kMprRead, 4,
+                (one_retry & ~PMR_RETRY_READS_MASK) | PMR_RETRY_READS(2), 2,
+                [](RegEnv &env) { env.dram.lane[0].rd_width = 0; }};
+  RetryCase leveling{
+      "leveling", PMR_CTRL_WL_EN, PMR_BOOT_WL, ctrl::kWlPulse, 5,
+      (one_retry & ~PMR_RETRY_WL_VOTES_MASK) | PMR_RETRY_WL_VOTES(3), 3,
+      [](RegEnv &env) { env.dram.lane[0].feedback_stuck = 0; }};
+  return retry_cfg_case(args, eye) + retry_cfg_case(args, leveling);
+}
+
+// TRAINING FIELDS WRITTEN IN A RETRAIN
+// TRN_CFG and SWEEP written while the read eye of a retrain runs leave that
+// run alone and are sampled by the next eye run. Without retries the read
+// eye of a retrain sends SWEEP_COUNT times READS MPR reads, and tracking
+// sends none.
+PMR_TEST(regs_trn_cfg_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kTrainBoot);
+  start_mission(env);
+  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const uint32_t trn_b =
+      PMR_TRN_WL_VOTES(5) | PMR_TRN_WL_CONFIRM(4) | PMR_TRN_READS(2);
+  const uint32_t sweep_b = PMR_SWEEP_FIRST(48) | PMR_SWEEP_COUNT(32);
+  auto recov_state = [&]() {
+    return PMR_RECOV_STATE(bench.apb_read(PMR_RECOV_STATUS));
+  };
+  auto mpr_reads = [&](uint64_t from, uint64_t to) {
+    unsigned count = 0;
+    for (const CmdRecord &cmd : env.ctrl.cmds)
+      if ((cmd.cmd & 0xF) == ctrl::kMprRead && cmd.cycle >= from &&
+          cmd.cycle <= to)
+        count++;
+    return count;
+  };
+  // one retrain of a lane, from the RETRAIN write to RECOV_STATE IDLE
+  auto retrain = [&](unsigned lane, bool write_in_read_eye, uint64_t &start,
+                     uint64_t &read_eye_end) {
+    start = bench.clk_cycles;
+    bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                  PMR_CTRL_RETRAIN_LANES(1u << lane));
+    if (!bench.run_until([&]() { return recov_state() == PMR_RECOV_RDEYE; },
+                         100000)) {
+      bench.error("lane %u: no read eye", lane);
+      return false;
+    }
+    if (write_in_read_eye) {
+      if (!bench.run_until([&]() { return mpr_reads(start, UINT64_MAX) > 0; },
+                           100000))
+        bench.error("lane %u: no MPR read in the read eye", lane);
+      bench.apb_write(PMR_TRN_CFG, trn_b);
+      bench.apb_write(PMR_SWEEP, sweep_b);
+      if (recov_state() != PMR_RECOV_RDEYE)
+        bench.error("lane %u: the read eye ended before the writes", lane);
+    }
+    if (!bench.run_until([&]() { return recov_state() != PMR_RECOV_RDEYE; },
+                         400000)) {
+      bench.error("lane %u: the read eye did not end", lane);
+      return false;
+    }
+    read_eye_end = bench.clk_cycles;
+    if (!bench.run_until([&]() { return recov_state() == PMR_RECOV_IDLE; },
+                         400000)) {
+      bench.error("lane %u: the retrain did not end", lane);
+      return false;
+    }
+    return true;
+  };
+
+  uint64_t start = 0, read_eye_end = 0;
+  if (!retrain(1, true, start, read_eye_end))
+    return static_cast<int>(bench.errors());
+  unsigned first = mpr_reads(start, read_eye_end);
+  bench.info("read eye of lane 1 with the writes inside it: %u MPR reads",
+             first);
+  if (first != 128 * 4)
+    bench.error("read eye of lane 1: %u MPR reads, expected 128 points of 4 "
+                "reads as at its start",
+                first);
+
+  if (!retrain(2, false, start, read_eye_end))
+    return static_cast<int>(bench.errors());
+  unsigned second = mpr_reads(start, read_eye_end);
+  bench.info("read eye of lane 2 after the writes: %u MPR reads", second);
+  if (second != 32 * 2)
+    bench.error("read eye of lane 2: %u MPR reads, expected 32 points of 2 "
+                "reads",
+                second);
+  if (env.sticky() & PMR_STK_RETRY)
+    bench.error("a retry ran with RETRY_MAX 0");
+  return static_cast<int>(bench.errors());
+}
+
+// RECOVER_EN
+// A faulty lane is not queued while RECOVER_EN is clear, and is queued in
+// the cycles after RECOVER_EN is set, because the rule is checked all the
+// time.
+PMR_TEST(regs_recover_en) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  EventCase c = lane_fault_case();
+  c.prepare(env);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  c.trigger(env);
+  if (!bench.run_until([&]() { return env.sticky() & PMR_STK_LANE_FAULT; },
+                       c.budget)) {
+    bench.error("no LANE_FAULT");
+    return static_cast<int>(bench.errors());
+  }
+  bench.run_clk(3000);
+  uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+  uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+  if (!PMR_LANE_FAULTY(lanes, 0) || PMR_LANE_TRACKED(lanes, 0) ||
+      PMR_RECOV_STATE(recov) != PMR_RECOV_IDLE)
+    bench.error("faulty lane 0 with RECOVER_EN clear: LANE_STATE 0x%04x "
+                "RECOV_STATUS 0x%08x, expected faulty, untracked and not "
+                "queued",
+                lanes, recov);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  bench.run_clk(4);
+  recov = bench.apb_read(PMR_RECOV_STATUS);
+  if (PMR_RECOV_STATE(recov) == PMR_RECOV_IDLE)
+    bench.error("RECOVER_EN set with lane 0 faulty: RECOV_STATUS 0x%08x, "
+                "lane 0 not queued",
+                recov);
+  return static_cast<int>(bench.errors());
+}
+
+// LOST_LIMIT
+// With the tone stopped and a limit of 2,000 cycles no loss shows for 600
+// cycles. A limit of 100 written then acts in the next cycle, so the tone
+// shows as lost within 24 cycles more.
+PMR_TEST(regs_lost_limit) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(100000);
+  env.reset_all();
+  bench.apb_write(PMR_LOST_LIMIT, 2000);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  auto lost = [&]() {
+    return (bench.apb_read(PMR_STATUS) & PMR_STATUS_TONE_LOST) != 0;
+  };
+  env.cal.bank.set_tone_running(false);
+  uint64_t stopped = bench.clk_cycles;
+  while (bench.clk_cycles < stopped + 600)
+    if (lost()) {
+      bench.error("tone lost %llu cycles after it stopped, LOST_LIMIT 2000",
+                  static_cast<unsigned long long>(bench.clk_cycles - stopped));
+      break;
+    }
+  bench.apb_write(PMR_LOST_LIMIT, 100);
+  uint64_t written = bench.clk_cycles;
+  if (!bench.run_until(lost, 40)) {
+    bench.error("tone not lost 40 cycles after LOST_LIMIT 100 was written "
+                "with the tone stopped for 600");
+  } else {
+    bench.info("tone lost %llu cycles after LOST_LIMIT 100 was written",
+               static_cast<unsigned long long>(bench.clk_cycles - written));
+    if (bench.clk_cycles > written + 24 + 2)
+      bench.error("tone lost %llu cycles after the write, more than 24",
+                  static_cast<unsigned long long>(bench.clk_cycles - written));
+  }
+  if (!(env.sticky() & PMR_STK_TONE_LOST)) bench.error("STICKY.TONE_LOST clear");
+
+  env.cal.bank.set_tone_running(true);
+  if (!bench.run_until([&]() { return !lost(); }, 2000))
+    bench.error("tone still lost 2,000 cycles after it came back");
+  return static_cast<int>(bench.errors());
+}
+
+// WATCHDOG BUDGET WRITTEN IN A WINDOW
+// Watchdog 4 loads its budget at the rise of maint_ack. A budget of 1
+// written in an open window leaves that window alone and expires in the
+// next one; the reset budget written back after it holds in later windows.
+PMR_TEST(regs_wdog_in_window) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const uint32_t bit = PMR_WDOG_BIT(PMR_WDOG_WIN);
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t first = windows.size();
+  auto wait_for = [&](size_t index, bool end) {
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() > index &&
+                 (end ? windows[index].ack_fall : windows[index].ack_rise) != 0;
+        },
+        20000);
+    if (!reached)
+      bench.error("window %zu did not %s", index - first,
+                  end ? "end" : "open");
+    return reached;
+  };
+
+  if (!wait_for(first + 1, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), 1);
+  if (!wait_for(first + 1, true)) return static_cast<int>(bench.errors());
+  uint32_t status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status & bit)
+    bench.error("the window open at the WDOG4 write expired (WDOG_STATUS "
+                "0x%02x, %llu cycles granted)",
+                status,
+                static_cast<unsigned long long>(windows[first + 1].length()));
+
+  if (!wait_for(first + 2, true)) return static_cast<int>(bench.errors());
+  status = bench.apb_read(PMR_WDOG_STATUS);
+  if (!(status & bit))
+    bench.error("the window after the WDOG4 write did not expire "
+                "(WDOG_STATUS 0x%02x)",
+                status);
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), PMR_WDOG_RESET(PMR_WDOG_WIN));
+  bench.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
+  if (!wait_for(first + 5, true)) return static_cast<int>(bench.errors());
+  status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status & bit)
+    bench.error("a window expired after the reset budget was written back "
+                "(WDOG_STATUS 0x%02x)",
+                status);
+  return static_cast<int>(bench.errors());
+}
+
+// CTRL REQUESTS IN MISSION
+// RETRAIN of a lane under retrain and of another lane, then BOOT together
+// with RETRAIN while the second retrain runs and a window is open. The lane
+// under retrain is not queued again, so the next retrain is of the other
+// lane. The BOOT write passes RECHECK, shows CAL as init_done falls, starts
+// the sweep only after the window has ended, empties the queue, ignores the
+// RETRAIN, and tracking resumes after DONE.
+// With hold_grants the controller grants no window from 60,000 cycles into
+// RECHECK until init_done falls, so that the fall meets a request that is
+// not granted. The short check of RECHECK spans 2^16 tone cycles, about
+// 67,800 cycles at this tone.
+static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(4 * kTrainBoot);
+  env.reset_all();
+  env.cal.configure();
+  env.boot(kAllEnables);
+  if (!env.wait_done(kTrainBoot)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  auto retraining = [&]() {
+    return (bench.apb_read(PMR_LANE_STATE) >> 8) & 0xFu;
+  };
+  auto wait_open = [&](const std::function<bool()> &also, uint64_t cycles) {
+    return bench.run_until([&]() { return top->maint_ack && also(); },
+                           cycles);
+  };
+
+  // RETRAIN of lane 1 in an open window
+  if (!wait_open([]() { return true; }, 5000)) {
+    bench.error("no window opened");
+    return static_cast<int>(bench.errors());
+  }
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(0x2));
+  bench.info("RETRAIN of lane 1 written at edge %llu",
+             static_cast<unsigned long long>(bench.clk_cycles));
+  bench.run_clk(20);
+  uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+  uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+  if (PMR_LANE_TRACKED(lanes, 1) || PMR_RECOV_STATE(recov) == PMR_RECOV_IDLE)
+    bench.error("RETRAIN of lane 1 in a window: LANE_STATE 0x%04x "
+                "RECOV_STATUS 0x%08x, lane 1 not queued",
+                lanes, recov);
+
+  // RETRAIN of lanes 1 and 3 while lane 1 is retrained
+  if (!wait_open([&]() { return retraining() == 0x2; }, 200000)) {
+    bench.error("lane 1 never under retrain in an open window");
+    return static_cast<int>(bench.errors());
+  }
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(0xA));
+  bench.run_clk(20);
+  lanes = bench.apb_read(PMR_LANE_STATE);
+  if (PMR_LANE_TRACKED(lanes, 3) || !PMR_LANE_RETRAINING(lanes, 1))
+    bench.error("RETRAIN of lanes 1 and 3 during the retrain of lane 1: "
+                "LANE_STATE 0x%04x",
+                lanes);
+  uint32_t next = 0;
+  bench.run_until(
+      [&]() {
+        uint32_t now = retraining();
+        if (now != 0 && now != 0x2) next = now;
+        return next != 0;
+      },
+      600000);
+  if (next != 0x8)
+    bench.error("after the retrain of lane 1 RETRAINING is 0x%x, expected "
+                "lane 3 alone",
+                next);
+  bench.info("retrain of lane 3 seen at edge %llu",
+             static_cast<unsigned long long>(bench.clk_cycles));
+  if (!(env.sticky() & PMR_STK_RETRAIN_OK))
+    bench.info("no RETRAIN_OK from the retrain of lane 1");
+
+  // BOOT with RETRAIN of lane 0 while lane 3 is retrained in a window
+  if (!wait_open([&]() { return retraining() == 0x8; }, 200000)) {
+    bench.error("lane 3 never under retrain in an open window");
+    return static_cast<int>(bench.errors());
+  }
+  env.cal.probe.clear();
+  env.log.record_changes = true;
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT | PMR_CTRL_RETRAIN |
+                                PMR_CTRL_RETRAIN_LANES(0x1));
+  uint64_t boot_written = bench.clk_cycles;
+  bench.info("BOOT written at edge %llu with a window open",
+             static_cast<unsigned long long>(boot_written));
+  bool recheck = false, cal = false, init_low = false;
+  uint64_t recheck_start = 0, cal_seen = 0;
+  uint64_t limit = bench.clk_cycles + kTrainBoot;
+  while (bench.clk_cycles < limit) {
+    uint32_t status = bench.apb_read(PMR_STATUS);
+    uint32_t state = PMR_STATUS_STATE(status);
+    if (state == PMR_BOOT_RECHECK && !recheck) {
+      recheck = true;
+      recheck_start = bench.clk_cycles;
+    }
+    if (!top->init_done) init_low = true;
+    if (hold_grants && recheck) {
+      bool hold = !init_low && bench.clk_cycles >= recheck_start + 60000;
+      if (hold && !env.ctrl.cfg.withhold)
+        bench.info("grants held from edge %llu",
+                   static_cast<unsigned long long>(bench.clk_cycles));
+      env.ctrl.cfg.withhold = hold;
+    }
+    if (state == PMR_BOOT_CAL && !cal) {
+      cal = true;
+      cal_seen = bench.clk_cycles;
+    }
+    if (state == PMR_BOOT_DONE && cal) break;
+  }
+  if (!recheck || !cal)
+    bench.error("the BOOT write in a window ran RECHECK %d and CAL %d",
+                recheck, cal);
+  uint64_t done = bench.clk_cycles;
+  bench.info("recalibration in DONE at edge %llu",
+             static_cast<unsigned long long>(done));
+
+  // the request or window that init_done met when it fell
+  const EdgeLog &log = env.log;
+  if (log.init_falls.empty() || log.init_falls.back() < boot_written) {
+    bench.error("init_done never fell after the BOOT write");
+    return static_cast<int>(bench.errors());
+  }
+  uint64_t fell = log.init_falls.back();
+  uint64_t request_fall = 0;
+  for (uint64_t edge : log.falls)
+    if (edge >= fell && request_fall == 0) request_fall = edge;
+  const char *met = !log.request_at_init_fall   ? "no request"
+                    : log.granted_at_init_fall ? "a granted window"
+                                               : "a request not granted";
+  bench.info("init_done fell at edge %llu with %s; maint_req fell at %llu",
+             static_cast<unsigned long long>(fell), met,
+             static_cast<unsigned long long>(request_fall));
+  if (log.request_at_init_fall && !log.granted_at_init_fall &&
+      (request_fall == 0 || request_fall > fell + 1))
+    bench.error("a request not granted fell at edge %llu, init_done at %llu",
+                static_cast<unsigned long long>(request_fall),
+                static_cast<unsigned long long>(fell));
+  if (log.request_at_init_fall && request_fall == 0)
+    bench.error("the window open at the fall of init_done never ended");
+  if (cal_seen > fell + 8)
+    bench.error("STATUS first read CAL at edge %llu, init_done fell at %llu",
+                static_cast<unsigned long long>(cal_seen),
+                static_cast<unsigned long long>(fell));
+
+  // The sweep waits for the window. Neither the tracker nor a retrain of
+  // lane 3 moves CK/CA or the write DQS of lanes 0 to 2, so a change of
+  // one of them before the window has ended is a sweep move.
+  uint64_t first_sweep = 0;
+  for (const auto &change : log.changes) {
+    int pi = change.second;
+    bool sweep_only = pi == 12 || (pi % 3 == 0 && pi / 3 != 3);
+    if (sweep_only && change.first > fell) {
+      first_sweep = change.first;
+      break;
+    }
+  }
+  bench.info("first sweep move at edge %llu",
+             static_cast<unsigned long long>(first_sweep));
+  if (first_sweep == 0)
+    bench.error("no sweep move of CK/CA or a write DQS after init_done fell");
+  else if (log.request_at_init_fall && first_sweep < request_fall)
+    bench.error("a sweep move at edge %llu, before the window met by the "
+                "fall of init_done ended at %llu",
+                static_cast<unsigned long long>(first_sweep),
+                static_cast<unsigned long long>(request_fall));
+  if (hold_grants &&
+      (!log.request_at_init_fall || log.granted_at_init_fall))
+    bench.error("init_done fell with %s, the test meant a request not "
+                "granted",
+                met);
+  for (uint64_t rise : log.requests)
+    if (rise > fell && rise <= done)
+      bench.error("maint_req rose at edge %llu with init_done low",
+                  static_cast<unsigned long long>(rise));
+  if (!env.wait_done(kTrainBoot)) return static_cast<int>(bench.errors());
+  lanes = bench.apb_read(PMR_LANE_STATE);
+  recov = bench.apb_read(PMR_RECOV_STATUS);
+  if ((lanes & 0xFFF) != 0xF || PMR_RECOV_STATE(recov) != PMR_RECOV_IDLE)
+    bench.error("after the recalibration LANE_STATE 0x%04x RECOV_STATUS "
+                "0x%08x, expected every lane tracked and no retrain",
+                lanes, recov);
+  size_t rises = env.ctrl.req_rises.size();
+  if (!bench.run_until([&]() { return env.ctrl.req_rises.size() > rises; },
+                       1000 + track_ref::kPrepareCycles + 10))
+    bench.error("no window requested after the recalibration");
+  return static_cast<int>(bench.errors());
+}
+
+PMR_TEST(regs_ctrl_in_mission) { return ctrl_in_mission(args, false); }
+PMR_TEST(regs_ctrl_recal_pending) { return ctrl_in_mission(args, true); }
+
 // SETTLE WRITTEN IN A WALK
 // Every code change and strobe of every interpolator, per edge.
 struct WalkLog : public Agent {
@@ -1611,60 +2269,101 @@ PMR_TEST(regs_settle_in_walk) {
 // shorter than the intervals.
 const uint32_t kNoProbes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
 
-// A rise falls due one interval after the one before, with the interval
-// sampled at that rise. It is delayed when the window before it has not
-// ended or maint_ack has not been seen low by then, to the first edge at
-// which both hold.
-void check_rises(RegEnv &env, const std::function<uint64_t(size_t)> &interval) {
+// Rises from index first on, where rise first is the first after tracking
+// was enabled by a TRK_CFG write taken at edge enabled. interval(i) is the
+// WINDOW_INTERVAL that times rise i. Tracking becomes enabled in the cycle
+// after the write and the first interval counts from that cycle, so the
+// first rise may come at either of two edges.
+void check_rises(RegEnv &env, size_t first, uint64_t enabled,
+                 const std::function<uint64_t(size_t)> &interval) {
   Bench &bench = env.bench;
   const std::vector<uint64_t> &rises = env.log.requests;
-  for (size_t i = 1; i < rises.size(); i++) {
-    uint64_t due = rises[i - 1] + interval(i - 1);
-    uint64_t clear = 0;
-    for (uint64_t low : env.log.ack_lows)
-      if (low > rises[i - 1] && low < rises[i]) clear = low;
-    for (uint64_t end : env.log.ends)
-      if (end > rises[i - 1] && end <= rises[i] && end > clear) clear = end;
-    bool late = clear >= due;
-    uint64_t first = late ? clear : due;
-    uint64_t last = late ? clear + 1 : due;
-    if (rises[i] < first || rises[i] > last)
-      bench.error("request %zu at edge %llu, %llu after the one before; due "
-                  "at %llu%s",
+  const std::vector<uint64_t> &ends = env.log.ends;
+  const std::vector<uint64_t> &ack_lows = env.log.ack_lows;
+  for (size_t i = first; i < rises.size(); i++) {
+    track_ref::RiseCause cause;
+    if (i == first) {
+      cause.due_first = enabled + interval(i);
+      cause.due_last = cause.due_first + 1;
+      cause.prepare_start = enabled + 1;
+    } else {
+      cause.due_first = cause.due_last = rises[i - 1] + interval(i);
+      // the window of the rise before, ended by its fall
+      uint64_t fall = 0;
+      for (uint64_t end : ends)
+        if (end > rises[i - 1] && end < rises[i]) fall = end;
+      if (fall == 0) {
+        bench.error("request %zu at edge %llu with no window ended since the "
+                    "one before",
+                    i, static_cast<unsigned long long>(rises[i]));
+        continue;
+      }
+      for (uint64_t low : ack_lows)
+        if (low > fall) {
+          cause.ack_low = low;
+          break;
+        }
+      if (cause.ack_low == 0 || cause.ack_low > rises[i]) {
+        bench.error("request %zu at edge %llu before maint_ack was seen low",
+                    i, static_cast<unsigned long long>(rises[i]));
+        continue;
+      }
+      cause.prepare_start = fall + 1;
+    }
+    track_ref::RiseBounds bounds = track_ref::rise_bounds(cause);
+    if (rises[i] < bounds.first || rises[i] > bounds.last)
+      bench.error("request %zu at edge %llu, allowed from %llu to %llu (due "
+                  "at %llu, maint_ack low at %llu, preparation from %llu)",
                   i, static_cast<unsigned long long>(rises[i]),
-                  static_cast<unsigned long long>(rises[i] - rises[i - 1]),
-                  static_cast<unsigned long long>(due),
-                  late ? ", the last window ended after that" : "");
-    if (late) bench.info("request %zu delayed by its window", i);
+                  static_cast<unsigned long long>(bounds.first),
+                  static_cast<unsigned long long>(bounds.last),
+                  static_cast<unsigned long long>(cause.due_first),
+                  static_cast<unsigned long long>(cause.ack_low),
+                  static_cast<unsigned long long>(cause.prepare_start));
+    else
+      bench.info("request %zu at edge %llu, %llu after the preparation "
+                 "started, allowed from %llu to %llu",
+                 i, static_cast<unsigned long long>(rises[i]),
+                 static_cast<unsigned long long>(rises[i] -
+                                                 cause.prepare_start),
+                 static_cast<unsigned long long>(bounds.first),
+                 static_cast<unsigned long long>(bounds.last));
   }
 }
 
-// Requests at a steady interval, TRACK_EN cleared in an open window, which
-// ends and is the last, and TRK_STATUS against the windows counted at the
-// ports.
+// Requests at an interval shorter than the preparation allows, then at one
+// long enough for every rise to come exactly on time. TRACK_EN is cleared
+// in an open window, which ends and is the last, and TRK_STATUS is checked
+// against the windows counted at the ports.
 PMR_TEST(regs_windows_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   pmr_set_watchdog(3 * kTrainBoot);
-  const uint32_t interval = 300;
+  const uint32_t intervals[2] = {300, 900};
   start_mission(env);
-  bench.apb_write(PMR_TRK_INTERVAL, interval);
-  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
   std::vector<uint64_t> &rises = env.log.requests;
-  if (!bench.run_until([&]() { return rises.size() >= 6; }, 20 * interval))
-    bench.error("fewer than six window requests");
-  check_rises(env, [&](size_t) { return interval; });
 
-  if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
-    bench.error("no window opened");
-  bench.apb_write(PMR_TRK_CFG, kNoProbes);
-  size_t open = rises.size();
-  if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
-    bench.error("the open window did not end");
-  bench.run_clk(3 * interval);
-  if (rises.size() != open)
-    bench.error("%zu requests after TRACK_EN was cleared",
-                rises.size() - open);
+  for (uint32_t interval : intervals) {
+    bench.apb_write(PMR_TRK_INTERVAL, interval);
+    size_t first = rises.size();
+    bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
+    uint64_t enabled = bench.clk_cycles;
+    if (!bench.run_until([&]() { return rises.size() >= first + 6; },
+                         20 * interval))
+      bench.error("fewer than six window requests at interval %u", interval);
+    check_rises(env, first, enabled, [&](size_t) { return interval; });
+
+    if (!bench.run_until([&]() { return bench.top->maint_ack != 0; }, 2000))
+      bench.error("no window opened");
+    bench.apb_write(PMR_TRK_CFG, kNoProbes);
+    size_t open = rises.size();
+    if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
+      bench.error("the open window did not end");
+    bench.run_clk(3 * interval);
+    if (rises.size() != open)
+      bench.error("%zu requests after TRACK_EN was cleared",
+                  rises.size() - open);
+  }
 
   uint32_t status = bench.apb_read(PMR_TRK_STATUS);
   unsigned longest = 0;
@@ -1689,9 +2388,11 @@ PMR_TEST(regs_cfg_in_mission) {
   const uint32_t interval_a = 300, interval_b = 700;
   start_mission(env);
   bench.apb_write(PMR_TRK_INTERVAL, interval_a);
-  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
   std::vector<uint64_t> &rises = env.log.requests;
-  if (!bench.run_until([&]() { return rises.size() >= 4; }, 20000)) {
+  size_t first = rises.size();
+  bench.apb_write(PMR_TRK_CFG, kNoProbes | PMR_TRK_TRACK_EN);
+  uint64_t enabled = bench.clk_cycles;
+  if (!bench.run_until([&]() { return rises.size() >= first + 4; }, 20000)) {
     bench.error("fewer than four window requests");
     return static_cast<int>(bench.errors());
   }
@@ -1700,8 +2401,8 @@ PMR_TEST(regs_cfg_in_mission) {
   size_t sampled = rises.size();  // the first rise that samples interval_b
   if (!bench.run_until([&]() { return rises.size() >= sampled + 3; }, 20000))
     bench.error("fewer than three requests after the write");
-  check_rises(env, [&](size_t rise) {
-    return rise < sampled ? interval_a : interval_b;
+  check_rises(env, first, enabled, [&](size_t rise) {
+    return rise <= sampled ? interval_a : interval_b;
   });
   return static_cast<int>(bench.errors());
 }
@@ -1765,8 +2466,11 @@ void check_window(Bench &bench, const ProbeSetting &set, unsigned n,
               want.size());
 }
 
-// Tracking stays enabled. Each setting is written right after a window has
-// ended, so the next rise of maint_req samples it.
+// Tracking stays enabled. A window uses the setting that was in TRK_CFG when
+// its preparation started, at the edge after the fall of maint_req that
+// ended the window before. Settings are written alternately while a window
+// is open, so the next window takes them, and after a window has ended, when
+// its successor is already being prepared and the one after takes them.
 PMR_TEST(regs_trk_cfg_probes) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
@@ -1784,26 +2488,75 @@ PMR_TEST(regs_trk_cfg_probes) {
     return base | PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
            PMR_TRK_EDGE_SET(set.edge_set) | PMR_TRK_TRACK_EN;
   };
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  auto opened = [&](size_t index) {
+    return windows.size() > index && windows[index].ack_rise != 0;
+  };
+  auto ended = [&](size_t index) {
+    return windows.size() > index && windows[index].ack_fall != 0;
+  };
 
-  size_t first = env.ctrl.windows.size();
+  // writes, each with the edge that took it
+  size_t first = windows.size();
+  std::vector<uint64_t> write_edges;
   bench.apb_write(PMR_TRK_CFG, cfg(settings[0]));
-  unsigned n = 0;
-  for (size_t i = 0; i < settings.size(); i++) {
-    for (unsigned k = 0; k < windows_each; k++, n++) {
-      auto ended = [&]() {
-        return env.ctrl.windows.size() > first + n &&
-               env.ctrl.windows[first + n].ack_fall != 0;
-      };
-      if (!bench.run_until(ended, 4 * interval)) {
-        bench.error("window %u did not end", n);
-        return static_cast<int>(bench.errors());
-      }
-      if (k + 1 == windows_each && i + 1 < settings.size())
-        bench.apb_write(PMR_TRK_CFG, cfg(settings[i + 1]));
-      const WindowRecord &w = env.ctrl.windows[first + n];
-      if (w.early) bench.error("window %u dropped early", n);
-      check_window(bench, settings[i], n, window_commands(env.ctrl, w));
+  uint64_t enabled = bench.clk_cycles;
+  write_edges.push_back(enabled);
+  const size_t total = windows_each * settings.size() + 1;
+  for (size_t i = 1; i < settings.size(); i++) {
+    size_t at = first + windows_each * i - 1;
+    bool in_window = i % 2 == 1;
+    bool reached = in_window ? bench.run_until([&]() { return opened(at); },
+                                               4 * windows_each * interval)
+                             : bench.run_until([&]() { return ended(at); },
+                                               4 * windows_each * interval);
+    if (!reached) {
+      bench.error("window %zu did not %s", at - first,
+                  in_window ? "open" : "end");
+      return static_cast<int>(bench.errors());
     }
+    bench.apb_write(PMR_TRK_CFG, cfg(settings[i]));
+    write_edges.push_back(bench.clk_cycles);
+    if (in_window && ended(at))
+      bench.error("window %zu ended before the write inside it",
+                  at - first);
+  }
+  if (!bench.run_until([&]() { return ended(first + total - 1); },
+                       4 * windows_each * interval)) {
+    bench.error("window %zu did not end", total - 1);
+    return static_cast<int>(bench.errors());
+  }
+
+  // every window against the setting its preparation saw
+  std::vector<unsigned> used(settings.size(), 0);
+  for (unsigned n = 0; n < total; n++) {
+    const WindowRecord &w = windows[first + n];
+    if (w.early) bench.error("window %u dropped early", n);
+    // the write that enables tracking also starts the first preparation
+    int setting = 0;
+    bool close = false;
+    if (n > 0) {
+      uint64_t prepare_start = 0;
+      for (uint64_t end : env.log.ends)
+        if (end < w.ack_rise) prepare_start = end + 1;
+      setting = track_ref::setting_in_force(write_edges, prepare_start, close);
+    }
+    if (close || setting < 0) {
+      bench.error("window %u: a write at the edge its preparation started, "
+                  "the test cannot tell which setting applies",
+                  n);
+      continue;
+    }
+    used[setting]++;
+    check_window(bench, settings[setting], n, window_commands(env.ctrl, w));
+  }
+  for (size_t i = 0; i < settings.size(); i++) {
+    bench.info("SPAN %u TRK_READS %u EDGE_SET 0x%x in %u windows",
+               settings[i].span, settings[i].reads, settings[i].edge_set,
+               used[i]);
+    if (used[i] < 3)
+      bench.error("setting %zu used in %u windows, fewer than three", i,
+                  used[i]);
   }
   return static_cast<int>(bench.errors());
 }
@@ -1816,11 +2569,16 @@ PMR_TEST(regs_track_reenable) {
   Vpmr_top *top = bench.top;
   pmr_set_watchdog(4 * kTrainBoot);
   const ProbeSetting set = {2, 1, 0xF};
-  const uint32_t on = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
+  const uint32_t off = (PMR_TRK_CFG_RESET &
+                        ~(PMR_TRK_SPAN_MASK | PMR_TRK_READS_MASK |
+                          PMR_TRK_EDGE_SET_MASK)) |
+                       PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
+                       PMR_TRK_EDGE_SET(set.edge_set);
+  const uint32_t on = off | PMR_TRK_TRACK_EN;
   start_mission(env);
   bench.apb_write(PMR_TRK_INTERVAL, 2000);
   for (unsigned round = 0; round < 2; round++) {
-    bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+    bench.apb_write(PMR_TRK_CFG, off);
     bench.run_until([&]() { return !top->maint_req && !top->maint_ack; },
                     20000);
     bench.run_clk(10);
