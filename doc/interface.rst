@@ -1151,7 +1151,9 @@ step of the slice that was launched but not strobed completes in the
 restore window. The error supervisor then walks the lane to its last-good
 codes in its next slot, which does nothing else, and the retry starts in
 the slot after that. The restore window itself moves only the tracker's
-interpolators.
+interpolators. A walk to the last-good codes that a dropped window cuts,
+after a failed attempt or for a fallback, is made again in the next slot,
+and ``FALLBACK`` is raised once that walk has ended.
 
 The outcome of a retrain is one of these.
 
