@@ -125,6 +125,13 @@ Units
    * - ``pmr_boot_seq``
      - controller
      - boot order, boot ownership, retries and fallbacks of boot steps
+   * - ``pmr_boot_cal``
+     - controller
+     - held calibration abort, quiet time after it, sweep progress, tone-lost
+       event
+   * - ``pmr_boot_train``
+     - controller
+     - training order and enables of a boot, start-code and fallback moves
    * - ``pmr_recovery``
      - controller
      - fault detection, retrain slices, tracking fallbacks, mission
@@ -599,7 +606,11 @@ Supervisor
 ----------
 
 The supervisor is split in three units. ``pmr_boot_seq`` runs the boot
-states of the interface note with their retries and fallbacks.
+states of the interface note with their retries and fallbacks. It keeps
+its calibration bookkeeping in ``pmr_boot_cal`` and the choice of the
+training states, the boot's training enables and its own moves in
+``pmr_boot_train``. Both hold only registers that the sequence reads, and
+the sequence itself stays in ``pmr_boot_seq``.
 ``pmr_recovery`` runs the mission side (fault detection, the retrain queue,
 retrain slices and tracking fallbacks), and is also where the owners, the
 supervisor's move port, the saves and the eye trainer controls of both

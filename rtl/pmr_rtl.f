@@ -13,6 +13,8 @@ rtl/step/pmr_pi_out.v
 rtl/ctrl/pmr_move_mux.v
 rtl/ctrl/pmr_wdog_count.v
 rtl/ctrl/pmr_watchdog.v
+rtl/ctrl/pmr_boot_cal.v
+rtl/ctrl/pmr_boot_train.v
 rtl/ctrl/pmr_boot_seq.v
 rtl/ctrl/pmr_recovery.v
 rtl/ctrl/pmr_reg_config.v

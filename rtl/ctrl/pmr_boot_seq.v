@@ -181,30 +181,18 @@ module pmr_boot_seq (
   localparam SEQ_SETTLE = 3'd2;  // wait for settled steppers, then save the codes
   localparam SEQ_FALL = 3'd3;  // walks to the last-good codes
 
-  // After an abort the tone monitor can still report on the cut window, for
-  // up to 300 cycles. The next attempt waits this long so that the report
-  // is never taken for its own.
-  localparam QUIET_W = 9;
-  localparam [QUIET_W-1:0] QUIET_CYCLES = {QUIET_W{1'b1}};
-
   localparam [PI_NUM-1:0] ALL_PIS = {PI_NUM{1'b1}};
   localparam [LANE_NUM-1:0] ALL_LANES = {LANE_NUM{1'b1}};
 
   // REGISTERS
   reg [STATUS_STATE_W-1:0] state_q;
   reg [SEQ_W-1:0] seq_q;
-  reg wl_en_q;  // training enables of the boot, taken at its start
-  reg rdeye_en_q;
-  reg wreye_en_q;
   reg [OWN_W-1:0] owner_q;
   reg [TP_SEL_W-1:0] tp_sel_q;
   reg eye_mode_wr_q;
   reg init_done_q;
   reg mission_q;
   reg tone_ok_q;
-  reg abort_q;
-  reg lost_q;
-  reg [QUIET_W-1:0] quiet_q;
   reg [RETRY_W-1:0] attempt_q;
   reg aborting_q;  // the engine run was aborted and has not ended yet
   reg [LANE_NUM-1:0] lanes_q;  // lanes of the run in progress
@@ -230,25 +218,12 @@ module pmr_boot_seq (
   reg ev_boot_done_q;
   reg ev_tone_band_q;
   reg ev_tone_ratio_q;
-  reg ev_tone_lost_q;
   reg ev_table_fail_q;
   reg ev_recal_refused_q;
   reg ev_retry_q;
   reg ev_fallback_q;
   reg [PI_NUM-1:0] ev_pi_fallback_q;
   reg [LANE_NUM-1:0] ev_lane_fallback_q;
-
-  // CALIBRATION PROGRESS
-  reg cal_seen_q;
-  reg lb_seen_q;
-  reg long_seen_q;
-  reg long_ok_q;
-
-  // OWN MOVES
-  reg [PI_NUM-1:0] move_pend_q;
-  reg [PI_NUM-1:0] done_pend_q;
-  reg [MV_KIND_W-1:0] move_kind_q;
-  reg [PI_NUM*CODE_W-1:0] target_q;
 
   // CONDITIONS
   wire all_settled;
@@ -258,7 +233,6 @@ module pmr_boot_seq (
   wire in_cal;
   wire in_train;
   wire lost_abort;
-  wire lost_rise;
   wire sweep_go;
   wire move_go;
   wire moves_over;
@@ -267,31 +241,24 @@ module pmr_boot_seq (
   wire long_fin;
   wire long_pass;
   wire retry_left;
-  wire [PI_NUM-1:0] done_pend_d;
   wire [PI_NUM-1:0] long_fail;
   wire [LOG2_W-1:0] wide_log2;
-  reg [STATUS_STATE_W-1:0] next_train;
-  reg [PI_NUM-1:0] trained_pis;  // interpolators the training state moves
-  reg [LANE_NUM-1:0] run_ok;
+  wire [STATUS_STATE_W-1:0] next_train;
+  wire [PI_NUM-1:0] trained_pis;  // interpolators the training state moves
+  wire [LANE_NUM-1:0] run_ok;
+  wire fall_go;
+  wire abort_req;
 
   assign all_settled = &st_settled;
-  assign quiet = (quiet_q == {QUIET_W{1'b0}});
-  assign hand_ok = all_settled & ~cal_busy & ~abort_q & (~mission_q | mission_idle);
+  assign hand_ok = all_settled & ~cal_busy & ~cal_abort & (~mission_q | mission_idle);
   assign settle_ok = all_settled & tp_idle;
   assign in_cal = (state_q == BOOT_TONE) | (state_q == BOOT_CAL) | (state_q == BOOT_FINE);
   assign in_train = (state_q == BOOT_WL) | (state_q == BOOT_RDEYE) | (state_q == BOOT_WREYE);
   assign lost_abort = in_cal & tm_lost;
-  assign lost_rise = tm_lost & ~lost_q;
   assign sweep_go = (state_q == BOOT_CAL) & (seq_q == SEQ_HAND) & hand_ok & quiet & ~tm_lost;
   assign move_go = (state_q == BOOT_START) & (seq_q == SEQ_HAND) & hand_ok;
-  assign moves_over = (done_pend_d == {PI_NUM{1'b0}});
-  assign cal_fin = cal_seen_q | cal_done;
-  assign lb_fin = lb_seen_q | lb_done;
-  assign long_fin = long_seen_q | tm_long_done;
-  assign long_pass = tm_long_done ? tm_ratio_ok : long_ok_q;
   assign long_fail = mask_q & ~lb_pass;
   assign retry_left = (attempt_q < cfg_retry_max);
-  assign done_pend_d = done_pend_q & ~mv_done & ~(~move_pend_q & st_settled);
   assign wide_log2 = (cfg_log2 < SAMPLE_LOG2_WIDE) ? cfg_log2 + 1'b1 : SAMPLE_LOG2_WIDE;
 
   // ABORTS
@@ -308,58 +275,6 @@ module pmr_boot_seq (
   assign train_expire = (state_q == BOOT_WL) ?
       (wd_expire[WDOG_WL] | wd_expire[WDOG_PORT] | (step_expired & (owner_q == OWN_WL))) :
       (wd_expire[WDOG_EYE] | wd_expire[WDOG_PORT] | (step_expired & (owner_q == OWN_EYE)));
-
-  // Training states that follow the current one
-  always @* begin
-    case (state_q)
-      BOOT_START: begin
-        if (wl_en_q) begin
-          next_train = BOOT_WL;
-        end else if (rdeye_en_q) begin
-          next_train = BOOT_RDEYE;
-        end else if (wreye_en_q) begin
-          next_train = BOOT_WREYE;
-        end else begin
-          next_train = BOOT_FINISH;
-        end
-      end
-      BOOT_WL: begin
-        if (rdeye_en_q) begin
-          next_train = BOOT_RDEYE;
-        end else if (wreye_en_q) begin
-          next_train = BOOT_WREYE;
-        end else begin
-          next_train = BOOT_FINISH;
-        end
-      end
-      BOOT_RDEYE: begin
-        if (wreye_en_q) begin
-          next_train = BOOT_WREYE;
-        end else begin
-          next_train = BOOT_FINISH;
-        end
-      end
-      default: next_train = BOOT_FINISH;
-    endcase
-  end
-
-  // Interpolators and results of the training state
-  always @* begin
-    case (state_q)
-      BOOT_WL: begin
-        trained_pis = WDQS_PIS | WDQ_PIS;
-        run_ok = wl_ok;
-      end
-      BOOT_RDEYE: begin
-        trained_pis = RDQS_PIS;
-        run_ok = rd_ok;
-      end
-      default: begin
-        trained_pis = WDQ_PIS;
-        run_ok = wr_ok;
-      end
-    endcase
-  end
 
   // BOOT SEQUENCE
   always @(posedge clk or negedge rst_n) begin
@@ -448,7 +363,7 @@ module pmr_boot_seq (
 
           BOOT_TONE, BOOT_RECHECK: begin
             if (seq_q == SEQ_HAND) begin
-              if ((state_q == BOOT_RECHECK) ? (~cal_busy & ~abort_q & quiet) : (hand_ok & quiet)) begin
+              if ((state_q == BOOT_RECHECK) ? (~cal_busy & ~cal_abort & quiet) : (hand_ok & quiet)) begin
                 if (state_q == BOOT_TONE) begin
                   owner_q <= OWN_CAL;
                 end
@@ -618,7 +533,7 @@ module pmr_boot_seq (
               end
 
               default: begin
-                if (moves_over && (move_pend_q == {PI_NUM{1'b0}})) begin
+                if (moves_over && (bs_mv_valid == {PI_NUM{1'b0}})) begin
                   ev_fallback_q      <= 1'b1;
                   ev_pi_fallback_q   <= trained_pis & lane_pis(fail_lanes_q);
                   ev_lane_fallback_q <= fail_lanes_q;
@@ -651,126 +566,64 @@ module pmr_boot_seq (
     end
   end
 
-  // TRAINING ENABLES
-  // A boot keeps the enables it started with, so a CTRL write during the
-  // boot cannot skip a state that is still to come.
-  wire boot_accept;
-
-  assign boot_accept = ctrl_boot & ((state_q == BOOT_IDLE) | ((state_q == BOOT_DONE) & ~tm_lost));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wl_en_q    <= 1'b1;
-      rdeye_en_q <= 1'b1;
-      wreye_en_q <= 1'b1;
-    end else if (boot_accept) begin
-      wl_en_q    <= ctrl_wl_en;
-      rdeye_en_q <= ctrl_rdeye_en;
-      wreye_en_q <= ctrl_wreye_en;
-    end
-  end
-
-  // CALIBRATION ABORT
-  // The abort is held until the calibration controller has gone idle, and
-  // the next attempt waits for the tone monitor to go quiet.
-  wire abort_req;
-
+  // CALIBRATION WATCH
   assign abort_req = lost_abort |
       ((state_q == BOOT_CAL) & (seq_q == SEQ_RUN) & cal_expire) |
       (((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN) &
        (tone_expire | ((state_q == BOOT_RECHECK) & tm_lost)));
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_q <= 1'b0;
-      quiet_q <= {QUIET_W{1'b0}};
-    end else begin
-      if (abort_req) begin
-        abort_q <= 1'b1;
-      end else if (!cal_busy) begin
-        abort_q <= 1'b0;
-      end
+  pmr_boot_cal u_boot_cal (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort_req   (abort_req),
+      .sweep_go    (sweep_go),
+      .lost_abort  (lost_abort),
+      .cal_busy    (cal_busy),
+      .cal_done    (cal_done),
+      .lb_done     (lb_done),
+      .tm_long_done(tm_long_done),
+      .tm_ratio_ok (tm_ratio_ok),
+      .tm_lost     (tm_lost),
+      .cal_abort   (cal_abort),
+      .quiet       (quiet),
+      .cal_fin     (cal_fin),
+      .lb_fin      (lb_fin),
+      .long_fin    (long_fin),
+      .long_pass   (long_pass),
+      .ev_tone_lost(ev_tone_lost)
+  );
 
-      if (abort_req) begin
-        quiet_q <= QUIET_CYCLES;
-      end else if (!quiet) begin
-        quiet_q <= quiet_q - 1'b1;
-      end
-    end
-  end
-
-  // CALIBRATION PROGRESS
-  // The long window closes while the sweep still runs, so its verdict is
-  // caught in CAL and used in FINE.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_seen_q  <= 1'b0;
-      lb_seen_q   <= 1'b0;
-      long_seen_q <= 1'b0;
-      long_ok_q   <= 1'b0;
-    end else if (sweep_go) begin
-      cal_seen_q  <= 1'b0;
-      lb_seen_q   <= 1'b0;
-      long_seen_q <= 1'b0;
-      long_ok_q   <= 1'b0;
-    end else begin
-      if (cal_done) begin
-        cal_seen_q <= 1'b1;
-      end
-      if (lb_done) begin
-        lb_seen_q <= 1'b1;
-      end
-      if (tm_long_done) begin
-        long_seen_q <= 1'b1;
-        long_ok_q   <= tm_ratio_ok;
-      end
-    end
-  end
-
-  // OWN MOVES
-  // START moves every interpolator to its start code through the table, and
-  // a fallback walks the failed ones to their last-good codes. A move that
-  // meets a parity error ends with mv_err and an aborted one with neither
-  // pulse, so a taken move also counts as ended once its stepper shows
-  // settled again, which it does not in the cycle after the move is taken.
-  wire fall_go;
-
+  // TRAINING STATES AND OWN MOVES
   assign fall_go = in_train & (seq_q == SEQ_SETTLE) & settle_ok &
       (fail_lanes_q != {LANE_NUM{1'b0}}) & ~retry_left;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_pend_q <= {PI_NUM{1'b0}};
-      done_pend_q <= {PI_NUM{1'b0}};
-      move_kind_q <= MV_LIN;
-      target_q    <= {(PI_NUM * CODE_W) {1'b0}};
-    end else if (move_go) begin
-      move_pend_q <= ALL_PIS;
-      done_pend_q <= ALL_PIS;
-      move_kind_q <= MV_LIN;
-      target_q    <= cfg_start_code;
-    end else if (fall_go) begin
-      move_pend_q <= trained_pis & lane_pis(fail_lanes_q);
-      done_pend_q <= trained_pis & lane_pis(fail_lanes_q);
-      move_kind_q <= MV_GOOD;
-    end else begin
-      move_pend_q <= move_pend_q & ~sup_mv_ready;
-      done_pend_q <= done_pend_d;
-    end
-  end
-
-  // TONE LOST EVENT
-  // The previous level resets high so that a tone still missing after reset
-  // raises no event, only a loss seen after the tone was present does.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q         <= 1'b1;
-      ev_tone_lost_q <= 1'b0;
-    end else begin
-      lost_q         <= tm_lost;
-      ev_tone_lost_q <= lost_rise | lost_abort;
-    end
-  end
+  pmr_boot_train u_boot_train (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl_boot     (ctrl_boot),
+      .ctrl_wl_en    (ctrl_wl_en),
+      .ctrl_rdeye_en (ctrl_rdeye_en),
+      .ctrl_wreye_en (ctrl_wreye_en),
+      .cfg_start_code(cfg_start_code),
+      .tm_lost       (tm_lost),
+      .boot_state    (state_q),
+      .next_train    (next_train),
+      .trained_pis   (trained_pis),
+      .run_ok        (run_ok),
+      .wl_ok         (wl_ok),
+      .rd_ok         (rd_ok),
+      .wr_ok         (wr_ok),
+      .move_go       (move_go),
+      .fall_go       (fall_go),
+      .fail_lanes    (fail_lanes_q),
+      .mv_valid      (bs_mv_valid),
+      .mv_kind       (bs_mv_kind),
+      .mv_target     (bs_mv_target),
+      .moves_over    (moves_over),
+      .sup_mv_ready  (sup_mv_ready),
+      .mv_done       (mv_done),
+      .st_settled    (st_settled)
+  );
 
   // RECOVERY STATUS
   reg [RECOV_STATE_W-1:0] recov_state;
@@ -792,7 +645,6 @@ module pmr_boot_seq (
   assign ev_boot_done = ev_boot_done_q;
   assign ev_tone_band = ev_tone_band_q;
   assign ev_tone_ratio = ev_tone_ratio_q;
-  assign ev_tone_lost = ev_tone_lost_q;
   assign ev_table_fail = ev_table_fail_q;
   assign ev_recal_refused = ev_recal_refused_q;
   assign bs_ev_retry = ev_retry_q;
@@ -809,7 +661,6 @@ module pmr_boot_seq (
   assign bs_tp_sel = tp_sel_q;
   assign cal_start_short = short_start_q;
   assign cal_start_sweep = sweep_start_q;
-  assign cal_abort = abort_q;
   assign cal_log2 = log2_q;
   assign lb_start = sweep_start_q;
   assign tw_mask = mask_q;
@@ -818,9 +669,6 @@ module pmr_boot_seq (
   assign fail_mono = fail_mono_q;
   assign fail_gap = fail_gap_q;
   assign fail_span = fail_span_q;
-  assign bs_mv_valid = move_pend_q;
-  assign bs_mv_kind = {PI_NUM{move_kind_q}};
-  assign bs_mv_target = target_q;
   assign bs_save = save_q;
   assign wl_start = wl_start_q;
   assign wl_lanes = lanes_q;
