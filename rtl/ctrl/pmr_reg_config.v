@@ -73,6 +73,7 @@ module pmr_reg_config (
   localparam START_FIELD_STRIDE = 8;  // one interpolator per byte
   localparam START_PER_WORD = 4;
   localparam WDOG_SLOT_W = 3;  // WDOG0 to 6 decoded in an 8-word block
+  localparam WDOG_SLOTS = 1 << WDOG_SLOT_W;
   localparam [WDOG_NUM*WDOG_W-1:0] WDOG_RST_ALL = {
     WDOG_STEP_RST,
     WDOG_PORT_RST,
@@ -345,6 +346,12 @@ module pmr_reg_config (
     end
   endgenerate
 
+  // Budgets padded with zeros to the 8-word block, so a read select never
+  // passes the end of wdog_q.
+  wire [WDOG_SLOTS*WDOG_W-1:0] wdog_words;
+
+  assign wdog_words = {{((WDOG_SLOTS - WDOG_NUM) * WDOG_W) {1'b0}}, wdog_q};
+
   // BOOT HOLD
   // The engines sample these fields at different points of a boot, some of
   // them more than once, so a write during a boot would split one boot
@@ -516,7 +523,7 @@ module pmr_reg_config (
       end
       default: begin
         if (wdog_block && (wdog_slot < WDOG_NUM)) begin
-          rd_value[WDOG_W-1:0] = wdog_q[wdog_slot*WDOG_W+:WDOG_W];
+          rd_value[WDOG_W-1:0] = wdog_words[wdog_slot*WDOG_W+:WDOG_W];
         end else begin
           hit = 1'b0;
         end

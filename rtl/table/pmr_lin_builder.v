@@ -65,6 +65,7 @@ module pmr_lin_builder (
   localparam signed [DIFF_W-1:0] PHASE_MIN = -25'sd8388608;  // below every real phase
   localparam signed [DIFF_W-1:0] SPAN_LOW = 25'sd64000;
   localparam signed [DIFF_W-1:0] SPAN_HIGH = 25'sd66048;
+  localparam PI_SLOTS = 1 << PI_W;  // every value of an interpolator number
 
   // BUILD STATES
   localparam BUILD_W = 2;
@@ -144,6 +145,7 @@ module pmr_lin_builder (
   wire signed [DIFF_W-1:0] mg_wb_max;
   wire [IDX_W-1:0] mg_wb_max_code;
   wire [PI_NUM*IDX_W-1:0] mg_base;
+  wire [PI_SLOTS*IDX_W-1:0] mg_base_all;
   wire [PI_NUM-1:0] mg_busy;
   wire mg_idle;
   wire [PI_NUM-1:0] mg_fail_overflow;
@@ -199,6 +201,10 @@ module pmr_lin_builder (
       .tw_code(tw_code),
       .tw_residue(tw_residue)
   );
+
+  // Window bases padded with zeros to every interpolator number, so a
+  // select by p3_pi_q never passes the end of the bus.
+  assign mg_base_all = {{((PI_SLOTS - PI_NUM) * IDX_W) {1'b0}}, mg_base};
 
   // BUSY INTERPOLATORS
   // A result waits while its interpolator is anywhere in the pipeline or
@@ -363,7 +369,7 @@ module pmr_lin_builder (
   wire p3_checked = !p3_wrap_q && (p3_code_q != {IDX_W{1'b0}});
   wire mono_bad = p3_checked && (p3_phase_q < mono_floor);
   wire span_bad = !p3_wrap_q && (p3_code_q == IDX_LAST) && ((p3_phase_q < SPAN_LOW) || (p3_phase_q > SPAN_HIGH));
-  wire [IDX_W-1:0] p3_base = (p3_pi_q < PI_NUM) ? mg_base[p3_pi_q*IDX_W+:IDX_W] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] p3_base = mg_base_all[p3_pi_q*IDX_W+:IDX_W];
 
   always @(posedge clk) begin
     p4_pi_q <= p3_pi_q;

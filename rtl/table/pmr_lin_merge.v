@@ -87,6 +87,8 @@ module pmr_lin_merge (
 
   // LOCAL SIZES
   localparam SLOT_TOTAL = PI_NUM * SLOT_NUM;
+  localparam PI_SLOTS = 1 << PI_W;  // every value of an interpolator number
+  localparam PAD_NUM = PI_SLOTS - PI_NUM;
   localparam OFF_W = 13;  // entry phase minus grid point, saturated
   localparam DIST_W = 12;
   localparam CNT_W = 8;  // final entries waiting, up to 128
@@ -339,6 +341,14 @@ module pmr_lin_merge (
   wire [IDX_W-1:0] pick_base = (pick_pi < PI_NUM) ? st_base_q[pick_pi] : {IDX_W{1'b0}};
   wire [PI_W+SLOT_W-1:0] pick_slot = {pick_pi, pick_base[SLOT_W-1:0]};
 
+  // UNWRAP STATE BY INTERPOLATOR
+  // Padded with zeros to every interpolator number, so a select by
+  // interpolator never passes the end of a bus.
+  wire [PI_SLOTS*IDX_W-1:0] last_code_all = {{(PAD_NUM * IDX_W) {1'b0}}, un_last_code};
+  wire [PI_SLOTS*IDX_W-1:0] high_code_all = {{(PAD_NUM * IDX_W) {1'b0}}, un_high_code};
+  wire [PI_SLOTS*DIFF_W-1:0] last_phase_all = {{(PAD_NUM * DIFF_W) {1'b0}}, un_last_phase};
+  wire [PI_SLOTS*DIFF_W-1:0] high_phase_all = {{(PAD_NUM * DIFF_W) {1'b0}}, un_high_phase};
+
   // ENTERING GRID POINT
   // The grid point that takes over the slot lies above every code before
   // the last one, so only the highest of those and the last code compete.
@@ -360,8 +370,8 @@ module pmr_lin_merge (
   ) : offset_sat(
       high_phase - enter_grid
   );
-  wire [IDX_W-1:0] last_code = (p7_pi_q < PI_NUM) ? un_last_code[p7_pi_q*IDX_W+:IDX_W] : {IDX_W{1'b0}};
-  wire [IDX_W-1:0] high_code = (p7_pi_q < PI_NUM) ? un_high_code[p7_pi_q*IDX_W+:IDX_W] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] last_code = last_code_all[p7_pi_q*IDX_W+:IDX_W];
+  wire [IDX_W-1:0] high_code = high_code_all[p7_pi_q*IDX_W+:IDX_W];
   wire [IDX_W-1:0] enter_code = last_wins ? last_code : high_code;
 
   // ENTRY CHECKS
@@ -405,13 +415,8 @@ module pmr_lin_merge (
         p7_code_q <= {CODE_W{1'b0}};
         p7_off_q  <= {OFF_W{1'b0}};
       end
-      if (pick_pi < PI_NUM) begin
-        p7_last_phase_q <= un_last_phase[pick_pi*DIFF_W+:DIFF_W];
-        p7_high_phase_q <= un_high_phase[pick_pi*DIFF_W+:DIFF_W];
-      end else begin
-        p7_last_phase_q <= {DIFF_W{1'b0}};
-        p7_high_phase_q <= {DIFF_W{1'b0}};
-      end
+      p7_last_phase_q <= last_phase_all[pick_pi*DIFF_W+:DIFF_W];
+      p7_high_phase_q <= high_phase_all[pick_pi*DIFF_W+:DIFF_W];
     end
   end
 
