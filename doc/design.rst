@@ -873,10 +873,6 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - level, ``LANE_FALLBACK``; such a lane is not retrained
        automatically
-   * - ``pi_fallback``
-     - registers
-     - supervisor
-     - level, ``PI_FALLBACK``
    * - ``sv_busy``
      - boot sequencer
      - registers

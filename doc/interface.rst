@@ -1006,7 +1006,10 @@ Fallback
 After a failure in the last attempt, the interpolators of the failed step
 walk to their last-good codes and are marked in ``PI_FALLBACK``, and
 ``FALLBACK`` is raised. A lane whose training or tracking falls back is
-also marked in ``LANE_FALLBACK``.
+also marked in ``LANE_FALLBACK``. ``PI_FALLBACK`` is a record only.
+Clearing its bits moves no code and changes no tracking or retrain, while
+clearing a ``LANE_FALLBACK`` bit can queue the lane (section Retrain in
+mission).
 
 .. list-table::
    :header-rows: 1

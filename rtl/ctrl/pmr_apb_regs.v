@@ -50,7 +50,6 @@ module pmr_apb_regs (
     cfg_retry_span,
     cfg_wdog,
     lane_fallback,
-    pi_fallback,
     sv_state,
     sv_busy,
     sv_tone_ok,
@@ -203,7 +202,6 @@ module pmr_apb_regs (
   output [RETRY_FIELD_W-1:0] cfg_retry_span;
   output [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
   output [LANE_NUM-1:0] lane_fallback;
-  output [PI_NUM-1:0] pi_fallback;
   // STATUS
   input [STATUS_STATE_W-1:0] sv_state;
   input sv_busy;
@@ -329,6 +327,7 @@ module pmr_apb_regs (
   wire [       PI_NUM-1:0] parity_pi;
   wire [LANE_NUM*DQ_W-1:0] lane_fail;
   wire [     WDOG_NUM-1:0] wdog_status;
+  wire [       PI_NUM-1:0] pi_fallback;
 
   pmr_reg_config u_config (
       .clk               (clk),

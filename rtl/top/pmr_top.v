@@ -365,11 +365,6 @@ module pmr_top (
   wire [RETRY_FIELD_W-1:0] cfg_retry_span;
   wire [WDOG_NUM*WDOG_W-1:0] cfg_wdog;
   wire [LANE_NUM-1:0] lane_fallback;
-  // PI_FALLBACK as a level. No unit acts on a fallen-back interpolator
-  // beyond its lane, so the level has no reader.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PI_NUM-1:0] pi_fallback;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // DRIFT TRACKER
   wire [PI_NUM-1:0] trk_mv_valid;
@@ -1122,7 +1117,6 @@ module pmr_top (
       .cfg_retry_span    (cfg_retry_span),
       .cfg_wdog          (cfg_wdog),
       .lane_fallback     (lane_fallback),
-      .pi_fallback       (pi_fallback),
       .lane_tracked      (lane_tracked),
       .lane_faulty       (lane_faulty),
       .lane_retraining   (lane_retraining),

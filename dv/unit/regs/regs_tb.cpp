@@ -577,7 +577,6 @@ void Bench::check_outputs() {
   expect("ctrl_retrain", top_->ctrl_retrain, model.retrain_pulse ? 1u : 0u);
   expect("ctrl_retrain_lanes", top_->ctrl_retrain_lanes, model.retrain_lanes);
   expect("lane_fallback", top_->lane_fallback, model.w1c[kLaneFallback]);
-  expect("pi_fallback", top_->pi_fallback, model.w1c[kPiFallback]);
 
   // boot configuration, as held during a boot
   uint32_t ctrl = view(PMR_CTRL);
