@@ -626,7 +626,10 @@ level writes a builder result into the table only when its interpolator is
 in the mask, and takes the others without writing them. The builder itself
 is unchanged, so it still builds all 13 tables. The sample count of a
 retry is passed as ``cal_log2`` to the calibration controller, the builder
-and the tone monitor together. The valid flags and the ``FAIL_*`` bits are
+and the tone monitor together. It is ``SAMPLE_LOG2 + 1`` and reaches 15 at
+the reset value, so the tone-side counters, the result stream and the
+builder's counts are 16 bits wide and the long window runs for 2^22 tone
+cycles. The valid flags and the ``FAIL_*`` bits are
 taken at the end of FINE for the masked interpolators only.
 
 After an aborted short window the tone monitor can still report a verdict

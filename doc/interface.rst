@@ -213,10 +213,12 @@ lost, is not used for calibration.
 Sweep and counts
 ~~~~~~~~~~~~~~~~
 
-The sample count is n = 2^L with L = ``SAMPLE_LOG2`` (4 to 14). The block
-walks every interpolator to raw code 0 and then up to 127. At each code, with
-every interpolator settled, the tone side counts over n tone cycles how many
-of the synchronized ``pd_xor`` samples (X) and ``pd_early`` samples (E) were
+The sample count is n = 2^L. L is ``SAMPLE_LOG2`` (4 to 14) in a first
+calibration attempt and ``SAMPLE_LOG2 + 1`` (up to 15) in a widened retry
+(section Errors and recovery, Retries). The block walks every interpolator
+to raw code 0 and then up to 127. At each code, with every interpolator
+settled, the tone side counts over n tone cycles how many of the
+synchronized ``pd_xor`` samples (X) and ``pd_early`` samples (E) were
 high. Codes never change during a count. A second frequency window of
 exactly ``128*n`` tone cycles starts before the count of code 0 and gives
 the count N_L, with K = L + 7. Before any table is marked valid, N_L passes

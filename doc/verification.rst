@@ -250,6 +250,11 @@ Top-level tests
        strict monotonicity of each table, each model's floor, and the list
        of misses against the target; fails when a table differs from the
        reference or exceeds its floor by more than 0.25 step
+   * - ``cal_retry_wide``
+     - a widened calibration retry at the reset sample count: one table
+       fails its span check at 16,384 samples, the retry counts 32,768
+       samples per code over a 2^22-cycle long window, and the retried
+       table matches the reference while the other twelve are kept
    * - ``backstep_wrap``
      - backward steps at 127 to 0 and 0 to 1
    * - ``random_init_boot``
@@ -709,7 +714,7 @@ eye and window watchdogs, and a boot in the middle of a retrain.
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
 failing tables, random counts, sample counts and tolerances across their
-range, abandoned builds) and compares every entry and outcome flag with an
+range up to the 32,768 samples of a widened retry, abandoned builds) and compares every entry and outcome flag with an
 independent implementation of the interface note, with lookups and debug
 reads running alongside and parity errors injected.
 

@@ -127,7 +127,7 @@ module pmr_cal_checker (
 
   a_log2_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cc_req |-> (cc_log2 >= SAMPLE_LOG2_MIN) && (cc_log2 <= SAMPLE_LOG2_MAX));
+      cc_req |-> (cc_log2 >= SAMPLE_LOG2_MIN) && (cc_log2 <= SAMPLE_LOG2_WIDE));
 
   a_cmd_known :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,7 +11,7 @@ module pmr_probe (
 
   localparam PI_FIELD_W = 4;
   localparam CODE_FIELD_W = 7;
-  localparam COUNT_FIELD_W = 15;
+  localparam COUNT_FIELD_W = 16;
 
   input clk;
   input cal_res_valid;

@@ -11,10 +11,9 @@ localparam LOG2_W = 4;
 localparam SAMPLE_LOG2_MIN = 4'd4;
 localparam SAMPLE_LOG2_MAX = 4'd14;
 localparam SAMPLE_LOG2_RST = 4'd14; // 16,384 samples per code
-// A widened retry doubles the sample count up to 2^SAMPLE_LOG2_WIDE. It
-// stays at 14 until the table builder takes counts of 2^15, because the
-// builder clamps its sample count to SAMPLE_LOG2_MAX.
-localparam SAMPLE_LOG2_WIDE = 4'd14;
+// CAL_CFG.SAMPLE_LOG2 stops at SAMPLE_LOG2_MAX. Only a widened calibration
+// retry, which doubles the programmed count, reaches SAMPLE_LOG2_WIDE.
+localparam SAMPLE_LOG2_WIDE = 4'd15;
 localparam COUNT_W = SAMPLE_LOG2_WIDE + 1;  // holds 2^SAMPLE_LOG2_WIDE inclusive
 
 // FREQUENCY WINDOWS

@@ -65,6 +65,7 @@ module pmr_lin_builder (
   localparam signed [DIFF_W-1:0] PHASE_MIN = -25'sd8388608;  // below every real phase
   localparam signed [DIFF_W-1:0] SPAN_LOW = 25'sd64000;
   localparam signed [DIFF_W-1:0] SPAN_HIGH = 25'sd66048;
+  localparam [LOG2_W-1:0] HALF_PERIOD_LOG2 = 4'd15;  // 32,768 units
   localparam PI_SLOTS = 1 << PI_W;  // every value of an interpolator number
 
   // BUILD STATES
@@ -300,10 +301,13 @@ module pmr_lin_builder (
   end
 
   // MEASURED PHASE
-  wire [LOG2_W-1:0] log2_eff = (cfg_log2 < SAMPLE_LOG2_MIN) ? SAMPLE_LOG2_MIN :
-      (cfg_log2 > SAMPLE_LOG2_MAX) ? SAMPLE_LOG2_MAX : cfg_log2;
-  wire [LOG2_W-1:0] fold_shift = 4'd15 - log2_eff;
-  wire [PHASE_W-1:0] folded = {1'b0, p1_xor_q} << fold_shift;
+  // Sample counts run up to 2^SAMPLE_LOG2_WIDE for a widened retry, which
+  // is also the largest value of cfg_log2, so only the low end is clamped.
+  // A full count of 2^15 is half a period unshifted, so the count is as
+  // wide as the phase.
+  wire [LOG2_W-1:0] log2_eff = (cfg_log2 < SAMPLE_LOG2_MIN) ? SAMPLE_LOG2_MIN : cfg_log2;
+  wire [LOG2_W-1:0] fold_shift = HALF_PERIOD_LOG2 - log2_eff;
+  wire [PHASE_W-1:0] folded = p1_xor_q << fold_shift;
   wire [COUNT_W-1:0] half_count = {{(COUNT_W - 1) {1'b0}}, 1'b1} << (log2_eff - 1'b1);
   wire early_high = p1_early_q > half_count;
   wire [PHASE_W-1:0] measured = early_high ? folded : ({PHASE_W{1'b0}} - folded);

@@ -46,9 +46,14 @@ struct RefTable {
   bool pass() const { return !mono_fail && !gap_fail && !span_fail; }
 };
 
+// The builder takes up to 2^15 samples, the count of a widened retry. The
+// register limit of 14 is applied before the builder.
+static const int kLog2Min = 4;
+static const int kLog2Wide = 15;
+
 static int clamp_log2(int log2) {
-  if (log2 < 4) return 4;
-  if (log2 > 14) return 14;
+  if (log2 < kLog2Min) return kLog2Min;
+  if (log2 > kLog2Wide) return kLog2Wide;
   return log2;
 }
 
@@ -234,13 +239,13 @@ static void make_counts(Rng &rng, const std::vector<double> &t, int log2, uint32
 }
 
 // Counts that give exactly the even phases asked for, when the sample
-// count resolves them.
+// count resolves them, at a random offset unless one is given.
 static void make_exact_counts(Rng &rng, const std::vector<int64_t> &p, int log2, uint32_t *xor_count,
-                              uint32_t *early_count) {
+                              uint32_t *early_count, int64_t offset = -1) {
   int l = clamp_log2(log2);
   uint32_t n = 1u << l;
   int shift = 15 - l;
-  int64_t offset = (int64_t)rng.range(0, (kPeriod >> shift) - 1) << shift;
+  if (offset < 0) offset = (int64_t)rng.range(0, (kPeriod >> shift) - 1) << shift;
   for (int c = 0; c < kCodeNum; c++) {
     int64_t m = ((p[c] + offset) % kPeriod + kPeriod) % kPeriod;
     if (m <= kPeriod / 2) {
@@ -295,6 +300,12 @@ static std::vector<int64_t> backward_quadrant_curve() {
   for (int c = 0; c < kCodeNum; c++) p[c] = (int64_t)kStep * c;
   const double steps[5] = {30.0, 32.9, 31.0, 32.0, 33.0};
   for (int i = 0; i < 5; i++) p[30 + i] = 2 * std::llround(steps[i] * kStep / 2.0);
+  return p;
+}
+
+static std::vector<int64_t> ideal_curve() {
+  std::vector<int64_t> p(kCodeNum);
+  for (int c = 0; c < kCodeNum; c++) p[c] = (int64_t)kStep * c;
   return p;
 }
 
@@ -593,6 +604,12 @@ static void run_build(Bench &b, Rng &rng, int build, BuildStats &stats, Written 
     log2 = 14;
     mono_tol = 64;
   }
+  // a widened retry: 2^15 samples, so code 64 of an ideal curve at offset
+  // 0 counts every sample high
+  if (build == 1) {
+    log2 = kLog2Wide;
+    mono_tol = 64;
+  }
   double gap_chance = rng.real(0.0, 0.6);
   double stall_chance = rng.chance(0.3) ? rng.real(0.0, 0.7) : 0.0;
 
@@ -604,6 +621,10 @@ static void run_build(Bench &b, Rng &rng, int build, BuildStats &stats, Written 
     if (rng.chance(0.15)) kind[pi] = CURVE_EDGE;
     if (kind[pi] == CURVE_EDGE && clamp_log2(log2) < 11) kind[pi] = CURVE_SMOOTH;
     if (build == 0 && pi == 0) {
+      make_exact_counts(rng, backward_quadrant_curve(), log2, xor_count[pi], early_count[pi]);
+    } else if (build == 1 && pi == 0) {
+      make_exact_counts(rng, ideal_curve(), log2, xor_count[pi], early_count[pi], 0);
+    } else if (build == 1 && pi == 1) {
       make_exact_counts(rng, backward_quadrant_curve(), log2, xor_count[pi], early_count[pi]);
     } else if (kind[pi] == CURVE_RANDOM) {
       make_random_counts(rng, log2, xor_count[pi], early_count[pi]);
@@ -877,6 +898,15 @@ int main(int argc, char **argv) {
       b.check(written[0].count == kCodeNum && written[0].code[30] == 30 && written[0].code[31] == 32 &&
                   written[0].code[32] == 33 && written[0].code[33] == 34,
               "backward codes at a quadrant boundary give indices 31 to 33");
+    }
+    if (build == 1) {
+      bool identity = written[0].count == kCodeNum;
+      for (int k = 0; identity && k < kCodeNum; k++)
+        identity = written[0].code[k] == k && written[0].residue[k] == 0;
+      b.check(identity && ((top->lb_pass >> 0) & 1), "ideal curve at 2^15 samples maps every index to itself");
+      b.check(written[1].count == kCodeNum && written[1].code[31] == 32 && written[1].code[32] == 33 &&
+                  written[1].code[33] == 34,
+              "backward codes at 2^15 samples give indices 31 to 33");
     }
     bool ready = true;
     for (int pi = 0; pi < kPiNum; pi++) ready = ready && written[pi].count == kCodeNum;

@@ -159,9 +159,6 @@ The failing test runs are listed with their reasons in
   `wdog_gnt`).
 - An expired read counts as no matching bit in the tracker's pass
   fractions, so a window whose bursts go missing moves the edge estimates.
-- A widened calibration retry doubles the sample count only up to 16,384
-  (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
-  14. At the reset value a retry therefore uses the same sample count.
 - Two reads per write probe point read the same stored word, so they do
   not halve the write-edge noise.
 - Register tests of the window count after `TRACK_EN` is set again, of a
