@@ -233,6 +233,9 @@ reading given here.
 * The controller runs application traffic in every cycle that the rule
   allows. An application command that finds the DRAM in MPR or leveling
   mode is reported.
+* A pattern write that a window takes after ``init_done`` has fallen
+  starts no write eye. The controller drops its write-eye move rule when
+  that window ends, because the boot goes on at CAL only then.
 
 Top-level tests
 ---------------
@@ -369,15 +372,16 @@ Top-level tests
    * - ``retry_widened``
      - a leveling edge and a read eye outside a partial sweep, found by the
        full-circle retry; tables that fail their gap check at 32 samples
-       and pass at 64
+       and pass at 64; a table that fails at 16,384 samples and passes at
+       32,768
    * - ``fallback``
      - a stuck sampler bit that fails both eyes of a lane in every attempt
        and a table that fails its span check at every sample count: last-good
        codes, ``FALLBACK``, ``irq``, the other lanes track on
    * - ``fault_resets``
-     - ``rst_n`` alone in a retrain slice, inside its MPR part and in a
-       fallback walk, an APB access in the first cycle after it, and a boot
-       that must pass
+     - ``rst_n`` alone in a write-eye slice of a retrain, inside the MPR
+       part of a read-eye slice and in a fallback walk, an APB access in the
+       first cycle after it, and a boot that must pass
 
 Fault tests
 -----------
@@ -389,8 +393,9 @@ controller model with its default delays, and a test that must keep windows
 shut sets ``withhold``. A window ends at the fall of ``maint_req``, at an
 early drop or at a reset. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
-window in which the sticky bit was set, and the worst latency of each fault
-kind. A latency above two windows fails the test. The recovery reference
+window in which the sticky bit was set. At its end it prints the worst
+latency of each fault kind, and it fails when a kind is above two windows or
+a fault was never flagged. The recovery reference
 runs alongside every mission test. It takes the noise-free center check of
 every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
@@ -414,6 +419,111 @@ Where the interface note leaves a reading open, the tests take these.
   watchdog.
 * With still eyes, "no code moves" means that no working code moves.
   Probe moves within a window are the lane's own tracking.
+
+Coverage of the fault list
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case of the fault list is covered by the tests and seeds below. Lanes,
+bits, fault values and interpolators are drawn from the seed and printed in
+the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - case
+     - test and seeds
+     - what runs
+   * - stuck sampler bits at 0 and 1 under drift
+     - ``fault_stuck_bit`` 1, 2
+     - four faults a seed on random lanes and bits other than DQ0, stuck at
+       0, 1, 0 and 1 in turn, with all four eyes drifting. The first two
+       are removed once flagged, so the retrain passes. The last two stay,
+       so the lane falls back in its read eye, and software retrains it
+       once the fault is gone.
+   * - an eye that closes for good and one that closes and returns
+     - ``fault_eye_vanish`` 1, 2
+     - a read or a write eye (drawn) closes and returns after the flag, and
+       the retrain passes. Then the other kind of eye closes for good on
+       another lane, which falls back in that eye.
+   * - lost tone under drift
+     - ``fault_tone_lost`` 1
+     - ``TONE_LOST`` and ``irq`` within ``LOST_LIMIT`` + 24 cycles, ten
+       windows of tracking, a refused recalibration, and one that passes
+       RECHECK once the tone is back
+   * - a second lane faults during a retrain
+     - ``fault_second_lane`` 1, 2
+     - a stuck bit on one lane, and two windows into its retrain a stuck bit
+       or a closed read eye on another lane, flagged within two windows,
+       retrained after the first, never two lanes in retrain
+   * - isolation with still and with drifting eyes
+     - ``fault_isolation`` 1, 2
+     - run 0: the other eyes stand still and no working code of another
+       lane moves from the injection to the end of the retrain. Run 1: the
+       other eyes drift, the fault stays, and every other working code stays
+       within one step of its eye center through the fallback and ten
+       windows after it.
+   * - a fault that never clears
+     - ``fault_permanent`` 1
+     - one fallback, no retrain in 30 windows, none ten windows after the
+       fault is gone, and a retrain once ``LANE_FALLBACK`` is cleared, while
+       the other lanes drift and track
+   * - parity errors
+     - ``fault_parity`` 1
+     - every entry of a read DQS table corrupted until the first
+       ``PARITY``, between windows (a tracking lookup), then in the read eye
+       of a retrain (a retrain lookup, which must be retried and pass), then
+       from the last attempt of a retrain that falls back (the fallback walk
+       needs no lookup and must reach the last-good codes)
+   * - a controller that never grants
+     - ``wdog_gnt`` 1
+     - grants withheld for three port budgets in leveling, in the read eye
+       and in a window: ``WDOG`` bit 5, a retry that passes
+   * - a DRAM that never returns bursts
+     - ``wdog_bursts`` 1
+     - no leveling bursts from one lane in the boot, then no read bursts
+       from another lane in mission: reads expire, both lanes fall back,
+       no watchdog
+   * - a tone that stops mid-sweep
+     - ``wdog_tone`` 1
+     - the tone stops in the short window and in the sweep past their
+       budgets (the retry passes), then for good (``TONE_LOST``, no retry)
+   * - a ``maint_ack`` that never comes
+     - ``wdog_maint_ack`` 1
+     - five intervals without a grant (nothing moves, no watchdog, no
+       window counted), then a tracker budget of 16 cycles
+   * - the other engine budgets
+     - ``wdog_engines`` 1, 2; ``wdog_step`` 1
+     - leveling and eye budgets of 3,000 cycles, and a START walk cut by
+       the stepper budget
+   * - the widened attempt succeeds
+     - ``retry_widened`` 1, 2
+     - a leveling edge and a read eye outside a sweep of 48 points, found
+       by the full-circle retry. Tables that fail at 32 samples and pass at
+       64. A table that fails its gap or span check at 16,384 samples
+       (``SAMPLE_LOG2`` 14) and passes at 32,768, with ``RETRY_MAX`` 1 and
+       ``QMAX`` 16. Its phase detector sees no output for 768 tone cycles
+       after each update, which opens a gap of about 1,960 units at the
+       folds at 16,384 samples and 1,240 at 32,768. ``TONE_LONG`` after
+       each retry must show the doubled sample count.
+   * - every retry fails
+     - ``fallback`` 1, 2
+     - a stuck bit that fails both eyes of a lane in every attempt and a
+       table that fails its span check at every sample count: last-good
+       codes, ``FALLBACK``, ``irq``, the other lanes track on
+   * - resets
+     - ``fault_resets`` 1
+     - ``rst_n`` alone in a write-eye slice of a retrain, in the MPR part of
+       a read-eye slice and in a fallback walk of the boot. Each is followed
+       by an ID read whose setup phase is the first cycle after the reset
+       (``pready`` low at edges 2 and 3, high at edge 4) and by a boot that
+       must pass.
+
+Every fault test runs the interpolator monitor and the bound checkers. In
+mission the step monitor also checks that every window leaves each
+interpolator of a tracked lane within one linear step of its working index,
+from the codes at the ports. A lane leaves that check while it is out of
+tracking and comes back from its ``WORK`` registers.
 
 Tracking tests
 --------------
@@ -586,10 +696,10 @@ Register tests
 
 The register tests take the register map, reset values and access rules
 from the interface note, not from the register header. Tests named
-``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests`` and the
-tests of the watchdog, retry, fallback, recalibration, retrain, window and
-fault bits cover the tracking and recovery registers and the rules that
-came with them.
+``regs_*_mission``, ``regs_cfg_in_boot``, ``regs_ctrl_requests``,
+``regs_wdog_in_window`` and the tests of the watchdog, retry, fallback,
+recalibration, retrain, window and fault bits cover the tracking and
+recovery registers and the rules that came with them.
 
 .. list-table::
    :header-rows: 1
@@ -611,6 +721,14 @@ came with them.
    * - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``
      - a STICKY clear whose access phase ends on the edge that sets the bit,
        and on the edges either side of it
+   * - ``regs_w1c_win_drop``
+     - the same for ``WIN_DROP``, raised by an early drop six cycles into
+       the first window of a mission
+   * - ``regs_w1c_wdog_status``, ``regs_w1c_fallback``
+     - the same for a detail register, whose bit is set in the cycle of its
+       STICKY bit: ``WDOG_STATUS`` bit 1 from a tone check watchdog of one
+       cycle without retries, ``LANE_FALLBACK`` bit 0 and ``PI_FALLBACK``
+       bit 0 from a leveling fallback of lane 0
    * - ``regs_irq_*``
      - one test per STICKY bit that a stimulus can raise, with the bit's
        enable on and with every other enable on
@@ -620,6 +738,23 @@ came with them.
      - training fields, ``SWEEP``, ``START_CODE3`` and the enables written
        in WL, against the leveling and eye commands of that boot and of the
        recalibration after it
+   * - ``regs_cal_cfg_in_boot``
+     - a band that fails every tone written in TONE, and ``RATIO_LIMIT``
+       0xFFFF, ``SAMPLE_LOG2`` 8 and other start codes written in CAL: the
+       fields read back at once, while the boot passes both tone checks,
+       spans its long window over 128 times the held sample count and
+       starts every interpolator on its held start index; the
+       recalibration after it is refused with ``TONE_RATIO``
+   * - ``regs_retry_cfg_in_boot``
+     - with one retry, ``RETRY_CFG.READS`` written in attempt 0 of a read
+       eye that fails on lane 0 (128 points of 4 MPR reads in attempt 0 and
+       of 2 in the retry), and ``RETRY_CFG.WL_VOTES`` written in attempt 0
+       of a leveling run with stuck feedback on lane 0 (128 points of 5
+       pulses, then of 3); ``RETRY`` and ``FALLBACK`` after each
+   * - ``regs_lost_limit``
+     - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
+       then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
+       within 24 cycles; the tone back clears the live bit
    * - ``regs_settle_in_walk``
      - START walks of 64, 28 and 1 codes, up and down and across the wrap,
        at ``SETTLE`` 4, 24, 0 and 2, each written to another value after
@@ -628,18 +763,22 @@ came with them.
        ``SETTLE`` + 2 cycles (3 at ``SETTLE`` 0) with the value it started
        with
    * - ``regs_windows_mission``
-     - window requests at a steady ``TRK_INTERVAL``, a rise delayed only by
-       a window that has not ended, ``TRACK_EN`` cleared in an open window,
-       and ``TRK_STATUS`` against the windows counted at the ports; no edge
-       is probed, so every window is shorter than the interval
+     - window requests at a ``TRK_INTERVAL`` of 300 cycles, which the
+       preparation outlasts, and of 900 cycles, at which every rise is due
+       by the interval alone; each rise between its earliest and latest
+       edge; ``TRACK_EN`` cleared in an open window, and ``TRK_STATUS``
+       against the windows counted at the ports; no edge is probed
    * - ``regs_trk_cfg_probes``
      - ``SPAN``, ``TRK_READS`` and ``EDGE_SET`` at values inside and past
-       their limits, each written between two windows: the commands of
-       every window against the rotation by n mod 4, 2S probe steps of R
-       reads and one write per write step, and the pattern of each
+       their limits, written alternately inside an open window and after a
+       window has ended: the commands of every window against the setting
+       that its preparation sampled, the rotation by n mod 4, 2S probe
+       steps of R reads and one write per write step, and the pattern of
+       each
    * - ``regs_track_reenable``
-     - ``TRACK_EN`` cleared and set again: the first window after it is
-       window 0 again
+     - ``TRACK_EN`` cleared and set again, twice, with ``SPAN`` 2 and
+       ``TRK_READS`` 1: the first window after it is window 0 again, with
+       the center pattern and probe rotation of window 0
    * - ``regs_drop_in_slot``
      - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
        in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
@@ -647,17 +786,115 @@ came with them.
    * - ``regs_cfg_in_mission``
      - ``TRK_INTERVAL`` written between two rises of ``maint_req``: the
        next rise keeps the old interval and the one after takes the new
-       one
+       one, each rise within the bounds below
    * - ``regs_ctrl_requests``
      - ``CTRL.RETRAIN`` in IDLE, with ``CTRL.BOOT`` and during a boot;
        ``CTRL.RETRAIN`` in DONE; ``CTRL.BOOT`` in DONE with the tone lost
        and with the tone present
+   * - ``regs_ctrl_in_mission``
+     - ``CTRL.RETRAIN`` of a lane in a window, of the lane under retrain
+       and another lane during that retrain (the next retrain is of the
+       other lane), then ``CTRL.BOOT`` with ``CTRL.RETRAIN`` while that
+       retrain runs in an open window: RECHECK, STATUS in CAL as
+       ``init_done`` falls, no sweep move (CK/CA or a write DQS of a lane
+       not in retrain) before the window met by the fall has ended, a
+       request not granted at the fall gone at the next edge, no rise
+       while ``init_done`` is low, every
+       lane tracked and no retrain queued after DONE, and a window
+       requested again. RECHECK lasts about 68,000 cycles, so the seed
+       decides what the fall of ``init_done`` meets: no request at seed 1,
+       a granted window at seeds 2 and 4 (at seed 4 in a write-eye slot)
+   * - ``regs_ctrl_recal_pending``
+     - as ``regs_ctrl_in_mission``, with the controller granting no window
+       from 60,000 cycles into RECHECK until ``init_done`` falls, so that
+       the fall meets a request that is not granted: ``maint_req`` must
+       fall at the next edge
+   * - ``regs_wdog_in_window``
+     - ``WDOG4`` written to 1 in an open window: that window ends without
+       an expiry, the next one expires, and after the reset budget is
+       written back three windows end without one
+   * - ``regs_trn_cfg_in_mission``
+     - ``TRN_CFG.READS`` and ``SWEEP`` written while the read eye of a
+       retrain runs, without retries: that read eye sends 128 points of 4
+       MPR reads, and the read eye of the next retrain 32 points of 2
+   * - ``regs_recover_en``
+     - a vanished read eye on lane 0 with ``RECOVER_EN`` clear: the lane is
+       faulty, untracked and not queued for 3,000 cycles, and is queued
+       within four cycles of ``RECOVER_EN`` being set
    * - ``regs_apb_after_reset``
      - a read and a write after each reset alone, begun inside the reset or
        with the setup phase ending at edge 1, 2, 3 or 4 after the release:
        ``pready`` low at every edge up to edge 3 after ``rst_n`` and
        ``por_n``, completion at edge 4 or in the first access cycle after
        that, and no wait state after ``tone_rst_n``
+
+The register checks that the block must pass, and the tests that cover
+them, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - check
+     - tests
+   * - reset value of every register
+     - ``regs_reset``, ``regs_reset_mission``
+   * - read and write masks, writes to read-only registers, byte addresses
+     - ``regs_masks``, ``regs_masks_mission``, ``unit:regs``
+   * - W1C clear against a hardware set in the same cycle
+     - ``regs_w1c_boot_done``, ``regs_w1c_tone_lost``, ``regs_w1c_wl_fail``,
+       ``regs_w1c_win_drop`` (STICKY); ``regs_w1c_wdog_status``,
+       ``regs_w1c_fallback`` (detail registers); ``unit:regs`` for every
+       W1C bit
+   * - ``irq`` per bit and per enable
+     - ``regs_irq_*``, one test for each of the 16 STICKY bits; detail
+       registers reach ``irq`` in ``regs_irq_parity``, ``regs_irq_wdog``
+       and ``regs_irq_fallback``, and ``LANE_FAIL`` does not in
+       ``regs_masks``
+   * - ``pslverr`` on unmapped addresses
+     - ``regs_unmapped``; ``TBL_ENTRY`` with ``TBL_SEL`` above 12 in
+       ``regs_masks``
+   * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a boot runs
+     - ``regs_boot_in_boot``, ``regs_ctrl_requests``
+   * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a retrain or a window runs
+     - ``regs_ctrl_in_mission``, ``regs_ctrl_recal_pending``
+   * - configuration written while an engine uses it
+     - ``regs_cfg_in_boot`` (``TRN_CFG``, ``SWEEP``, ``START_CODE3``, the
+       enables in WL), ``regs_settle_in_walk`` (``SETTLE``),
+       ``regs_cfg_in_mission`` (``TRK_INTERVAL``), ``regs_trk_cfg_probes``
+       (``TRK_CFG``),
+       ``regs_windows_mission`` and ``regs_track_reenable``
+       (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
+       ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
+       ``regs_lost_limit`` (``LOST_LIMIT``), ``regs_wdog_in_window``
+       (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
+       (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
+       ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
+       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``); ``unit:regs`` for the
+       held boot configuration of every field
+   * - an access in the first cycle after each reset
+     - ``regs_apb_after_reset``
+
+These parts of the table "Configuration changes" of the interface note
+have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
+on the accumulation of the window before it, ``RATIO_QMAX`` written during
+a boot, and ``RETRY_MAX`` and ``RETRY_CFG.SPAN``. The same-cycle
+race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
+``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
+the edge, and a parity boot takes too long to repeat six times.
+
+The window tests place every rise of ``maint_req`` between two edges. The
+earliest is the latest of these: the edge at which the interval falls due,
+the first edge at which ``maint_ack`` is seen low after the window before,
+and the edge after the start of the preparation. The latest is the latest of
+the due edge, one edge after ``maint_ack`` is seen low, and 420 cycles after
+the preparation started. The preparation starts at the edge after the fall of
+``maint_req``, or at the first edge at which tracking is enabled. When the
+interval is longer than the window and the preparation, the two bounds meet
+and the rise must come on the due edge. The design prepares a window in
+263 cycles. With the bound cut to 200 cycles in a copy of the testbench,
+``regs_windows_mission`` failed on the five rises that wait for the
+preparation, so the check can fail.
 
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
@@ -679,6 +916,16 @@ The interface note leaves some points open. We decided them as follows.
   release, although the note says only "at the earliest". A register
   access has no other cause to wait, so a later completion is taken as an
   error.
+* Tracking becomes enabled in the cycle after the ``TRK_CFG`` write, and
+  the note counts the first interval from that cycle without naming an
+  edge, so the first rise may come ``WINDOW_INTERVAL`` or one more edges
+  after the edge that took the write.
+* A configuration field sampled at an edge takes a write whose access phase
+  ended at least two edges before it. A write one edge before, or on that
+  edge, may or may not be taken, so the tests place no write there.
+* A rise of ``maint_req`` that waits for ``maint_ack`` low or for the
+  preparation may come on the edge at which the condition ends or on the
+  next one.
 * A short count too large for the 17 bits of ``TONE_SHORT`` must not read
   at or below ``BAND_MAX``.
 * Bit 17 of ``TBL_ENTRY`` is the even-parity check of the stored bit
@@ -739,6 +986,10 @@ Not yet covered
   repeat the first difference.
 * Early drops are placed at random points, sixteen per run, not swept over
   every cycle of a walk.
+* The fault tests do not run the tracking reference. The moves of the
+  other lanes are held to one step a window, to no move of a working code
+  with still eyes and to one step from the center with drifting eyes, but
+  they are not compared with the tracker's decisions.
 
 Line and branch coverage and formal proofs are not run yet.
 

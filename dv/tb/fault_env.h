@@ -20,6 +20,7 @@ const uint32_t kRecovFallback = 4;
 const unsigned kWindowInterval = 1000;  // cycles between window requests
 const unsigned kPollCycles = 40;
 const unsigned kDetectLimit = 2;        // windows from a fault to its flag
+const unsigned kNotFlagged = ~0u;       // latency of a fault never flagged
 const double kDriftStepsPerCycle = 1.0 / 20000.0;
 const int kSliceMax = 8;                // sweep points per retrain slice
 
@@ -114,6 +115,9 @@ class FaultEnv {
   CodeWatch codes;
   IrqWatch irq;
   DriftAgent drift;
+  // One step per window on every interpolator of a tracked lane, judged
+  // from the codes at the ports. Lanes out of tracking are left out.
+  StepMonitor steps;
 
   // MISSION REGISTERS
   uint32_t trk_cfg = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
@@ -134,6 +138,8 @@ class FaultEnv {
   // power-on, a checked boot with tracking off, then tracking on
   void boot_to_mission();
   void start_mission();
+  // tables and working indices of the step check, from the registers
+  void sync_steps();
 
   // MISSION RUN
   // Polls the status registers every kPollCycles cycles and keeps the cycle
@@ -154,7 +160,8 @@ class FaultEnv {
 
   // DETECTION LATENCY
   unsigned latency(uint64_t injected, uint64_t detected) const;
-  // prints and records the latency of one fault, failing above the limit
+  // prints and records the latency of one fault; finish() fails a kind
+  // whose worst latency is above the limit
   void report_latency(const std::string &kind, unsigned windows);
 
   // LANE CHECKS
@@ -182,6 +189,8 @@ class FaultEnv {
 
  private:
   void step_to_poll();
+  void follow_tracked(uint32_t lane_state);
+  uint32_t steps_tracked = 0;
   std::vector<std::string> messages;
   unsigned isolated_lanes = 0;
   uint64_t isolation_cycle = 0;
