@@ -774,6 +774,11 @@ recovery registers and the rules that came with them.
      - ``TRACK_EN`` cleared and set again, twice, with ``SPAN`` 2 and
        ``TRK_READS`` 1: the first window after it is window 0 again, with
        the center pattern and probe rotation of window 0
+   * - ``regs_retry_span``
+     - window 2 cut by ``WDOG4`` at a budget of 1 and ``RETRY_CFG.SPAN``
+       written to 2 while it is open: the next window repeats n = 2 with
+       every edge probed over 2S = 4 points, and the one after is n = 3 at
+       ``SPAN`` 3 again
    * - ``regs_drop_in_slot``
      - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
        in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
@@ -865,7 +870,8 @@ them, are listed below.
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
        ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
-       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``); ``unit:regs`` for the
+       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``), ``regs_retry_span``
+       (``RETRY_CFG.SPAN``); ``unit:regs`` for the
        held boot configuration of every field
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
@@ -873,7 +879,7 @@ them, are listed below.
 These parts of the table "Configuration changes" of the interface note
 have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
 on the accumulation of the window before it, ``RATIO_QMAX`` written during
-a boot, and ``RETRY_MAX`` and ``RETRY_CFG.SPAN``. The same-cycle
+a boot, and ``RETRY_MAX``. The same-cycle
 race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
 the edge, and a parity boot takes too long to repeat six times.

@@ -2601,6 +2601,58 @@ PMR_TEST(regs_track_reenable) {
   return static_cast<int>(bench.errors());
 }
 
+// WIDENED SPAN AFTER A TRACKER ABORT
+// Window 2 is cut by watchdog 4 with a budget of 1, so every tracked lane
+// fails its step and the next window retries it with RETRY_CFG.SPAN, which
+// is written while window 2 is open and sampled at the preparation after
+// it. A cut window counts as dropped, so the retry repeats n = 2, and the
+// window after it is back at SPAN with n = 3.
+PMR_TEST(regs_retry_span) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const ProbeSetting normal = {3, 2, 0xF};
+  const ProbeSetting widened = {2, 2, 0xF};
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 2000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t first = windows.size();
+  auto wait_for = [&](size_t index, bool end) {
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() > first + index &&
+                 (end ? windows[first + index].ack_fall
+                      : windows[first + index].ack_rise) != 0;
+        },
+        20000);
+    if (!reached)
+      bench.error("window %zu did not %s", index, end ? "end" : "open");
+    return reached;
+  };
+
+  if (!wait_for(1, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), 1);
+  if (!wait_for(2, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), PMR_WDOG_RESET(PMR_WDOG_WIN));
+  bench.apb_write(PMR_RETRY_CFG, (PMR_RETRY_CFG_RESET & ~PMR_RETRY_SPAN_MASK) |
+                                     PMR_RETRY_SPAN(widened.span));
+  if (!wait_for(4, true)) return static_cast<int>(bench.errors());
+
+  uint32_t status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status != PMR_WDOG_BIT(PMR_WDOG_WIN))
+    bench.error("WDOG_STATUS 0x%02x, expected watchdog 4 alone", status);
+  const ProbeSetting *expect[5] = {&normal, &normal, nullptr, &widened,
+                                   &normal};
+  const unsigned n[5] = {0, 1, 2, 2, 3};
+  for (size_t i = 0; i < 5; i++) {
+    if (!expect[i]) continue;
+    check_window(bench, *expect[i], n[i],
+                 window_commands(env.ctrl, windows[first + i]));
+  }
+  return static_cast<int>(bench.errors());
+}
+
 // EARLY DROP IN A RETRAIN SLOT
 // maint_ack falls while the read eye of a retrain holds the DRAM in MPR mode.
 // WIN_DROP and RETRY are raised, the restore window sends MPR_EXIT and
