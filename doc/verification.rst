@@ -779,6 +779,11 @@ recovery registers and the rules that came with them.
        written to 2 while it is open: the next window repeats n = 2 with
        every edge probed over 2S = 4 points, and the one after is n = 3 at
        ``SPAN`` 3 again
+   * - ``regs_acc_in_window``
+     - ``ACC`` written to 1, 8, 0, 12 and 2, each in an open tracking
+       window of a mission checked by the tracking reference, which takes
+       the new value for the accumulation of that same window: ``TRK_EDGE``,
+       working codes and probe points of every later window agree with it
    * - ``regs_drop_in_slot``
      - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
        in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
@@ -871,15 +876,15 @@ them, are listed below.
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
        ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
        ``regs_retry_cfg_in_boot`` (``RETRY_CFG``), ``regs_retry_span``
-       (``RETRY_CFG.SPAN``); ``unit:regs`` for the
+       (``RETRY_CFG.SPAN``), ``regs_acc_in_window`` (``ACC``); ``unit:regs``
+       for the
        held boot configuration of every field
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
 These parts of the table "Configuration changes" of the interface note
-have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
-on the accumulation of the window before it, ``RATIO_QMAX`` written during
-a boot, and ``RETRY_MAX``. The same-cycle
+have no top-level test yet: ``TRN_LAT`` written in mission,
+``RATIO_QMAX`` written during a boot, and ``RETRY_MAX``. The same-cycle
 race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
 the edge, and a parity boot takes too long to repeat six times.

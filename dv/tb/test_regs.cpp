@@ -11,6 +11,7 @@
 #include "../models/dram_model.h"
 #include "Vpmr_top.h"
 #include "cal_env.h"
+#include "mission_env.h"
 #include "pmr_fields.h"
 #include "track_ref.h"
 
@@ -2651,6 +2652,45 @@ PMR_TEST(regs_retry_span) {
                  window_commands(env.ctrl, windows[first + i]));
   }
   return static_cast<int>(bench.errors());
+}
+
+// ACC WRITTEN IN A WINDOW
+// ACC written while tracking window k is open is sampled at the edge after
+// its fall, so it already acts on the accumulation of window k. The tracking
+// reference takes the new value before it checks window k, and TRK_EDGE,
+// the working codes and the probe points of every later window must agree
+// with it. The values include 0 and 12, which act as 1 and 8.
+PMR_TEST(regs_acc_in_window) {
+  MissionConfig cfg;
+  MissionEnv env(args.seed, cfg);
+  Bench &bench = env.bench;
+  draw_models(env.bank, 1.0, false, cfg.sample_log2, env.rng);
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  env.start_tracking();
+  env.run(12 * cfg.interval);
+
+  const unsigned values[] = {1, 8, 0, 12, 2};
+  for (unsigned acc : values) {
+    env.run(1);
+    if (!bench.run_until([&]() { return env.watch.open(); },
+                         4 * cfg.interval)) {
+      bench.error("no window opened for ACC %u", acc);
+      break;
+    }
+    env.cfg.settings.acc = acc;
+    env.ref.settings.acc = acc;
+    bench.apb_write(PMR_TRK_CFG, env.ref.settings.trk_cfg(true, cfg.recover));
+    if (!env.watch.open())
+      bench.error("the window closed before the ACC %u write", acc);
+    uint64_t window = env.windows;
+    env.run(8 * cfg.interval);
+    bench.info("ACC %u written in window %llu, %u windows checked since",
+               acc, static_cast<unsigned long long>(window),
+               env.windows - static_cast<unsigned>(window));
+  }
+  return env.finish();
 }
 
 // EARLY DROP IN A RETRAIN SLOT
