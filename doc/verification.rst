@@ -515,7 +515,11 @@ Every fault test runs the interpolator monitor and the bound checkers. In
 mission the step monitor also checks that every window leaves each
 interpolator of a tracked lane within one linear step of its working index,
 from the codes at the ports. A lane leaves that check while it is out of
-tracking and comes back from its ``WORK`` registers.
+tracking and comes back from its ``WORK`` registers. The working indices of
+the lanes outside a fault are read at the end of every window while those
+lanes stay tracked. With still eyes they must not move from the injection
+on, and with drifting eyes they must stay within the test's bound of the
+eye center (one step in ``fault_isolation``, three elsewhere).
 
 Tracking tests
 --------------

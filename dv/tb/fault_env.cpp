@@ -175,6 +175,7 @@ void FaultEnv::boot_to_mission() {
 }
 
 void FaultEnv::start_mission() {
+  end_isolation();
   clear_sticky(PMR_STK_ALL);
   train.ctrl.clear_log();
   bench.apb_write(PMR_TRK_CFG, trk_cfg);
@@ -233,6 +234,7 @@ Poll FaultEnv::poll() {
   while (windows_seen < ended) {
     windows_seen++;
     if (on_window_end) on_window_end(windows_seen);
+    if (isolated_lanes) watch_isolation(windows_seen);
   }
   return p;
 }
@@ -367,6 +369,8 @@ void FaultEnv::check_centered(int l, const char *when) {
 // ISOLATION
 void FaultEnv::mark_isolation(unsigned fault_lanes) {
   isolated_lanes = ~fault_lanes & 0xFu;
+  isolation_tracked = isolated_lanes;
+  isolation_reported = 0;
   isolation_cycle = bench.clk_cycles;
   for (int l = 0; l < dram::kLanes; l++)
     for (int k = 1; k < 3; k++) {
@@ -382,6 +386,32 @@ double FaultEnv::center_distance(int pi, int index) const {
                       ? dram.lane[l].rd_center
                       : dram.wr_center(l, train.bank.phase_steps(dram::kPiCkca));
   return dram::diff(phase_of_index(train, pi, index), center);
+}
+
+void FaultEnv::watch_isolation(unsigned window) {
+  isolation_tracked &= last.lane_state & 0xFu;
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (!(isolation_tracked >> l & 1u)) continue;
+    for (int k = 1; k < 3; k++) {
+      int pi = lane_pi(l, k);
+      int index = working(pi);
+      bool still = drift.rate[l] == 0.0;
+      double off = still ? 0.0 : center_distance(pi, index);
+      worst_isolation = std::max(worst_isolation, std::fabs(off));
+      bool bad = still ? index != isolation_index[pi]
+                       : std::fabs(off) > drift_bound;
+      if (!bad || (isolation_reported >> pi & 1u)) continue;
+      isolation_reported |= 1u << pi;
+      if (still)
+        fail("window %u: pi %d of lane %d on working index %d, %d at the "
+             "injection, with its eye still",
+             window, pi, l, index, isolation_index[pi]);
+      else
+        fail("window %u: pi %d of lane %d on index %d, %.2f steps from its "
+             "drifting eye center",
+             window, pi, l, index, off);
+    }
+  }
 }
 
 // Write DQS and CK/CA are never moved in mission. With still eyes no working

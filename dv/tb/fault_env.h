@@ -184,6 +184,11 @@ class FaultEnv {
   // check_isolation can tell whether they moved.
   void mark_isolation(unsigned fault_lanes);
   void check_isolation(const char *when);
+  // the same rule on the working indices at the end of every window, for
+  // the isolated lanes that have stayed tracked since the mark
+  void watch_isolation(unsigned window);
+  // a new boot sets new working codes, so the marks of the last one end
+  void end_isolation() { isolated_lanes = 0; }
 
   std::map<std::string, unsigned> worst_latency;
 
@@ -194,6 +199,8 @@ class FaultEnv {
   std::vector<std::string> messages;
   unsigned isolated_lanes = 0;
   uint64_t isolation_cycle = 0;
+  unsigned isolation_tracked = 0;
+  uint32_t isolation_reported = 0;  // interpolators already failed
   int isolation_index[PiBank::kPiNum] = {};
   double worst_isolation = 0.0;
   unsigned windows_seen = 0;

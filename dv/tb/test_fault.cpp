@@ -601,6 +601,7 @@ PMR_TEST(fault_tone_lost) {
   if (!(b.apb_read(PMR_STATUS) & PMR_STATUS_TONE_OK))
     env.fail("STATUS.TONE_OK clear after the recalibration");
   b.apb_write(PMR_TRK_CFG, env.trk_cfg);
+  env.end_isolation();
   env.sync_steps();
   env.wait_windows(kSettleWindows);
   return env.finish();
