@@ -125,6 +125,13 @@ Units
    * - ``pmr_boot_seq``
      - controller
      - boot order, boot ownership, retries and fallbacks of boot steps
+   * - ``pmr_boot_cal``
+     - controller
+     - held calibration abort, quiet time after it, sweep progress, tone-lost
+       event
+   * - ``pmr_boot_train``
+     - controller
+     - training order and enables of a boot, start-code and fallback moves
    * - ``pmr_recovery``
      - controller
      - fault detection, retrain slices, tracking fallbacks, mission
@@ -624,7 +631,11 @@ Supervisor
 ----------
 
 The supervisor is split in three units. ``pmr_boot_seq`` runs the boot
-states of the interface note with their retries and fallbacks.
+states of the interface note with their retries and fallbacks. It keeps
+its calibration bookkeeping in ``pmr_boot_cal`` and the choice of the
+training states, the boot's training enables and its own moves in
+``pmr_boot_train``. Both hold only registers that the sequence reads, and
+the sequence itself stays in ``pmr_boot_seq``.
 ``pmr_recovery`` runs the mission side (fault detection, the retrain queue,
 retrain slices and tracking fallbacks), and is also where the owners, the
 supervisor's move port, the saves and the eye trainer controls of both
@@ -651,7 +662,10 @@ level writes a builder result into the table only when its interpolator is
 in the mask, and takes the others without writing them. The builder itself
 is unchanged, so it still builds all 13 tables. The sample count of a
 retry is passed as ``cal_log2`` to the calibration controller, the builder
-and the tone monitor together. The valid flags and the ``FAIL_*`` bits are
+and the tone monitor together. It is ``SAMPLE_LOG2 + 1`` and reaches 15 at
+the reset value, so the tone-side counters, the result stream and the
+builder's counts are 16 bits wide and the long window runs for 2^22 tone
+cycles. The valid flags and the ``FAIL_*`` bits are
 taken at the end of FINE for the masked interpolators only.
 
 After an aborted short window the tone monitor can still report a verdict
@@ -913,10 +927,6 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - level, ``LANE_FALLBACK``; such a lane is not retrained
        automatically
-   * - ``pi_fallback``
-     - registers
-     - supervisor
-     - level, ``PI_FALLBACK``
    * - ``sv_busy``
      - boot sequencer
      - registers
