@@ -144,13 +144,11 @@ The failing test runs are listed with their reasons in
   0.95 step) but not on every random model with up to 4 steps of INL,
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
-- The fault recovery target is not met in every run. A tracking step
-  failed by a parity error is not retried (`fault_parity`). After a
-  retrain the first tracking window can move the write DQ one index off
-  the trained center, because arming takes the eye edges without their
-  residues, and the write edge estimates then lag a drifting eye. In
-  `fault_stuck_bit` seed 1 it sits 1.71 steps from the center twelve
-  windows later.
+- The fault recovery target is not met in every run. After a retrain the
+  first tracking window can move the write DQ one index off the trained
+  center, because arming takes the eye edges without their residues, and
+  the write edge estimates then lag a drifting eye. In `fault_stuck_bit`
+  seed 1 it sits 1.71 steps from the center twelve windows later.
 - In `fault_second_lane` seed 2 and `fault_eye_vanish` seed 2 the fault is
   flagged in the second window, but between the test's reads of `STICKY`
   and `LANE_STATE` in one poll, so the test reports `LANE_FAULT` missing.
@@ -164,9 +162,15 @@ The failing test runs are listed with their reasons in
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
-  `wdog_gnt`).
-- An expired read counts as no matching bit in the tracker's pass
-  fractions, so a window whose bursts go missing moves the edge estimates.
+  `wdog_gnt`). This happens to a write DQ whose eye center lies about
+  half-way between two indices, where the hysteresis leaves a dead band of
+  1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
+  leaves the estimates unchanged. The design note, section Drift
+  tracking, Estimate noise, gives the figures.
+- A widened calibration retry doubles the sample count only up to 16,384
+  (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
+  14. At the reset value a retry therefore uses the same sample count, and
+  a table that passes only at 32,768 samples falls back (`retry_widened`).
 - Two reads per write probe point read the same stored word, so they do
   not halve the write-edge noise.
 - Register tests of the window count after `TRACK_EN` is set again, of a
