@@ -390,7 +390,10 @@ early drop or at a reset. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
 window in which the sticky bit was set. At its end it prints the worst
 latency of each fault kind, and it fails when a kind is above two windows or
-a fault was never flagged. The recovery reference
+a fault was never flagged. Faults injected in a boot (``retry_widened``,
+``fallback``, ``wdog_engines``, ``wdog_tone``, ``wdog_step`` and the boot
+parts of ``wdog_gnt``, ``wdog_bursts`` and ``fault_resets``) come before any
+window, so they report no latency. The recovery reference
 runs alongside every mission test. It takes the noise-free center check of
 every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
