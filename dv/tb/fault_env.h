@@ -22,7 +22,6 @@ const unsigned kPollCycles = 40;
 const unsigned kDetectLimit = 2;        // windows from a fault to its flag
 const unsigned kNotFlagged = ~0u;       // latency of a fault never flagged
 const double kDriftStepsPerCycle = 1.0 / 20000.0;
-const int kSliceMax = 8;                // sweep points per retrain slice
 
 // MAINTENANCE WINDOWS
 // The controller model grants the windows. This log follows its grant

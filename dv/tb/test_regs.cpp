@@ -11,6 +11,7 @@
 #include "../models/dram_model.h"
 #include "Vpmr_top.h"
 #include "cal_env.h"
+#include "mission_env.h"
 #include "pmr_fields.h"
 #include "track_ref.h"
 
@@ -2599,6 +2600,97 @@ PMR_TEST(regs_track_reenable) {
     }
   }
   return static_cast<int>(bench.errors());
+}
+
+// WIDENED SPAN AFTER A TRACKER ABORT
+// Window 2 is cut by watchdog 4 with a budget of 1, so every tracked lane
+// fails its step and the next window retries it with RETRY_CFG.SPAN, which
+// is written while window 2 is open and sampled at the preparation after
+// it. A cut window counts as dropped, so the retry repeats n = 2, and the
+// window after it is back at SPAN with n = 3.
+PMR_TEST(regs_retry_span) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const ProbeSetting normal = {3, 2, 0xF};
+  const ProbeSetting widened = {2, 2, 0xF};
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 2000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t first = windows.size();
+  auto wait_for = [&](size_t index, bool end) {
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() > first + index &&
+                 (end ? windows[first + index].ack_fall
+                      : windows[first + index].ack_rise) != 0;
+        },
+        20000);
+    if (!reached)
+      bench.error("window %zu did not %s", index, end ? "end" : "open");
+    return reached;
+  };
+
+  if (!wait_for(1, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), 1);
+  if (!wait_for(2, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), PMR_WDOG_RESET(PMR_WDOG_WIN));
+  bench.apb_write(PMR_RETRY_CFG, (PMR_RETRY_CFG_RESET & ~PMR_RETRY_SPAN_MASK) |
+                                     PMR_RETRY_SPAN(widened.span));
+  if (!wait_for(4, true)) return static_cast<int>(bench.errors());
+
+  uint32_t status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status != PMR_WDOG_BIT(PMR_WDOG_WIN))
+    bench.error("WDOG_STATUS 0x%02x, expected watchdog 4 alone", status);
+  const ProbeSetting *expect[5] = {&normal, &normal, nullptr, &widened,
+                                   &normal};
+  const unsigned n[5] = {0, 1, 2, 2, 3};
+  for (size_t i = 0; i < 5; i++) {
+    if (!expect[i]) continue;
+    check_window(bench, *expect[i], n[i],
+                 window_commands(env.ctrl, windows[first + i]));
+  }
+  return static_cast<int>(bench.errors());
+}
+
+// ACC WRITTEN IN A WINDOW
+// ACC written while tracking window k is open is sampled at the edge after
+// its fall, so it already acts on the accumulation of window k. The tracking
+// reference takes the new value before it checks window k, and TRK_EDGE,
+// the working codes and the probe points of every later window must agree
+// with it. The values include 0 and 12, which act as 1 and 8.
+PMR_TEST(regs_acc_in_window) {
+  MissionConfig cfg;
+  MissionEnv env(args.seed, cfg);
+  Bench &bench = env.bench;
+  draw_models(env.bank, 1.0, false, cfg.sample_log2, env.rng);
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  env.start_tracking();
+  env.run(12 * cfg.interval);
+
+  const unsigned values[] = {1, 8, 0, 12, 2};
+  for (unsigned acc : values) {
+    env.run(1);
+    if (!bench.run_until([&]() { return env.watch.open(); },
+                         4 * cfg.interval)) {
+      bench.error("no window opened for ACC %u", acc);
+      break;
+    }
+    env.cfg.settings.acc = acc;
+    env.ref.settings.acc = acc;
+    bench.apb_write(PMR_TRK_CFG, env.ref.settings.trk_cfg(true, cfg.recover));
+    if (!env.watch.open())
+      bench.error("the window closed before the ACC %u write", acc);
+    uint64_t window = env.windows;
+    env.run(8 * cfg.interval);
+    bench.info("ACC %u written in window %llu, %u windows checked since",
+               acc, static_cast<unsigned long long>(window),
+               env.windows - static_cast<unsigned>(window));
+  }
+  return env.finish();
 }
 
 // EARLY DROP IN A RETRAIN SLOT
