@@ -822,6 +822,11 @@ recovery registers and the rules that came with them.
      - ``TRN_CFG.READS`` and ``SWEEP`` written while the read eye of a
        retrain runs, without retries: that read eye sends 128 points of 4
        MPR reads, and the read eye of the next retrain 32 points of 2
+   * - ``regs_trn_lat_in_mission``
+     - ``TRN_LAT`` written to an arrival window of 36 to 44 cycles with
+       ``TRACK_EN`` clear, the controller then returning every burst after
+       40 cycles: four windows with no ``PROTO``, ``LANE_FAULT`` or failed
+       center check
    * - ``regs_recover_en``
      - a vanished read eye on lane 0 with ``RECOVER_EN`` clear: the lane is
        faulty, untracked and not queued for 3,000 cycles, and is queued
@@ -871,6 +876,7 @@ them, are listed below.
        ``regs_windows_mission`` and ``regs_track_reenable``
        (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
        ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
+       ``regs_trn_lat_in_mission`` (``TRN_LAT`` in mission),
        ``regs_lost_limit`` (``LOST_LIMIT``), ``regs_wdog_in_window``
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
@@ -883,8 +889,9 @@ them, are listed below.
      - ``regs_apb_after_reset``
 
 These parts of the table "Configuration changes" of the interface note
-have no top-level test yet: ``TRN_LAT`` written in mission,
-``RATIO_QMAX`` written during a boot, and ``RETRY_MAX``. The same-cycle
+have no top-level test yet: ``RATIO_QMAX`` written during a boot, and
+``RETRY_MAX``. A ``TRN_LAT`` write with reads in flight is not tested,
+because the note leaves software to avoid it. The same-cycle
 race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
 the edge, and a parity boot takes too long to repeat six times.

@@ -1862,6 +1862,60 @@ PMR_TEST(regs_lost_limit) {
   return static_cast<int>(bench.errors());
 }
 
+// TRN_LAT IN MISSION
+// TRN_LAT acts at once in mission, so it is written with TRACK_EN clear.
+// The controller then returns every burst 40 cycles after its read, past
+// the reset LAT_MAX of 32, and the windows that follow must take the new
+// arrival window of 36 to 44 cycles: no PROTO and no failed center check.
+// LANE_FAIL is not checked, because probe reads outside the eye set it.
+PMR_TEST(regs_trn_lat_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(3 * kTrainBoot);
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  const uint32_t tracking = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  auto run_windows = [&](size_t count) {
+    size_t target = windows.size() + count;
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() >= target && windows[target - 1].ack_fall;
+        },
+        count * 6000);
+    if (!reached) bench.error("fewer than %zu windows ended", count);
+  };
+
+  bench.apb_write(PMR_TRK_CFG, tracking);
+  run_windows(2);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+  bench.run_until([&]() { return !top->maint_req && !top->maint_ack; },
+                  10000);
+  uint32_t sticky = env.sticky();
+  if (sticky & PMR_STK_PROTO)
+    bench.error("PROTO at the reset latency, STICKY 0x%04x", sticky);
+
+  env.ctrl.cfg.lat_min = 36;
+  env.ctrl.cfg.lat_max = 44;
+  env.ctrl.cfg.lat_fixed = true;
+  env.ctrl.cfg.lat_value = 40;
+  bench.apb_write(PMR_TRN_LAT, 36u | 44u << 8 | 8u << 16);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  bench.apb_write(PMR_TRK_CFG, tracking);
+  run_windows(4);
+
+  sticky = env.sticky();
+  uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+  bench.info("bursts at 40 cycles with LAT_MAX 44: STICKY 0x%04x, "
+             "LANE_STATE 0x%04x",
+             sticky, lanes);
+  if ((sticky & (PMR_STK_PROTO | PMR_STK_LANE_FAULT)) || (lanes & 0xF000))
+    bench.error("the windows after the TRN_LAT write did not take its "
+                "arrival window");
+  return static_cast<int>(bench.errors());
+}
+
 // WATCHDOG BUDGET WRITTEN IN A WINDOW
 // Watchdog 4 loads its budget at the rise of maint_ack. A budget of 1
 // written in an open window leaves that window alone and expires in the
