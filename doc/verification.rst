@@ -740,6 +740,12 @@ recovery registers and the rules that came with them.
        spans its long window over 128 times the held sample count and
        starts every interpolator on its held start index; the
        recalibration after it is refused with ``TONE_RATIO``
+   * - ``regs_qmax_in_boot``
+     - long ``QMAX`` written to 256 in CAL: that boot checks its long count
+       to order 16 and keeps every table valid, and the recalibration after
+       it raises ``TONE_RATIO`` with every table invalid. By the rule of the
+       interface note a 77.3 MHz tone at 64 samples (long count 8,474 to
+       8,482) passes at order 16 and fails below order 64
    * - ``regs_retry_cfg_in_boot``
      - with one retry, ``RETRY_CFG.READS`` written in attempt 0 of a read
        eye that fails on lane 0 (128 points of 4 MPR reads in attempt 0 and
@@ -881,6 +887,7 @@ them, are listed below.
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
        ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
+       ``regs_qmax_in_boot`` (``RATIO_QMAX``),
        ``regs_retry_cfg_in_boot`` (``RETRY_CFG``), ``regs_retry_span``
        (``RETRY_CFG.SPAN``), ``regs_acc_in_window`` (``ACC``); ``unit:regs``
        for the
@@ -888,9 +895,8 @@ them, are listed below.
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
-These parts of the table "Configuration changes" of the interface note
-have no top-level test yet: ``RATIO_QMAX`` written during a boot, and
-``RETRY_MAX``. A ``TRN_LAT`` write with reads in flight is not tested,
+This field of the table "Configuration changes" of the interface note
+has no top-level test yet: ``RETRY_MAX``. A ``TRN_LAT`` write with reads in flight is not tested,
 because the note leaves software to avoid it. The same-cycle
 race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find

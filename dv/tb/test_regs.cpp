@@ -1622,6 +1622,56 @@ PMR_TEST(regs_cal_cfg_in_boot) {
   return static_cast<int>(bench.errors());
 }
 
+// QMAX WRITTEN DURING A BOOT
+// At 64 samples the long count of this tone passes the ratio check up to
+// order 16 and fails it at order 25 or below 64, whatever its last count.
+// QMAX 256 written in CAL leaves the long check of that boot at 16, and the
+// recalibration after it rejects the tone in FINE.
+PMR_TEST(regs_qmax_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kCalBoot);
+  env.reset_all();
+  env.cal.configure();
+  uint32_t qmax = bench.apb_read(PMR_RATIO_QMAX);
+  const uint32_t qmax_wide = (qmax & ~0x1FFu) | 256u;
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+
+  bool written = false;
+  uint64_t limit = bench.clk_cycles + kCalBoot;
+  while (bench.clk_cycles < limit && !written) {
+    if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_CAL) continue;
+    bench.apb_write(PMR_RATIO_QMAX, qmax_wide);
+    written = true;
+  }
+  if (!written) {
+    bench.error("CAL never seen");
+    return static_cast<int>(bench.errors());
+  }
+  env.wait_done(kCalBoot);
+  uint32_t sticky = env.sticky();
+  uint32_t valid = bench.apb_read(PMR_TABLE_VALID);
+  bench.info("boot with QMAX 256 written in CAL: STICKY 0x%04x, TABLE_VALID "
+             "0x%04x, TONE_LONG %u",
+             sticky, valid, bench.apb_read(PMR_TONE_LONG));
+  if ((sticky & PMR_STK_TONE_RATIO) || valid != 0x1FFF)
+    bench.error("the long check took the QMAX written in CAL");
+
+  // the recalibration checks its long count up to order 256
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+  env.wait_done(kCalBoot);
+  sticky = env.sticky();
+  valid = bench.apb_read(PMR_TABLE_VALID);
+  bench.info("recalibration at QMAX 256: STICKY 0x%04x, TABLE_VALID 0x%04x, "
+             "TONE_LONG %u",
+             sticky, valid, bench.apb_read(PMR_TONE_LONG));
+  if (!(sticky & PMR_STK_TONE_RATIO) || valid != 0)
+    bench.error("the recalibration passed its long check at QMAX 256");
+  return static_cast<int>(bench.errors());
+}
+
 // RETRY_CFG WRITTEN IN A FIRST ATTEMPT
 // A RETRY_CFG field written while attempt 0 of a failing step runs is taken
 // by the retry that follows, because the field is sampled at the start of
