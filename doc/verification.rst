@@ -751,7 +751,9 @@ recovery registers and the rules that came with them.
        eye that fails on lane 0 (128 points of 4 MPR reads in attempt 0 and
        of 2 in the retry), and ``RETRY_CFG.WL_VOTES`` written in attempt 0
        of a leveling run with stuck feedback on lane 0 (128 points of 5
-       pulses, then of 3); ``RETRY`` and ``FALLBACK`` after each
+       pulses, then of 3), and ``RETRY_MAX`` cut from 3 to 1 with ``READS``
+       in attempt 0 of the failing read eye (one retry of 2 reads a point);
+       ``RETRY`` and ``FALLBACK`` after each
    * - ``regs_lost_limit``
      - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
        then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
@@ -895,10 +897,11 @@ them, are listed below.
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
-This field of the table "Configuration changes" of the interface note
-has no top-level test yet: ``RETRY_MAX``. A ``TRN_LAT`` write with reads in flight is not tested,
-because the note leaves software to avoid it. The same-cycle
-race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
+Every field of the table "Configuration changes" of the interface note has
+a top-level test. A ``TRN_LAT`` write with reads in flight is not tested,
+because the note leaves software to avoid it, and ``RETRY_MAX`` is tested
+only in a boot step. The same-cycle race of ``PARITY_PI`` and
+``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
 the edge, and a parity boot takes too long to repeat six times.
 

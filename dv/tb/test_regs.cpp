@@ -1685,6 +1685,7 @@ struct RetryCase {
   uint32_t state;     // STATUS.STATE of the step
   int opcode;         // command counted per point
   unsigned first;     // per point in attempt 0
+  uint32_t initial;   // RETRY_CFG at the BOOT write
   uint32_t written;   // RETRY_CFG written in attempt 0
   unsigned retry;     // per point in the retry
   std::function<void(RegEnv &)> fault;
@@ -1696,7 +1697,7 @@ int retry_cfg_case(const TestArgs &args, const RetryCase &c) {
   env.reset_all();
   env.hold_tone_reset();
   c.fault(env);
-  bench.apb_write(PMR_RETRY_CFG, (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u);
+  bench.apb_write(PMR_RETRY_CFG, c.initial);
   env.boot(c.enable);
 
   auto commands = [&]() {
@@ -1738,15 +1739,22 @@ int retry_cfg_case(const TestArgs &args, const RetryCase &c) {
 PMR_TEST(regs_retry_cfg_in_boot) {
   pmr_set_watchdog(4 * kTrainBoot);
   const uint32_t one_retry = (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u;
+  const uint32_t two_reads =
+      (one_retry & ~PMR_RETRY_READS_MASK) | PMR_RETRY_READS(2);
+  auto no_read_eye = [](RegEnv &env) { env.dram.lane[0].rd_width = 0; };
   RetryCase eye{"read eye", PMR_CTRL_RDEYE_EN, PMR_BOOT_RDEYE,
-                ctrl::kMprRead, 4,
-                (one_retry & ~PMR_RETRY_READS_MASK) | PMR_RETRY_READS(2), 2,
-                [](RegEnv &env) { env.dram.lane[0].rd_width = 0; }};
+                ctrl::kMprRead, 4, one_retry, two_reads, 2, no_read_eye};
   RetryCase leveling{
-      "leveling", PMR_CTRL_WL_EN, PMR_BOOT_WL, ctrl::kWlPulse, 5,
+      "leveling", PMR_CTRL_WL_EN, PMR_BOOT_WL, ctrl::kWlPulse, 5, one_retry,
       (one_retry & ~PMR_RETRY_WL_VOTES_MASK) | PMR_RETRY_WL_VOTES(3), 3,
       [](RegEnv &env) { env.dram.lane[0].feedback_stuck = 0; }};
-  return retry_cfg_case(args, eye) + retry_cfg_case(args, leveling);
+  // RETRY_MAX cut from 3 to 1 in attempt 0 leaves one retry
+  RetryCase fewer{"read eye, RETRY_MAX 3 then 1", PMR_CTRL_RDEYE_EN,
+                  PMR_BOOT_RDEYE, ctrl::kMprRead, 4,
+                  (one_retry & ~PMR_RETRY_MAX_MASK) | 3u, two_reads, 2,
+                  no_read_eye};
+  return retry_cfg_case(args, eye) + retry_cfg_case(args, leveling) +
+         retry_cfg_case(args, fewer);
 }
 
 // TRAINING FIELDS WRITTEN IN A RETRAIN
