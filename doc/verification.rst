@@ -900,10 +900,10 @@ them, are listed below.
 Every field of the table "Configuration changes" of the interface note has
 a top-level test. A ``TRN_LAT`` write with reads in flight is not tested,
 because the note leaves software to avoid it, and ``RETRY_MAX`` is tested
-only in a boot step. The same-cycle race of ``PARITY_PI`` and
-``LANE_FAIL`` runs only in ``unit:regs``, because
-``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
-the edge, and a parity boot takes too long to repeat six times.
+only in a boot step. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL``
+runs only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq``
+from which a top-level test could find the edge, and a parity boot takes
+too long to repeat six times.
 
 The window tests place every rise of ``maint_req`` between two edges. The
 earliest is the latest of these: the edge at which the interval falls due,
