@@ -927,6 +927,13 @@ and the rise must come on the due edge. The design prepares a window in
 ``regs_windows_mission`` failed on the five rises that wait for the
 preparation, so the check can fail.
 
+Two more checks were run once against a planted fault in a copy of the
+testbench, and both failed as they should. With the tracking reference
+taking a new ``ACC`` one window late, ``regs_acc_in_window`` saw
+``TRK_EDGE``, probe points and ``WORK`` differ from window 17 on. With the
+``TRN_LAT`` write left out, ``regs_trn_lat_in_mission`` saw ``PROTO``,
+``LANE_FAULT`` and failed center checks on every lane.
+
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
 from ``irq`` with only the bit enabled, and the clears and reads of the
