@@ -5,10 +5,13 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 jobs=${MUTANT_JOBS:-4}
 timeout_s=${MUTANT_TIMEOUT:-600}
+waiver_limit=2
+results=build/mutants
+base=$results/base
 
 usage() {
   echo "usage: $0 ID.. | --all | --units FILE" >&2
-  echo "the test column is unit:NAME (the whole unit testbench) or top:TEST:SEED" >&2
+  echo "the test column is unit:NAME (the whole unit testbench) or top:TEST:SEED[:quick]" >&2
   exit 2
 }
 
@@ -16,24 +19,140 @@ rows() {
   grep -v -e '^#' -e '^[[:space:]]*$' "$table"
 }
 
+test_of() {
+  rows | awk -F '\t' -v id="$1" '$1 == id { print $6 }'
+}
+
+# One file name per test column, for verdicts and logs.
+test_key() {
+  tr -c '[:alnum:]_.\n-' '_' <<<"$1"
+}
+
+# Digest of every file a test is built from. The mutant table and the notes
+# are left out, so a new row or verdict does not force a new base build.
+source_digest() {
+  find Makefile rtl dv sw tools -type f ! -path dv/mutants/mutants.tsv ! -path dv/mutants/ci_units.txt -print0 |
+    LC_ALL=C sort -z | xargs -0 sha1sum | sha1sum | cut -c1-16
+}
+
+# Every build goes through verilate.sh, which keeps the objects that a
+# mutated line does not reach.
+make_in() {
+  local tree=$1
+  shift
+  make -C "$tree" NPROC="${NPROC:-$(nproc)}" VERILATOR="bash $PWD/dv/mutants/verilate.sh" "$@"
+}
+
+# BUILD AND RUN ONE TEST
+# Builds the test of a row in the tree at $1 and runs it there. Returns the
+# exit status of the test, 124 on the wall-clock limit, and 200 when the test
+# cannot be built or does not exist.
+build_and_run() {
+  local tree=$1 test=$2 log=$3 build_log=$4
+  local kind=${test%%:*} spec=${test#*:} target unit name seed=1 mode=
+  case $kind in
+    unit)
+      unit=$spec
+      [[ -f $tree/dv/unit/$unit/unit.mk ]] || { echo "no unit testbench $unit" >"$build_log"; return 200; }
+      target=build/unit/$unit/${unit}_tb
+      ;;
+    top)
+      IFS=: read -r name seed mode <<<"$spec"
+      seed=${seed:-1}
+      target=build/top/pmr_tb
+      ;;
+    *)
+      echo "unknown test kind $kind" >"$build_log"
+      return 200
+      ;;
+  esac
+  make_in "$tree" "$target" >"$build_log" 2>&1 || return 200
+
+  local arguments=()
+  case $kind in
+    unit)
+      read -r -a arguments <"$tree/build/unit/$unit/args"
+      ;;
+    top)
+      arguments=(--test "$name" --seed "$seed")
+      [[ $mode == quick ]] && arguments+=(--quick)
+      if ! "$tree/$target" --list | grep -qx "$name"; then
+        echo "no top-level test $name" >"$build_log"
+        return 200
+      fi
+      ;;
+  esac
+  timeout "$timeout_s" "$tree/$target" "${arguments[@]}" >"$log" 2>&1
+}
+
+# BASELINE
+# A row proves nothing when its test already fails on the unmutated tree.
+# The unmutated tree is copied to build/mutants/base once per digest of its
+# sources, every distinct test of the selection runs there once, and its
+# verdict is kept until the sources change. The mutant builds start from the
+# objects of this copy.
+prepare_base() {
+  local digest=$1
+  if [[ $(cat "$base/build/digest" 2>/dev/null) != "$digest" ]]; then
+    rm -rf "$base" && mkdir -p "$base"
+    tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$base"
+    mkdir -p "$base/build"
+    echo "$digest" >"$base/build/digest"
+  fi
+}
+
+run_baseline() {
+  local test=$1 status key
+  key=$(test_key "$test")
+  mkdir -p "$base/build/verdicts"
+  [[ -f $base/build/verdicts/$key ]] && return 0
+  build_and_run "$base" "$test" "$base/build/verdicts/$key.log" "$base/build/verdicts/$key.build.log"
+  status=$?
+  if ((status == 0)); then
+    echo pass >"$base/build/verdicts/$key"
+  elif ((status == 200)); then
+    echo "no build" >"$base/build/verdicts/$key"
+  elif ((status == 124)); then
+    echo "wall-clock limit" >"$base/build/verdicts/$key"
+  else
+    echo "exit $status" >"$base/build/verdicts/$key"
+  fi
+  printf 'base %-12s %s\n' "$(cat "$base/build/verdicts/$key")" "$test"
+}
+
 # ONE MUTANT
 # Prints one line and leaves the verdict in build/mutants/ID/verdict. Only a
-# failing test or the cycle watchdog of the testbench kills a mutant; a build
-# error, a stale line or the wall-clock limit is reported apart.
+# failing test or the cycle watchdog of the testbench kills a mutant. A build
+# error, a stale line, a failing baseline and the wall-clock limit are
+# reported apart and never count as a kill.
 run_one() {
   local id=$1 row file line old new test
   row=$(rows | awk -F '\t' -v id="$id" '$1 == id')
   [[ -n $row ]] || { echo "$id  unknown mutant"; return 1; }
   IFS=$'\t' read -r _ file line old new test <<<"$row"
 
-  local work=build/mutants/$id
+  local work=$results/$id
   rm -rf "$work" && mkdir -p "$work"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work"
 
   verdict() {
     echo "$1" >"$work/verdict"
     printf '%s  %-12s %s  %s\n' "$id" "$1" "$test" "$2"
   }
+
+  local baseline
+  baseline=$(cat "$base/build/verdicts/$(test_key "$test")" 2>/dev/null || echo "not run")
+  if [[ $baseline != pass ]]; then
+    verdict no-baseline "the test does not pass on the unmutated tree ($baseline)"
+    return 0
+  fi
+
+  (cd "$base" && tar --exclude=./build -cf - .) | tar -xf - -C "$work"
+  local objects=build/top/obj
+  [[ $test == unit:* ]] && objects=build/unit/${test#unit:}/obj
+  if [[ -d $base/$objects ]]; then
+    mkdir -p "$work/${objects%/obj}"
+    cp -a "$base/$objects" "$work/$objects"
+  fi
 
   # APPLY
   # Line numbers drift as the RTL changes, so a line that moved is found by
@@ -52,49 +171,21 @@ run_one() {
   awk -v n="$line" -v new="$new" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
     "$work/$file" >"$work/$file.mutant" && mv "$work/$file.mutant" "$work/$file"
 
-  # BUILD
-  local kind=${test%%:*} spec=${test#*:} binary target unit seed=1
-  case $kind in
-    unit)
-      unit=$spec
-      [[ -f $work/dv/unit/$unit/unit.mk ]] || { verdict no-test "no unit testbench $unit"; return 0; }
-      target=build/unit/$unit/${unit}_tb
-      ;;
-    top)
-      target=build/top/pmr_tb
-      ;;
-    *)
-      verdict no-test "unknown test kind $kind"
-      return 0
-      ;;
-  esac
-  if ! make -C "$work" NPROC="${NPROC:-$(nproc)}" "$target" >"$work/build.log" 2>&1; then
-    verdict build-error "see $work/build.log"
-    return 0
-  fi
-  binary=$work/$target
-
-  # RUN
-  local status log=$work/test.log
-  case $kind in
-    unit)
-      read -r -a arguments <"$work/build/unit/$unit/args"
-      timeout "$timeout_s" "$binary" "${arguments[@]}" >"$log" 2>&1
-      ;;
-    top)
-      [[ $spec == *:* ]] && seed=${spec#*:}
-      timeout "$timeout_s" "$binary" --test "${spec%%:*}" --seed "$seed" >"$log" 2>&1
-      ;;
-  esac
+  # BUILD AND RUN
+  local status start=$SECONDS
+  build_and_run "$work" "$test" "$work/test.log" "$work/build.log"
   status=$?
-  if ((status == 124)); then
+  local took="$((SECONDS - start)) s"
+  if ((status == 200)); then
+    verdict build-error "see $work/build.log"
+  elif ((status == 124)); then
     verdict timeout "passed the wall-clock limit of $timeout_s s"
-    return 0
   elif ((status != 0)); then
-    verdict killed "exit $status, see $log"
-    return 0
+    verdict killed "exit $status in $took, see $work/test.log"
+  else
+    verdict survived "every test passed in $took"
   fi
-  verdict survived "every test passed"
+  rm -rf "$work/build/top/obj" "$work/build/unit"/*/obj
 }
 
 # SELECTION
@@ -109,7 +200,7 @@ case ${1:-} in
     units=$(grep -v -e '^#' -e '^[[:space:]]*$' "$2" 2>/dev/null | tr -s ' \t' '\n')
     if [[ -z $units ]]; then
       echo "no units listed in $2, 0 mutants run"
-      exit 0
+      exit 1
     fi
     mapfile -t selected < <(rows | awk -F '\t' -v units="$units" '
       BEGIN { split(units, list, "\n"); for (i in list) wanted[list[i]] = 1 }
@@ -121,6 +212,10 @@ case ${1:-} in
     run_one "$2"
     exit 0
     ;;
+  --baseline)
+    run_baseline "$2"
+    exit 0
+    ;;
   "" | -*)
     usage
     ;;
@@ -129,21 +224,38 @@ case ${1:-} in
     ;;
 esac
 
+# RUN
+# The top level is built in the base copy before the baselines share it.
+prepare_base "$(source_digest)"
+mapfile -t tests < <(for id in "${selected[@]}"; do test_of "$id"; done | sort -u)
+if grep -q '^top:' <(printf '%s\n' "${tests[@]}"); then
+  make_in "$base" build/top/pmr_tb >"$base/build/top.log" 2>&1 ||
+    echo "the unmutated top level does not build, see $base/build/top.log"
+fi
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash "$0" --baseline {}
 printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash "$0" --one {}
 
-# A survivor may be waived by a "#waived<TAB>ID<TAB>reason" line of the table.
+# VERDICTS
+# A survivor counts as waived only with a "#waived<TAB>ID<TAB>reason" line in
+# the table, and no more than two rows may be waived.
 killed=0
 missed=0
 waived=0
+waiver_rows=$(grep -cP '^#waived\tM[0-9]+\t\S' "$table")
 for id in "${selected[@]}"; do
-  verdict=$(cat "build/mutants/$id/verdict" 2>/dev/null)
+  verdict=$(cat "$results/$id/verdict" 2>/dev/null)
   if [[ $verdict == killed ]]; then
     killed=$((killed + 1))
-  elif [[ $verdict == survived ]] && grep -qP "^#waived\t$id\t" "$table"; then
+  elif [[ $verdict == survived ]] && grep -qP "^#waived\t$id\t\S" "$table"; then
     waived=$((waived + 1))
   else
     missed=$((missed + 1))
+    echo "not killed: $id ${verdict:-no verdict}"
   fi
 done
-echo "$killed killed, $waived survived with a waiver, $missed not killed of ${#selected[@]}"
+echo "$killed killed, $waived waived, $missed not killed of ${#selected[@]}"
+if ((waiver_rows > waiver_limit)); then
+  echo "$waiver_rows waiver lines in $table, at most $waiver_limit are allowed"
+  exit 1
+fi
 ((missed == 0))
