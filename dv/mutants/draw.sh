@@ -100,12 +100,13 @@ if [[ -n ${add_total:-} ]]; then
     <(printf '%s\n' "$taken") <(printf '%s\n' "$candidates"))
 fi
 
-# At most two lines of one file in each class, so the faults spread over the units.
+# At most two lines of one file in each class, so the faults spread over the
+# units. awk reads to the end rather than head, which would end the pipe
+# early and fail it under pipefail.
 draw_class() {
   grep -P "^[^\t]*\t[^\t]*\t$1\t" <<<"$candidates" |
     shuf --random-source=<(seeded_bytes) |
-    awk -F '\t' '++seen[$1] <= 2' |
-    head -n "$2"
+    awk -F '\t' -v limit="$2" '++seen[$1] <= 2 && ++taken <= limit'
 }
 if [[ -n ${add_total:-} ]]; then
   control_count=$(((add_total + 1) / 2))
