@@ -1,9 +1,16 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <random>
 #include <stdexcept>
+#include <string>
+#include <utility>
+#include <vector>
 
 #include "../../sw/pmr_regs.h"
+#include "../models/ctrl_model.h"
+#include "../models/dram_model.h"
+#include "Vpmr_top.h"
 #include "cal_env.h"
 
 namespace {
@@ -236,5 +243,369 @@ PMR_TEST(long_verdict_change) {
       bench.error("boot %d: the long count %u %s the check at QMAX %u", n,
                   out.long_count, out.long_ok ? "passes" : "fails", qmax[n]);
   }
+  return static_cast<int>(bench.errors());
+}
+
+namespace {
+
+// MISSION BENCH
+// The tone domain is held in reset, so the boot skips calibration, trains
+// on invalid tables and reaches DONE quickly.
+const double kMissionTone = 77.3;
+const uint64_t kMissionBoot = 1500000;
+const uint32_t kAllEnables =
+    PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN | PMR_CTRL_WREYE_EN;
+const uint64_t kPrepareCycles = 420;  // longest preparation after a fall
+
+// Edges at which maint_req rises and falls after a grant, edges at which
+// maint_ack is first seen low after a window, and per window the edges
+// with maint_req and maint_ack both high.
+struct RequestLog : public Agent {
+  std::vector<uint64_t> rises;
+  std::vector<uint64_t> ends;
+  std::vector<uint64_t> ack_lows;
+  std::vector<unsigned> both_high;
+  bool last_request = false;
+  bool granted = false;
+  bool ack_was_high = false;
+
+  void clk_before_edge(Bench &bench) override {
+    bool ack = bench.top->maint_ack;
+    if (bench.top->maint_req && ack) {
+      if (!granted) both_high.push_back(0);
+      granted = true;
+      both_high.back()++;
+    }
+    if (ack_was_high && !ack) ack_lows.push_back(bench.clk_cycles + 1);
+    ack_was_high = ack;
+  }
+  void clk_after_edge(Bench &bench) override {
+    bool request = bench.top->maint_req;
+    if (request && !last_request) rises.push_back(bench.clk_cycles);
+    if (!request && last_request && granted) {
+      ends.push_back(bench.clk_cycles);
+      granted = false;
+    }
+    last_request = request;
+  }
+};
+
+class MissionBench {
+ public:
+  MissionBench(uint64_t seed, const CtrlConfig &ctrl_cfg)
+      : cal(config(seed), seed * 3 + 1),
+        bench(cal.bench),
+        dram(cal.bench, cal.bank, seed * 5 + 2),
+        ctrl(cal.bench, dram, ctrl_cfg, seed * 7 + 3) {
+    bench.add_agent(&dram);
+    bench.add_agent(&ctrl);
+    bench.add_agent(&log);
+    dram.randomize(16, 40, 16, 40);
+  }
+
+  CalEnv cal;
+  Bench &bench;
+  DramModel dram;
+  CtrlModel ctrl;
+  RequestLog log;
+
+  bool start(uint32_t interval);
+
+ private:
+  static BenchConfig config(uint64_t seed) {
+    BenchConfig cfg;
+    cfg.seed = seed;
+    cfg.tone_mhz = kMissionTone;
+    return cfg;
+  }
+};
+
+// Power-on, a boot with every training state and DONE. The tone domain
+// leaves reset ahead of the controller and is then held in reset.
+bool MissionBench::start(uint32_t interval) {
+  bench.set_por_n(false);
+  bench.set_rst_n(false);
+  bench.set_tone_rst_n(false);
+  bench.run_clk(4);
+  bench.set_tone_rst_n(true);
+  bench.set_por_n(true);
+  bench.run_clk(16);
+  bench.set_rst_n(true);
+  bench.run_clk(8);
+  bench.set_tone_rst_n(false);
+  bench.run_clk(8);
+
+  bench.apb_write(PMR_TRK_INTERVAL, interval);
+  ctrl.clear_log();
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  bench.apb_write(PMR_CTRL, kAllEnables | PMR_CTRL_BOOT);
+  bool done = bench.run_until(
+      [&]() { return bench.top->init_done != 0; }, kMissionBoot);
+  if (!done) bench.error("init_done did not rise");
+  bench.run_clk(16);
+  return done;
+}
+
+// COMMANDS OF A TRACKING WINDOW
+// Window n holds the center check of pattern n mod 4, then 2S points of R
+// reads for a read edge, then 2S points of one write and R reads for a
+// write edge, with S and R after their limits.
+struct ProbeSetting {
+  uint32_t span;
+  uint32_t reads;
+  uint32_t edge_set;
+};
+
+typedef std::vector<std::pair<int, int>> Stream;  // opcode and pattern
+
+Stream expected_stream(const ProbeSetting &set, unsigned n) {
+  unsigned span = set.span == 0 ? 1 : std::min(set.span, 4u);
+  unsigned reads = set.reads == 0 ? 1 : std::min(set.reads, 2u);
+  unsigned rotation = n % 4;
+  bool read_edge = (set.edge_set >> (rotation % 2)) & 1u;
+  bool write_edge = rotation == 0   ? ((set.edge_set >> 2) & 1u)
+                    : rotation == 2 ? ((set.edge_set >> 3) & 1u)
+                                    : false;
+  int center = static_cast<int>(n % 4);
+  Stream stream = {{ctrl::kPatWrite, center}, {ctrl::kPatRead, center}};
+  if (read_edge)
+    for (unsigned k = 0; k < 2 * span * reads; k++)
+      stream.push_back({ctrl::kPatRead, center});
+  if (write_edge)
+    for (unsigned k = 0; k < 2 * span; k++) {
+      int pattern = static_cast<int>((n + 1 + k) % 4);
+      stream.push_back({ctrl::kPatWrite, pattern});
+      for (unsigned r = 0; r < reads; r++)
+        stream.push_back({ctrl::kPatRead, pattern});
+    }
+  return stream;
+}
+
+Stream seen_stream(const CtrlModel &ctrl, const WindowRecord &window) {
+  Stream seen;
+  for (const CmdRecord &cmd : ctrl.cmds)
+    if (cmd.cycle >= window.ack_rise && cmd.cycle <= window.ack_fall)
+      seen.push_back({cmd.cmd & 0xF, cmd.cmd >> 4});
+  return seen;
+}
+
+std::string stream_text(const Stream &stream) {
+  std::string text;
+  for (const auto &cmd : stream)
+    text += " " + std::to_string(cmd.first) + "/" + std::to_string(cmd.second);
+  return text;
+}
+
+uint32_t probe_cfg(const ProbeSetting &set) {
+  const uint32_t keep = PMR_TRK_CFG_RESET &
+                        ~(PMR_TRK_SPAN_MASK | PMR_TRK_READS_MASK |
+                          PMR_TRK_EDGE_SET_MASK);
+  return keep | PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
+         PMR_TRK_EDGE_SET(set.edge_set) | PMR_TRK_TRACK_EN;
+}
+
+// EDGE ESTIMATES
+// Fields of TRK_EDGE in 1/4 step plus four times the working index of
+// their interpolator, which cancels a move of the working index between
+// two reads.
+struct EdgeReading {
+  bool armed = false;
+  int absolute[4] = {};  // read left, read right, write left, write right
+  int trained[4] = {};   // the same from the trained edges, as armed
+};
+
+int quarter_steps(int estimate, int work) {
+  int distance = static_cast<int16_t>(static_cast<uint16_t>(estimate - 512 * work));
+  int field = (distance + 64) >> 7;
+  return std::max(-128, std::min(127, field));
+}
+
+EdgeReading read_edges(Bench &bench, int lane) {
+  EdgeReading reading;
+  uint32_t rd = bench.apb_read(PMR_LANE_RD(lane));
+  uint32_t wr = bench.apb_read(PMR_LANE_WR(lane));
+  reading.armed = (wr & PMR_LANE_RD_OK) && (wr & PMR_LANE_WR_OK);
+  uint32_t edges = bench.apb_read(PMR_TRK_EDGE(lane));
+  int work_rd = PMR_WORK_INDEX(bench.apb_read(PMR_WORK(3 * lane + 2)));
+  int work_wr = PMR_WORK_INDEX(bench.apb_read(PMR_WORK(3 * lane + 1)));
+  const int work[4] = {work_rd, work_rd, work_wr, work_wr};
+  const int armed_at[4] = {
+      static_cast<int>(512 * PMR_LANE_RD_LEFT(rd)) - 256,
+      static_cast<int>(512 * PMR_LANE_RD_RIGHT(rd)) + 256,
+      static_cast<int>(512 * PMR_LANE_WR_LEFT(wr)) - 256,
+      static_cast<int>(512 * PMR_LANE_WR_RIGHT(wr)) + 256};
+  for (int e = 0; e < 4; e++) {
+    reading.absolute[e] = PMR_TRK_EDGE_EST(edges, e) + 4 * work[e];
+    reading.trained[e] = quarter_steps(armed_at[e], work[e]) + 4 * work[e];
+  }
+  return reading;
+}
+
+}  // namespace
+
+// WINDOW REQUESTS AND TRK_STATUS
+// No edge is probed and the interval leaves room for the preparation of
+// the next window, so every rise comes exactly one interval after the one
+// before. TRACK_EN cleared in an open window lets that window end as the
+// last. TRK_STATUS is checked against the windows seen at the ports.
+PMR_TEST(window_requests_status) {
+  CtrlConfig ctrl_cfg;
+  ctrl_cfg.ack_min = 4;
+  ctrl_cfg.ack_max = 60;
+  MissionBench env(args.seed, ctrl_cfg);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(2 * kMissionBoot);
+  const uint32_t interval = 1500;
+  const uint32_t no_probes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
+  if (!env.start(interval)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_TRK_CFG, no_probes | PMR_TRK_TRACK_EN);
+
+  std::vector<uint64_t> &rises = env.log.rises;
+  const size_t wanted = 6;
+  if (!bench.run_until([&]() { return rises.size() >= wanted; },
+                       (wanted + 2) * interval))
+    bench.error("%zu window requests, expected %zu", rises.size(), wanted);
+  for (size_t i = 1; i < rises.size(); i++) {
+    uint64_t due = rises[i - 1] + interval;
+    uint64_t ended = 0;
+    for (uint64_t end : env.log.ends)
+      if (end > rises[i - 1] && end <= rises[i]) ended = end;
+    uint64_t ack_low = 0;
+    for (uint64_t low : env.log.ack_lows)
+      if (low > rises[i - 1] && low <= rises[i]) ack_low = low;
+    if (ended == 0 || ack_low == 0) {
+      bench.error("request %zu at edge %llu came before the window of the "
+                  "one before had ended",
+                  i, static_cast<unsigned long long>(rises[i]));
+      continue;
+    }
+    if (ended + kPrepareCycles >= due || ack_low >= due) {
+      bench.error("window %zu ended at edge %llu, too late for an exact "
+                  "interval",
+                  i - 1, static_cast<unsigned long long>(ended));
+      continue;
+    }
+    if (rises[i] != due)
+      bench.error("request %zu at edge %llu, %llu after the one before, "
+                  "expected %u",
+                  i, static_cast<unsigned long long>(rises[i]),
+                  static_cast<unsigned long long>(rises[i] - rises[i - 1]),
+                  interval);
+  }
+
+  if (!bench.run_until([&]() { return bench.top->maint_ack != 0; },
+                       2 * interval))
+    bench.error("no window opened");
+  bench.apb_write(PMR_TRK_CFG, no_probes);
+  size_t open = rises.size();
+  if (!bench.run_until([&]() { return !bench.top->maint_req; }, 5000))
+    bench.error("the open window did not end");
+  bench.run_clk(3 * interval);
+  if (rises.size() != open)
+    bench.error("%zu requests after TRACK_EN was cleared", rises.size() - open);
+
+  uint32_t status = bench.apb_read(PMR_TRK_STATUS);
+  unsigned longest = 0;
+  for (unsigned cycles : env.log.both_high) longest = std::max(longest, cycles);
+  size_t windows = env.log.ends.size();
+  bench.info("%zu windows, longest %u cycles with maint_req and maint_ack "
+             "high, TRK_STATUS 0x%08x",
+             windows, longest, status);
+  if (PMR_TRK_WINDOWS(status) != (windows & 0xFFFF) ||
+      PMR_TRK_WIN_LEN_MAX(status) != std::min(longest, 65535u))
+    bench.error("TRK_STATUS 0x%08x, expected WINDOWS %zu and WIN_LEN_MAX %u",
+                status, windows, std::min(longest, 65535u));
+  return static_cast<int>(bench.errors());
+}
+
+// TRACKING FIELDS, WINDOW COMMANDS AND EDGE ESTIMATES
+// Each setting is written while a window is open, so the preparation after
+// that window samples it for the next one. The first setting goes with the
+// write that enables tracking. Over the first four windows every edge has
+// at most one valid history slot, so an edge that a window does not probe
+// keeps its estimate exactly while it has one valid slot, and an edge never
+// probed shows the value it was armed with from the trained edges.
+PMR_TEST(trk_fields_windows) {
+  MissionBench env(args.seed, CtrlConfig());
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kMissionBoot);
+  const uint32_t interval = 3000;
+  const unsigned windows_each = 4;
+  const std::vector<ProbeSetting> settings = {
+      {3, 2, 0xF}, {2, 1, 0xF}, {0, 2, 0xF}, {9, 5, 0x3}, {1, 0, 0xC},
+      {4, 1, 0x6}};
+  if (!env.start(interval)) return static_cast<int>(bench.errors());
+
+  // edges probed in windows 0 to 3: read left 0 and 2, read right 1 and 3,
+  // write left 0, write right 2
+  const bool probed[4][4] = {{true, false, true, false},
+                             {false, true, false, false},
+                             {true, false, false, true},
+                             {false, true, false, false}};
+  EdgeReading before[4];
+  int checked = 0;
+
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t first = windows.size();
+  bench.apb_write(PMR_TRK_CFG, probe_cfg(settings[0]));
+  unsigned n = 0;
+  for (size_t i = 0; i < settings.size(); i++) {
+    for (unsigned k = 0; k < windows_each; k++, n++) {
+      bool last_of_setting = k + 1 == windows_each && i + 1 < settings.size();
+      if (last_of_setting) {
+        auto open = [&]() {
+          return windows.size() > first + n && windows[first + n].ack_rise != 0;
+        };
+        if (!bench.run_until(open, 4 * interval)) {
+          bench.error("window %u was not granted", n);
+          return static_cast<int>(bench.errors());
+        }
+        bench.apb_write(PMR_TRK_CFG, probe_cfg(settings[i + 1]));
+        if (bench.top->maint_req == 0 || bench.top->maint_ack == 0)
+          bench.error("window %u closed before the setting was written", n);
+      }
+      auto ended = [&]() {
+        return windows.size() > first + n && windows[first + n].ack_fall != 0;
+      };
+      if (!bench.run_until(ended, 4 * interval)) {
+        bench.error("window %u did not end", n);
+        return static_cast<int>(bench.errors());
+      }
+      const WindowRecord &w = windows[first + n];
+      if (w.early) bench.error("window %u dropped early", n);
+      Stream want = expected_stream(settings[i], n);
+      Stream seen = seen_stream(env.ctrl, w);
+      if (seen != want)
+        bench.error("SPAN %u TRK_READS %u EDGE_SET 0x%x, window %u: %zu "
+                    "commands (opcode/pattern)%s, expected %zu",
+                    settings[i].span, settings[i].reads, settings[i].edge_set,
+                    n, seen.size(), stream_text(seen).c_str(), want.size());
+
+      if (n >= 4) continue;
+      bench.run_clk(100);
+      for (int lane = 0; lane < 4; lane++) {
+        EdgeReading now = read_edges(bench, lane);
+        if (!now.armed) continue;
+        for (int e = 0; e < 4; e++) {
+          int slots = 0;
+          for (unsigned m = 0; m <= n; m++) slots += probed[m][e] ? 1 : 0;
+          int expect;
+          if (slots == 0)
+            expect = now.trained[e];
+          else if (slots == 1 && !probed[n][e])
+            expect = before[lane].absolute[e];
+          else
+            continue;
+          checked++;
+          if (now.absolute[e] != expect)
+            bench.error("window %u, lane %d, edge %d: TRK_EDGE plus four "
+                        "working indices reads %d, expected %d",
+                        n, lane, e, now.absolute[e], expect);
+        }
+        before[lane] = now;
+      }
+    }
+  }
+  if (checked == 0) bench.error("no lane was tracked with both eyes trained");
   return static_cast<int>(bench.errors());
 }
