@@ -743,8 +743,8 @@ Windows probe the edges in a fixed rotation by n mod 4.
      - read right
 
 An edge is probed in a window when the rotation names it, its bit is set in
-``EDGE_SET``, its interpolator is tracked and the table lookups of its
-points had no parity error.
+``EDGE_SET``, its interpolator is tracked and no lookup of that interpolator
+in the preparation found a parity error (section Lookup parity errors).
 
 Probe points
 ~~~~~~~~~~~~
@@ -763,12 +763,16 @@ m - 1 - k of this list, and every probe point is taken on the way out.
 Window estimate
 ~~~~~~~~~~~~~~~
 
-For the point i in the order above (x_i its phase ``ph``), M_i is the sum
-over its R reads of the number of DQ bits of the lane's burst that equal
-the expected pattern. An expired read counts 0. Far outside the eye a bit
-matches by chance half the time, so the count is corrected for chance:
-``G_i = max(0, 2*M_i - 64*R)``, which runs from 0 to 64R. With d = +1 for a
-left edge and -1 for a right edge,
+For the point i in the order above (x_i its phase ``ph``), r_i is the
+number of its R reads whose burst arrived, and M_i the sum over those reads
+of the number of DQ bits of the lane's burst that equal the expected
+pattern. An expired read is left out of both, so it moves no estimate. Far
+outside the eye a bit matches by chance half the time, so the count is
+corrected for chance and scaled to R reads:
+``G_i = (R/r_i) * max(0, 2*M_i - 64*r_i)``, which runs from 0 to 64R (R/r_i
+is 1 or 2). When every read of one point has expired, the edge counts as
+not probed in that window. With d = +1 for a left edge and -1 for a right
+edge,
 
 * ``du_i = d * sd(x_{i+1} - x_i)`` for i = 0 to m - 2,
 * ``A = sum over i = 0 to m-2 of (G_i + G_{i+1}) * du_i``,
@@ -821,12 +825,42 @@ read is made meanwhile.
   further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
   integers. Otherwise it stays.
 
-A parity error on a table lookup of the decision (W or one of the four
-neighbours) leaves the interpolator where it is for that window. A parity
-error on the lookup of the linear move itself fails that move, as for any
-move. A parity error on the lookup of a probe point leaves the edge
-unprobed in that window. Each of these raises ``PARITY`` and sets the
-interpolator's bit in ``PARITY_PI``.
+Lookup parity errors
+~~~~~~~~~~~~~~~~~~~~
+
+A tracking window makes these table lookups for each tracked interpolator:
+
+* in the preparation, the entry of W, the four neighbours in direction s
+  and, when its edge is probed, the probe points from inside to outside;
+* in step 1, the entry of the new index ``W + s``, which the linear move
+  looks up.
+
+Every lookup that finds a parity error raises ``PARITY`` and sets the
+interpolator's bit in ``PARITY_PI``, and fails the tracking step of its lane
+in that window. A failed step changes no working code:
+
+* After an error in the preparation, no interpolator of the lane moves in
+  step 1. The interpolator with the error looks up no probe point after it,
+  and its edge is not probed, so its history slot is marked invalid.
+* An error on the lookup of the new index fails that move, and the code
+  stays where it is. No interpolator of the lane is saved in step 3, so a
+  move of the other interpolator that completed is undone by its return in
+  step 6 or 8.
+* The center check of the lane, the probes of its other interpolator and
+  the other lanes run as usual.
+
+The failure is reported to the error supervisor at the end of step 1 of the
+window that the preparation was for. When that window is dropped earlier,
+the report waits for the next tracking window that passes step 1, and a
+tracker abort, which fails every tracked lane, clears it. There is no retry
+within the window. The step is judged when the window ends, as every
+tracking step (section Errors and recovery, Retries): ``RETRY`` is raised
+then, and the next tracking window is the retry, with the probe span
+``RETRY_CFG.SPAN`` on that lane. A lane is retried up to ``RETRY_MAX``
+times in a row and falls back when the last retry fails too. A window in
+which its step passes returns the lane to attempt 0 and to ``SPAN``. The
+tracking attempt count is not shown in a register, because
+``RECOV_STATUS.ATTEMPT`` follows boot and retrain steps only.
 
 Edge register
 ~~~~~~~~~~~~~
@@ -1071,6 +1105,14 @@ during another lane's retrain waits for it. A faulty lane that is not
 queued (``RECOVER_EN`` clear, or fallen back) is not tracked and does not
 move.
 
+A retrain is in progress, and its lane is shown in ``RETRAINING``, from the
+slot in which its first slice runs. The exception is a lane that is
+waiting when the retrain or tracking fallback walk ahead of it ends, with
+no tracking fallback walk waiting. The retrain of the lowest queued lane is
+then in progress from the next cycle, and its first slice runs in the next
+slot. ``RETRAINING`` therefore passes from one lane to the next in one
+cycle.
+
 A retrain is a read eye and then a write eye of the lane, each a step with
 the retries above. It needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
@@ -1131,7 +1173,8 @@ Recovery status
      - no retry in a boot and no retrain queued or running
    * - WAIT
      - 1
-     - lanes queued, waiting for a slot
+     - lanes waiting for a retrain or a tracking fallback walk, none in
+       progress
    * - RDEYE
      - 2
      - read eye of the lane in ``RECOV_LANE``
@@ -1195,11 +1238,12 @@ In RECHECK (``STATUS.STATE`` 10, ``STATUS.BUSY`` set) the block runs the
 short tone check with watchdog 1 and its retries while the mission goes on,
 with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
 
-* The check passes: ``TONE_OK`` is set, every table is marked invalid and
-  ``init_done`` falls in the next cycle. The queue is emptied and a slice in
-  progress is stopped as on an expiry. The tracker ends a window in progress
-  by the abort rule. Once the window has ended and every interpolator is
-  settled, the boot goes on at CAL.
+* The check passes: ``TONE_OK`` is set, every table is marked invalid, and
+  in the next cycle ``init_done`` falls and ``STATUS.STATE`` reads CAL. The
+  queue is emptied and a slice in progress is stopped as on an expiry. The
+  tracker ends a window in progress by the abort rule. The sweep of CAL
+  starts only once that window has ended and every interpolator is
+  settled, so CAL can show while the window is still granted.
 * The band or ratio check fails, the tone is lost, or watchdog 1 expires in
   the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
   cause, and the block returns to DONE with its tables, codes, tracking and
