@@ -28,10 +28,10 @@ test_key() {
   tr -c '[:alnum:]_.\n-' '_' <<<"$1"
 }
 
-# Digest of every file a test is built from. The mutant table and the notes
-# are left out, so a new row or verdict does not force a new base build.
+# Digest of every file a test is built from. The mutant folder and the
+# notes are left out, so a new row or verdict does not force a new base.
 source_digest() {
-  find Makefile rtl dv sw tools -type f ! -path dv/mutants/mutants.tsv ! -path dv/mutants/ci_units.txt -print0 |
+  find Makefile rtl dv sw tools -path dv/mutants -prune -o -type f -print0 |
     LC_ALL=C sort -z | xargs -0 sha1sum | sha1sum | cut -c1-16
 }
 
@@ -66,7 +66,13 @@ build_and_run() {
       return 200
       ;;
   esac
-  make_in "$tree" "$target" >"$build_log" 2>&1 || return 200
+  # The base copy builds its top level once, before the baselines run in
+  # parallel, so they only check that it is there.
+  if [[ $tree == "$base" && $kind == top ]]; then
+    [[ -x $tree/$target ]] || { echo "no unmutated top level" >"$build_log"; return 200; }
+  else
+    make_in "$tree" "$target" >"$build_log" 2>&1 || return 200
+  fi
 
   local arguments=()
   case $kind in

@@ -43,8 +43,13 @@ for file in "$saved"/*; do
 done
 rm -rf "$saved"
 
+# The generated makefile names the output path of its own tree, so it always
+# differs from the copy and would rebuild the simulator's library objects,
+# which no line of the design reaches. Those objects are marked up to date.
+find "$folder" -maxdepth 1 -name 'verilated*.o' -exec touch {} +
+
 # COMPILE
 if ((build)); then
-  makefile=$(cd "$folder" && ls V*.mk | grep -v -e '_classes.mk$' | head -n 1)
+  makefile=$(cd "$folder" && ls V*.mk | grep -v -e "_classes.mk$")
   make -C "$folder" -f "$makefile" -j "$jobs" "${make_flags[@]}"
 fi
