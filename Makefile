@@ -71,9 +71,6 @@ $(foreach d,$(sort $(dir $(wildcard dv/unit/*/unit.mk))),$(eval $(call load_unit
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 UNIT_TBS := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/$(u)_tb)
 
-# MUTANTS
-MUTANT_CI_UNITS := dv/mutants/ci_units.txt
-
 .PHONY: ci lint test elab mutants mutants-ci synth pnr clean units
 
 ci: lint test elab mutants-ci
@@ -109,11 +106,10 @@ test: $(TOP_TB) $(BUILD)/unit/units.txt
 		--known dv/tests/known_issues.list $(filter-out %/known_issues.list,$(wildcard dv/tests/*.list))
 
 # MUTANTS
-mutants:
-	bash dv/mutants/run.sh --all
-
-mutants-ci:
-	bash dv/mutants/run.sh --units $(MUTANT_CI_UNITS)
+# Each row runs in a copy of the tree under build/mutants, built from the
+# objects of one unmutated copy there. CI runs every row of the table.
+mutants mutants-ci:
+	NPROC=$(NPROC) bash dv/mutants/run.sh --all
 
 # ELABORATION, SYNTHESIS AND LAYOUT
 include tools/tools.mk
