@@ -7,7 +7,7 @@ jobs=${MUTANT_JOBS:-4}
 timeout_s=${MUTANT_TIMEOUT:-600}
 waiver_limit=2
 results=build/mutants
-base=$results/base
+base=${MUTANT_BASE:-$results/base}
 
 usage() {
   echo "usage: $0 ID.. | --all | --units FILE" >&2
@@ -93,17 +93,16 @@ build_and_run() {
 
 # BASELINE
 # A row proves nothing when its test already fails on the unmutated tree.
-# The unmutated tree is copied to build/mutants/base once per digest of its
-# sources, every distinct test of the selection runs there once, and its
-# verdict is kept until the sources change. The mutant builds start from the
-# objects of this copy.
+# The unmutated tree is copied to build/mutants/base-DIGEST once per digest
+# of its sources, every distinct test of the selection runs there once, and
+# its verdict is kept until the sources change. The mutant builds start from
+# the objects of this copy.
 prepare_base() {
-  local digest=$1
-  if [[ $(cat "$base/build/digest" 2>/dev/null) != "$digest" ]]; then
+  if [[ ! -f $base/build/digest ]]; then
     rm -rf "$base" && mkdir -p "$base"
     tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$base"
     mkdir -p "$base/build"
-    echo "$digest" >"$base/build/digest"
+    basename "$base" >"$base/build/digest"
   fi
 }
 
@@ -232,7 +231,10 @@ esac
 
 # RUN
 # The top level is built in the base copy before the baselines share it.
-prepare_base "$(source_digest)"
+MUTANT_BASE=$results/base-$(source_digest)
+export MUTANT_BASE
+base=$MUTANT_BASE
+prepare_base
 mapfile -t tests < <(for id in "${selected[@]}"; do test_of "$id"; done | sort -u)
 if grep -q '^top:' <(printf '%s\n' "${tests[@]}"); then
   make_in "$base" build/top/pmr_tb >"$base/build/top.log" 2>&1 ||
