@@ -246,6 +246,57 @@ PMR_TEST(long_verdict_change) {
   return static_cast<int>(bench.errors());
 }
 
+// LONG CHECK AT THE END OF A SHORT SWEEP
+// At 16 samples, SETTLE 0 and a tone eight times faster than clk the sweep
+// lasts little longer than its long window, while the long check takes one
+// cycle for each of its 511 orders. The long count fails that check at
+// 16 samples, which is a verdict on the tone: the boot must go on with
+// TONE_RATIO, invalid tables and no retry or fallback.
+PMR_TEST(long_check_short_sweep) {
+  std::mt19937_64 rng(args.seed);
+  calref::Config ref;
+  ref.sample_log2 = 4;
+  ref.qmax = 511;
+  ref.band_min = 7600;
+  ref.band_max = 8800;
+  BenchConfig cfg;
+  cfg.seed = args.seed;
+  std::uniform_real_distribution<double> band(600.0, 680.0);
+  double tone = 0.0;
+  for (int attempt = 0; attempt < 100000 && tone == 0.0; attempt++) {
+    double candidate = band(rng);
+    long ideal = std::lround(std::ldexp(cfg.clk_mhz / candidate, calref::kShortLog2));
+    bool good = true;
+    for (long d = -kFreqCountSlack; d <= kFreqCountSlack && good; d++)
+      good = calref::band_ok(ideal + d, ref) && calref::short_ratio_ok(ideal + d, ref);
+    if (good) tone = candidate;
+  }
+  if (tone == 0.0) throw std::runtime_error("no tone passes the short check");
+  cfg.tone_mhz = tone;
+  CalEnv env(cfg, rng());
+  env.ref = ref;
+  Bench &bench = env.bench;
+  random_models(env.bank, 0.25, rng);
+  pmr_set_watchdog(200000);
+  bench.info("tone %.4f MHz", tone);
+
+  bench.power_on();
+  env.configure(0);
+  bench.apb_write(PMR_RETRY_CFG, PMR_RETRY_CFG_RESET);
+  env.start_boot(0);
+  env.wait_done(150000);
+  BootExpect expect;
+  BootOutcome out;
+  env.check_boot(expect, out);
+  uint32_t sticky = bench.apb_read(PMR_STICKY);
+  if (sticky & (PMR_STK_RETRY | PMR_STK_FALLBACK))
+    bench.error("STICKY 0x%04x shows a retry or a fallback", sticky);
+  if (!(sticky & PMR_STK_TONE_RATIO))
+    bench.error("STICKY 0x%04x, TONE_RATIO clear after a long count of %u",
+                sticky, out.long_count);
+  return static_cast<int>(bench.errors());
+}
+
 namespace {
 
 // MISSION BENCH
