@@ -253,6 +253,11 @@ Top-level tests
        strict monotonicity of each table, each model's floor, and the list
        of misses against the target; fails when a table differs from the
        reference or exceeds its floor by more than 0.25 step
+   * - ``cal_retry_wide``
+     - a widened calibration retry at the reset sample count: one table
+       fails its span check at 16,384 samples, the retry counts 32,768
+       samples per code over a 2^22-cycle long window, and the retried
+       table matches the reference while the other twelve are kept
    * - ``backstep_wrap``
      - backward steps at 127 to 0 and 0 to 1
    * - ``random_init_boot``
@@ -518,7 +523,11 @@ Every fault test runs the interpolator monitor and the bound checkers. In
 mission the step monitor also checks that every window leaves each
 interpolator of a tracked lane within one linear step of its working index,
 from the codes at the ports. A lane leaves that check while it is out of
-tracking and comes back from its ``WORK`` registers.
+tracking and comes back from its ``WORK`` registers. The working indices of
+the lanes outside a fault are read at the end of every window while those
+lanes stay tracked. With still eyes they must not move from the injection
+on, and with drifting eyes they must stay within the test's bound of the
+eye center (one step in ``fault_isolation``, three elsewhere).
 
 Tracking tests
 --------------
@@ -774,6 +783,16 @@ recovery registers and the rules that came with them.
      - ``TRACK_EN`` cleared and set again, twice, with ``SPAN`` 2 and
        ``TRK_READS`` 1: the first window after it is window 0 again, with
        the center pattern and probe rotation of window 0
+   * - ``regs_retry_span``
+     - window 2 cut by ``WDOG4`` at a budget of 1 and ``RETRY_CFG.SPAN``
+       written to 2 while it is open: the next window repeats n = 2 with
+       every edge probed over 2S = 4 points, and the one after is n = 3 at
+       ``SPAN`` 3 again
+   * - ``regs_acc_in_window``
+     - ``ACC`` written to 1, 8, 0, 12 and 2, each in an open tracking
+       window of a mission checked by the tracking reference, which takes
+       the new value for the accumulation of that same window: ``TRK_EDGE``,
+       working codes and probe points of every later window agree with it
    * - ``regs_drop_in_slot``
      - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
        in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
@@ -865,15 +884,16 @@ them, are listed below.
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
        ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
-       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``); ``unit:regs`` for the
+       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``), ``regs_retry_span``
+       (``RETRY_CFG.SPAN``), ``regs_acc_in_window`` (``ACC``); ``unit:regs``
+       for the
        held boot configuration of every field
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
 These parts of the table "Configuration changes" of the interface note
-have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
-on the accumulation of the window before it, ``RATIO_QMAX`` written during
-a boot, and ``RETRY_MAX`` and ``RETRY_CFG.SPAN``. The same-cycle
+have no top-level test yet: ``TRN_LAT`` written in mission,
+``RATIO_QMAX`` written during a boot, and ``RETRY_MAX``. The same-cycle
 race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
 ``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
 the edge, and a parity boot takes too long to repeat six times.
@@ -956,7 +976,7 @@ eye and window watchdogs, and a boot in the middle of a retrain.
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
 failing tables, random counts, sample counts and tolerances across their
-range, abandoned builds) and compares every entry and outcome flag with an
+range up to the 32,768 samples of a widened retry, abandoned builds) and compares every entry and outcome flag with an
 independent implementation of the interface note, with lookups and debug
 reads running alongside and parity errors injected.
 
