@@ -253,6 +253,11 @@ Top-level tests
        strict monotonicity of each table, each model's floor, and the list
        of misses against the target; fails when a table differs from the
        reference or exceeds its floor by more than 0.25 step
+   * - ``cal_retry_wide``
+     - a widened calibration retry at the reset sample count: one table
+       fails its span check at 16,384 samples, the retry counts 32,768
+       samples per code over a 2^22-cycle long window, and the retried
+       table matches the reference while the other twelve are kept
    * - ``backstep_wrap``
      - backward steps at 127 to 0 and 0 to 1
    * - ``random_init_boot``
@@ -390,7 +395,10 @@ early drop or at a reset. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
 window in which the sticky bit was set. At its end it prints the worst
 latency of each fault kind, and it fails when a kind is above two windows or
-a fault was never flagged. The recovery reference
+a fault was never flagged. Faults injected in a boot (``retry_widened``,
+``fallback``, ``wdog_engines``, ``wdog_tone``, ``wdog_step`` and the boot
+parts of ``wdog_gnt``, ``wdog_bursts`` and ``fault_resets``) come before any
+window, so they report no latency. The recovery reference
 runs alongside every mission test. It takes the noise-free center check of
 every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
@@ -518,7 +526,11 @@ Every fault test runs the interpolator monitor and the bound checkers. In
 mission the step monitor also checks that every window leaves each
 interpolator of a tracked lane within one linear step of its working index,
 from the codes at the ports. A lane leaves that check while it is out of
-tracking and comes back from its ``WORK`` registers.
+tracking and comes back from its ``WORK`` registers. The working indices of
+the lanes outside a fault are read at the end of every window while those
+lanes stay tracked. With still eyes they must not move from the injection
+on, and with drifting eyes they must stay within the test's bound of the
+eye center (one step in ``fault_isolation``, three elsewhere).
 
 Tracking tests
 --------------
@@ -740,12 +752,20 @@ recovery registers and the rules that came with them.
        spans its long window over 128 times the held sample count and
        starts every interpolator on its held start index; the
        recalibration after it is refused with ``TONE_RATIO``
+   * - ``regs_qmax_in_boot``
+     - long ``QMAX`` written to 256 in CAL: that boot checks its long count
+       to order 16 and keeps every table valid, and the recalibration after
+       it raises ``TONE_RATIO`` with every table invalid. By the rule of the
+       interface note a 77.3 MHz tone at 64 samples (long count 8,474 to
+       8,482) passes at order 16 and fails below order 64
    * - ``regs_retry_cfg_in_boot``
      - with one retry, ``RETRY_CFG.READS`` written in attempt 0 of a read
        eye that fails on lane 0 (128 points of 4 MPR reads in attempt 0 and
        of 2 in the retry), and ``RETRY_CFG.WL_VOTES`` written in attempt 0
        of a leveling run with stuck feedback on lane 0 (128 points of 5
-       pulses, then of 3); ``RETRY`` and ``FALLBACK`` after each
+       pulses, then of 3), and ``RETRY_MAX`` cut from 3 to 1 with ``READS``
+       in attempt 0 of the failing read eye (one retry of 2 reads a point);
+       ``RETRY`` and ``FALLBACK`` after each
    * - ``regs_lost_limit``
      - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
        then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
@@ -774,6 +794,16 @@ recovery registers and the rules that came with them.
      - ``TRACK_EN`` cleared and set again, twice, with ``SPAN`` 2 and
        ``TRK_READS`` 1: the first window after it is window 0 again, with
        the center pattern and probe rotation of window 0
+   * - ``regs_retry_span``
+     - window 2 cut by ``WDOG4`` at a budget of 1 and ``RETRY_CFG.SPAN``
+       written to 2 while it is open: the next window repeats n = 2 with
+       every edge probed over 2S = 4 points, and the one after is n = 3 at
+       ``SPAN`` 3 again
+   * - ``regs_acc_in_window``
+     - ``ACC`` written to 1, 8, 0, 12 and 2, each in an open tracking
+       window of a mission checked by the tracking reference, which takes
+       the new value for the accumulation of that same window: ``TRK_EDGE``,
+       working codes and probe points of every later window agree with it
    * - ``regs_drop_in_slot``
      - ``maint_ack`` dropped while the read eye of a retrain holds the DRAM
        in MPR mode: ``WIN_DROP``, ``RETRY``, a restore window that sends
@@ -812,6 +842,11 @@ recovery registers and the rules that came with them.
      - ``TRN_CFG.READS`` and ``SWEEP`` written while the read eye of a
        retrain runs, without retries: that read eye sends 128 points of 4
        MPR reads, and the read eye of the next retrain 32 points of 2
+   * - ``regs_trn_lat_in_mission``
+     - ``TRN_LAT`` written to an arrival window of 36 to 44 cycles with
+       ``TRACK_EN`` clear, the controller then returning every burst after
+       40 cycles: four windows with no ``PROTO``, ``LANE_FAULT`` or failed
+       center check
    * - ``regs_recover_en``
      - a vanished read eye on lane 0 with ``RECOVER_EN`` clear: the lane is
        faulty, untracked and not queued for 3,000 cycles, and is queued
@@ -861,22 +896,26 @@ them, are listed below.
        ``regs_windows_mission`` and ``regs_track_reenable``
        (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
        ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
+       ``regs_trn_lat_in_mission`` (``TRN_LAT`` in mission),
        ``regs_lost_limit`` (``LOST_LIMIT``), ``regs_wdog_in_window``
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
        ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
-       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``); ``unit:regs`` for the
+       ``regs_qmax_in_boot`` (``RATIO_QMAX``),
+       ``regs_retry_cfg_in_boot`` (``RETRY_CFG``), ``regs_retry_span``
+       (``RETRY_CFG.SPAN``), ``regs_acc_in_window`` (``ACC``); ``unit:regs``
+       for the
        held boot configuration of every field
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
-These parts of the table "Configuration changes" of the interface note
-have no top-level test yet: ``TRN_LAT`` written in mission, ``ACC`` acting
-on the accumulation of the window before it, ``RATIO_QMAX`` written during
-a boot, and ``RETRY_MAX`` and ``RETRY_CFG.SPAN``. The same-cycle
-race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
-``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
-the edge, and a parity boot takes too long to repeat six times.
+Every field of the table "Configuration changes" of the interface note has
+a top-level test. A ``TRN_LAT`` write with reads in flight is not tested,
+because the note leaves software to avoid it, and ``RETRY_MAX`` is tested
+only in a boot step. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL``
+runs only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq``
+from which a top-level test could find the edge, and a parity boot takes
+too long to repeat six times.
 
 The window tests place every rise of ``maint_req`` between two edges. The
 earliest is the latest of these: the edge at which the interval falls due,
@@ -890,6 +929,13 @@ and the rise must come on the due edge. The design prepares a window in
 263 cycles. With the bound cut to 200 cycles in a copy of the testbench,
 ``regs_windows_mission`` failed on the five rises that wait for the
 preparation, so the check can fail.
+
+Two more checks were run once against a planted fault in a copy of the
+testbench, and both failed as they should. With the tracking reference
+taking a new ``ACC`` one window late, ``regs_acc_in_window`` saw
+``TRK_EDGE``, probe points and ``WORK`` differ from window 17 on. With the
+``TRN_LAT`` write left out, ``regs_trn_lat_in_mission`` saw ``PROTO``,
+``LANE_FAULT`` and failed center checks on every lane.
 
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
@@ -970,7 +1016,7 @@ and that a lane with a failed move saves nothing.
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
 failing tables, random counts, sample counts and tolerances across their
-range, abandoned builds) and compares every entry and outcome flag with an
+range up to the 32,768 samples of a widened retry, abandoned builds) and compares every entry and outcome flag with an
 independent implementation of the interface note, with lookups and debug
 reads running alongside and parity errors injected.
 

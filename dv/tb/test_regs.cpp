@@ -11,6 +11,7 @@
 #include "../models/dram_model.h"
 #include "Vpmr_top.h"
 #include "cal_env.h"
+#include "mission_env.h"
 #include "pmr_fields.h"
 #include "track_ref.h"
 
@@ -1621,6 +1622,56 @@ PMR_TEST(regs_cal_cfg_in_boot) {
   return static_cast<int>(bench.errors());
 }
 
+// QMAX WRITTEN DURING A BOOT
+// At 64 samples the long count of this tone passes the ratio check up to
+// order 16 and fails it at order 25 or below 64, whatever its last count.
+// QMAX 256 written in CAL leaves the long check of that boot at 16, and the
+// recalibration after it rejects the tone in FINE.
+PMR_TEST(regs_qmax_in_boot) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(4 * kCalBoot);
+  env.reset_all();
+  env.cal.configure();
+  uint32_t qmax = bench.apb_read(PMR_RATIO_QMAX);
+  const uint32_t qmax_wide = (qmax & ~0x1FFu) | 256u;
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+
+  bool written = false;
+  uint64_t limit = bench.clk_cycles + kCalBoot;
+  while (bench.clk_cycles < limit && !written) {
+    if (PMR_STATUS_STATE(bench.apb_read(PMR_STATUS)) != PMR_BOOT_CAL) continue;
+    bench.apb_write(PMR_RATIO_QMAX, qmax_wide);
+    written = true;
+  }
+  if (!written) {
+    bench.error("CAL never seen");
+    return static_cast<int>(bench.errors());
+  }
+  env.wait_done(kCalBoot);
+  uint32_t sticky = env.sticky();
+  uint32_t valid = bench.apb_read(PMR_TABLE_VALID);
+  bench.info("boot with QMAX 256 written in CAL: STICKY 0x%04x, TABLE_VALID "
+             "0x%04x, TONE_LONG %u",
+             sticky, valid, bench.apb_read(PMR_TONE_LONG));
+  if ((sticky & PMR_STK_TONE_RATIO) || valid != 0x1FFF)
+    bench.error("the long check took the QMAX written in CAL");
+
+  // the recalibration checks its long count up to order 256
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.boot(0);
+  env.wait_done(kCalBoot);
+  sticky = env.sticky();
+  valid = bench.apb_read(PMR_TABLE_VALID);
+  bench.info("recalibration at QMAX 256: STICKY 0x%04x, TABLE_VALID 0x%04x, "
+             "TONE_LONG %u",
+             sticky, valid, bench.apb_read(PMR_TONE_LONG));
+  if (!(sticky & PMR_STK_TONE_RATIO) || valid != 0)
+    bench.error("the recalibration passed its long check at QMAX 256");
+  return static_cast<int>(bench.errors());
+}
+
 // RETRY_CFG WRITTEN IN A FIRST ATTEMPT
 // A RETRY_CFG field written while attempt 0 of a failing step runs is taken
 // by the retry that follows, because the field is sampled at the start of
@@ -1634,6 +1685,7 @@ struct RetryCase {
   uint32_t state;     // STATUS.STATE of the step
   int opcode;         // command counted per point
   unsigned first;     // per point in attempt 0
+  uint32_t initial;   // RETRY_CFG at the BOOT write
   uint32_t written;   // RETRY_CFG written in attempt 0
   unsigned retry;     // per point in the retry
   std::function<void(RegEnv &)> fault;
@@ -1645,7 +1697,7 @@ int retry_cfg_case(const TestArgs &args, const RetryCase &c) {
   env.reset_all();
   env.hold_tone_reset();
   c.fault(env);
-  bench.apb_write(PMR_RETRY_CFG, (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u);
+  bench.apb_write(PMR_RETRY_CFG, c.initial);
   env.boot(c.enable);
 
   auto commands = [&]() {
@@ -1687,15 +1739,22 @@ int retry_cfg_case(const TestArgs &args, const RetryCase &c) {
 PMR_TEST(regs_retry_cfg_in_boot) {
   pmr_set_watchdog(4 * kTrainBoot);
   const uint32_t one_retry = (kNoRetries & ~PMR_RETRY_MAX_MASK) | 1u;
+  const uint32_t two_reads =
+      (one_retry & ~PMR_RETRY_READS_MASK) | PMR_RETRY_READS(2);
+  auto no_read_eye = [](RegEnv &env) { env.dram.lane[0].rd_width = 0; };
   RetryCase eye{"read eye", PMR_CTRL_RDEYE_EN, PMR_BOOT_RDEYE,
-                ctrl::kMprRead, 4,
-                (one_retry & ~PMR_RETRY_READS_MASK) | PMR_RETRY_READS(2), 2,
-                [](RegEnv &env) { env.dram.lane[0].rd_width = 0; }};
+                ctrl::kMprRead, 4, one_retry, two_reads, 2, no_read_eye};
   RetryCase leveling{
-      "leveling", PMR_CTRL_WL_EN, PMR_BOOT_WL, ctrl::kWlPulse, 5,
+      "leveling", PMR_CTRL_WL_EN, PMR_BOOT_WL, ctrl::kWlPulse, 5, one_retry,
       (one_retry & ~PMR_RETRY_WL_VOTES_MASK) | PMR_RETRY_WL_VOTES(3), 3,
       [](RegEnv &env) { env.dram.lane[0].feedback_stuck = 0; }};
-  return retry_cfg_case(args, eye) + retry_cfg_case(args, leveling);
+  // RETRY_MAX cut from 3 to 1 in attempt 0 leaves one retry
+  RetryCase fewer{"read eye, RETRY_MAX 3 then 1", PMR_CTRL_RDEYE_EN,
+                  PMR_BOOT_RDEYE, ctrl::kMprRead, 4,
+                  (one_retry & ~PMR_RETRY_MAX_MASK) | 3u, two_reads, 2,
+                  no_read_eye};
+  return retry_cfg_case(args, eye) + retry_cfg_case(args, leveling) +
+         retry_cfg_case(args, fewer);
 }
 
 // TRAINING FIELDS WRITTEN IN A RETRAIN
@@ -1858,6 +1917,60 @@ PMR_TEST(regs_lost_limit) {
   env.cal.bank.set_tone_running(true);
   if (!bench.run_until([&]() { return !lost(); }, 2000))
     bench.error("tone still lost 2,000 cycles after it came back");
+  return static_cast<int>(bench.errors());
+}
+
+// TRN_LAT IN MISSION
+// TRN_LAT acts at once in mission, so it is written with TRACK_EN clear.
+// The controller then returns every burst 40 cycles after its read, past
+// the reset LAT_MAX of 32, and the windows that follow must take the new
+// arrival window of 36 to 44 cycles: no PROTO and no failed center check.
+// LANE_FAIL is not checked, because probe reads outside the eye set it.
+PMR_TEST(regs_trn_lat_in_mission) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  pmr_set_watchdog(3 * kTrainBoot);
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 1000);
+  const uint32_t tracking = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  auto run_windows = [&](size_t count) {
+    size_t target = windows.size() + count;
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() >= target && windows[target - 1].ack_fall;
+        },
+        count * 6000);
+    if (!reached) bench.error("fewer than %zu windows ended", count);
+  };
+
+  bench.apb_write(PMR_TRK_CFG, tracking);
+  run_windows(2);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET);
+  bench.run_until([&]() { return !top->maint_req && !top->maint_ack; },
+                  10000);
+  uint32_t sticky = env.sticky();
+  if (sticky & PMR_STK_PROTO)
+    bench.error("PROTO at the reset latency, STICKY 0x%04x", sticky);
+
+  env.ctrl.cfg.lat_min = 36;
+  env.ctrl.cfg.lat_max = 44;
+  env.ctrl.cfg.lat_fixed = true;
+  env.ctrl.cfg.lat_value = 40;
+  bench.apb_write(PMR_TRN_LAT, 36u | 44u << 8 | 8u << 16);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  bench.apb_write(PMR_TRK_CFG, tracking);
+  run_windows(4);
+
+  sticky = env.sticky();
+  uint32_t lanes = bench.apb_read(PMR_LANE_STATE);
+  bench.info("bursts at 40 cycles with LAT_MAX 44: STICKY 0x%04x, "
+             "LANE_STATE 0x%04x",
+             sticky, lanes);
+  if ((sticky & (PMR_STK_PROTO | PMR_STK_LANE_FAULT)) || (lanes & 0xF000))
+    bench.error("the windows after the TRN_LAT write did not take its "
+                "arrival window");
   return static_cast<int>(bench.errors());
 }
 
@@ -2599,6 +2712,97 @@ PMR_TEST(regs_track_reenable) {
     }
   }
   return static_cast<int>(bench.errors());
+}
+
+// WIDENED SPAN AFTER A TRACKER ABORT
+// Window 2 is cut by watchdog 4 with a budget of 1, so every tracked lane
+// fails its step and the next window retries it with RETRY_CFG.SPAN, which
+// is written while window 2 is open and sampled at the preparation after
+// it. A cut window counts as dropped, so the retry repeats n = 2, and the
+// window after it is back at SPAN with n = 3.
+PMR_TEST(regs_retry_span) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  pmr_set_watchdog(3 * kTrainBoot);
+  const ProbeSetting normal = {3, 2, 0xF};
+  const ProbeSetting widened = {2, 2, 0xF};
+  start_mission(env);
+  bench.apb_write(PMR_TRK_INTERVAL, 2000);
+  bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  size_t first = windows.size();
+  auto wait_for = [&](size_t index, bool end) {
+    bool reached = bench.run_until(
+        [&]() {
+          return windows.size() > first + index &&
+                 (end ? windows[first + index].ack_fall
+                      : windows[first + index].ack_rise) != 0;
+        },
+        20000);
+    if (!reached)
+      bench.error("window %zu did not %s", index, end ? "end" : "open");
+    return reached;
+  };
+
+  if (!wait_for(1, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), 1);
+  if (!wait_for(2, false)) return static_cast<int>(bench.errors());
+  bench.apb_write(PMR_WDOG(PMR_WDOG_WIN), PMR_WDOG_RESET(PMR_WDOG_WIN));
+  bench.apb_write(PMR_RETRY_CFG, (PMR_RETRY_CFG_RESET & ~PMR_RETRY_SPAN_MASK) |
+                                     PMR_RETRY_SPAN(widened.span));
+  if (!wait_for(4, true)) return static_cast<int>(bench.errors());
+
+  uint32_t status = bench.apb_read(PMR_WDOG_STATUS);
+  if (status != PMR_WDOG_BIT(PMR_WDOG_WIN))
+    bench.error("WDOG_STATUS 0x%02x, expected watchdog 4 alone", status);
+  const ProbeSetting *expect[5] = {&normal, &normal, nullptr, &widened,
+                                   &normal};
+  const unsigned n[5] = {0, 1, 2, 2, 3};
+  for (size_t i = 0; i < 5; i++) {
+    if (!expect[i]) continue;
+    check_window(bench, *expect[i], n[i],
+                 window_commands(env.ctrl, windows[first + i]));
+  }
+  return static_cast<int>(bench.errors());
+}
+
+// ACC WRITTEN IN A WINDOW
+// ACC written while tracking window k is open is sampled at the edge after
+// its fall, so it already acts on the accumulation of window k. The tracking
+// reference takes the new value before it checks window k, and TRK_EDGE,
+// the working codes and the probe points of every later window must agree
+// with it. The values include 0 and 12, which act as 1 and 8.
+PMR_TEST(regs_acc_in_window) {
+  MissionConfig cfg;
+  MissionEnv env(args.seed, cfg);
+  Bench &bench = env.bench;
+  draw_models(env.bank, 1.0, false, cfg.sample_log2, env.rng);
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  env.start_tracking();
+  env.run(12 * cfg.interval);
+
+  const unsigned values[] = {1, 8, 0, 12, 2};
+  for (unsigned acc : values) {
+    env.run(1);
+    if (!bench.run_until([&]() { return env.watch.open(); },
+                         4 * cfg.interval)) {
+      bench.error("no window opened for ACC %u", acc);
+      break;
+    }
+    env.cfg.settings.acc = acc;
+    env.ref.settings.acc = acc;
+    bench.apb_write(PMR_TRK_CFG, env.ref.settings.trk_cfg(true, cfg.recover));
+    if (!env.watch.open())
+      bench.error("the window closed before the ACC %u write", acc);
+    uint64_t window = env.windows;
+    env.run(8 * cfg.interval);
+    bench.info("ACC %u written in window %llu, %u windows checked since",
+               acc, static_cast<unsigned long long>(window),
+               env.windows - static_cast<unsigned>(window));
+  }
+  return env.finish();
 }
 
 // EARLY DROP IN A RETRAIN SLOT
