@@ -144,11 +144,11 @@ The failing test runs are listed with their reasons in
   0.95 step) but not on every random model with up to 4 steps of INL,
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
-- The fault recovery target is not met in every run. After a retrain the
-  first tracking window can move the write DQ one index off the trained
-  center, because arming takes the eye edges without their residues, and
-  the write edge estimates then lag a drifting eye. In `fault_stuck_bit`
-  seed 1 it sits 1.71 steps from the center twelve windows later.
+- The fault recovery target is not met in every run. In `fault_stuck_bit`
+  seed 1 the write DQ of lane 1 sits 1.78 steps from its drifting eye
+  center at the check after the retrain. Arming centers the edge
+  estimates on the working phase, so the first tracking window keeps the
+  trained code, and the cause of the later lag is not analysed yet.
 - In `fault_second_lane` seed 2 and `fault_eye_vanish` seed 2 the fault is
   flagged in the second window, but between the test's reads of `STICKY`
   and `LANE_STATE` in one poll, so the test reports `LANE_FAULT` missing.
