@@ -1063,7 +1063,7 @@ histories and update their estimates. This is serial per lane, one history
 slot per cycle, then a multiply by the reciprocal of the slot count at two
 reciprocal bits a cycle, 14 + ``ACC`` cycles an edge and 72 cycles for the
 four edges at reset. The sequencer then arms or disarms lanes, latches the
-plan (rotation, probe bases, spans, working indices) and starts the fetch.
+plan (rotation, spans, working indices) and starts the fetch.
 The ``TRK_CFG`` fields of the window are sampled in registers when this
 preparation starts, so a write during it changes nothing until the next.
 
