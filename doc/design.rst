@@ -1061,7 +1061,7 @@ Between windows
 Once a window has ended, the lanes fold its window estimates into their
 histories and update their estimates. This is serial per lane, one history
 slot per cycle, then a multiply by the reciprocal of the slot count at two
-reciprocal bits a cycle, 14 + ``ACC`` cycles an edge and 72 cycles for the
+reciprocal bits a cycle, 15 + ``ACC`` cycles an edge and 76 cycles for the
 four edges at reset. The sequencer then arms or disarms lanes, latches the
 plan (rotation, spans, working indices) and starts the fetch.
 The ``TRK_CFG`` fields of the window are sampled in registers when this
@@ -1078,7 +1078,7 @@ costs three cycles and an item that a lane does not need one cycle. A lane
 needs at most 26 entries, 20 at reset settings in a window with a write
 edge. At reset the fetch takes about 280 cycles and the whole preparation
 about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
-410 cycles.
+415 cycles.
 
 A lane armed in this preparation re-centers its edge estimates on the
 working entry as it returns, so the lanes take their probe bases in the

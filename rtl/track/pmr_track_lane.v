@@ -352,29 +352,53 @@ module pmr_track_lane (
   // MOVE RULE
   // The neighbour wins when its distance to the center plus the
   // hysteresis is below the working distance, on integers without wrap.
-  function closer;
+  // Both sides are registered and compared a cycle later, which is too deep
+  // for one cycle at 80 MHz. The decide pulse comes at least two cycles after
+  // the last neighbour entry, so the registers have settled by then.
+  function [PHASE_W+1:0] margin_of;
     input [PHASE_W-1:0] center;
     input [PHASE_W-1:0] distance;
     input [HYST_W-1:0] hyst;
     reg signed [PHASE_W:0] gap;
     reg [PHASE_W:0] gap_abs;
-    reg [PHASE_W:0] center_abs;
-    reg [PHASE_W+1:0] lhs;
     begin
       gap = $signed({center[PHASE_W-1], center}) - $signed({distance[PHASE_W-1], distance});
       gap_abs = gap[PHASE_W] ? -gap : gap;
-      center_abs = center[PHASE_W-1] ? -{1'b1, center} : {1'b0, center};
-      lhs = {1'b0, gap_abs} + {{(PHASE_W + 2 - HYST_W) {1'b0}}, hyst};
-      closer = lhs < {1'b0, center_abs};
+      margin_of = {1'b0, gap_abs} + {{(PHASE_W + 2 - HYST_W) {1'b0}}, hyst};
     end
   endfunction
 
+  function [PHASE_W:0] reach_of;
+    input [PHASE_W-1:0] center;
+    begin
+      reach_of = center[PHASE_W-1] ? -{1'b1, center} : {1'b0, center};
+    end
+  endfunction
+
+  reg [PHASE_W+1:0] rd_margin_q;
+  reg [PHASE_W+1:0] wr_margin_q;
+  reg [PHASE_W:0] rd_reach_q;
+  reg [PHASE_W:0] wr_reach_q;
   wire rd_better;
   wire wr_better;
   wire lane_err;
 
-  assign rd_better = closer(rd_center_q, rd_dist_q, cfg_hyst);
-  assign wr_better = closer(wr_center_q, wr_dist_q, cfg_hyst);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_margin_q <= {(PHASE_W + 2) {1'b0}};
+      wr_margin_q <= {(PHASE_W + 2) {1'b0}};
+      rd_reach_q  <= {(PHASE_W + 1) {1'b0}};
+      wr_reach_q  <= {(PHASE_W + 1) {1'b0}};
+    end else begin
+      rd_margin_q <= margin_of(rd_center_q, rd_dist_q, cfg_hyst);
+      wr_margin_q <= margin_of(wr_center_q, wr_dist_q, cfg_hyst);
+      rd_reach_q  <= reach_of(rd_center_q);
+      wr_reach_q  <= reach_of(wr_center_q);
+    end
+  end
+
+  assign rd_better = rd_margin_q < {1'b0, rd_reach_q};
+  assign wr_better = wr_margin_q < {1'b0, wr_reach_q};
   assign lane_err  = rd_err_q || wr_err_q;
 
   // PLAN AND FETCH RESULTS
@@ -623,15 +647,16 @@ module pmr_track_lane (
   end
 
   // ACCUMULATION
-  localparam ACC_STATE_W = 3;
-  localparam ACC_IDLE = 3'd0;
-  localparam ACC_WRITE = 3'd1;  // this window's slot
-  localparam ACC_READ = 3'd2;  // one slot per cycle
-  localparam ACC_TAIL = 3'd3;  // last read data
-  localparam ACC_MUL = 3'd4;  // radix-4 multiply, two reciprocal bits a cycle
-  localparam ACC_ADD = 3'd5;
-  localparam ACC_FIELD = 3'd6;  // TRK_EDGE field
-  localparam ACC_LOAD = 3'd7;  // multiplier operands
+  localparam ACC_STATE_W = 4;
+  localparam ACC_IDLE = 4'd0;
+  localparam ACC_WRITE = 4'd1;  // this window's slot
+  localparam ACC_READ = 4'd2;  // one slot per cycle
+  localparam ACC_TAIL = 4'd3;  // last read data
+  localparam ACC_MUL = 4'd4;  // radix-4 multiply, two reciprocal bits a cycle
+  localparam ACC_ADD = 4'd5;
+  localparam ACC_FIELD = 4'd6;  // TRK_EDGE field
+  localparam ACC_LOAD = 4'd7;  // multiplier operands
+  localparam ACC_DRAIN = 4'd8;  // last slot difference
   localparam MUL_STEPS = (RECIP_W + 1) / 2;
   localparam LOW_W = 2 * MUL_STEPS;  // product bits shifted out
   localparam HIGH_W = MEAN_W + 3;  // partial sum, up to four times the sum
@@ -648,6 +673,10 @@ module pmr_track_lane (
   reg signed [MEAN_W-1:0] acc_sum_q;
   reg read_pend_q;
   reg read_valid_q;
+  // The slot difference is registered before the sum, because the estimate
+  // select, the subtract and the sum do not fit one cycle at 80 MHz.
+  reg [PHASE_W-1:0] diff_q;
+  reg diff_valid_q;
   // The sum times the reciprocal is too deep for one cycle at 80 MHz, so
   // the product is built two reciprocal bits a cycle. The partial sum is
   // shifted right each cycle, which keeps its adder narrow.
@@ -732,6 +761,8 @@ module pmr_track_lane (
       acc_sum_q <= {MEAN_W{1'b0}};
       read_pend_q <= 1'b0;
       read_valid_q <= 1'b0;
+      diff_q <= {PHASE_W{1'b0}};
+      diff_valid_q <= 1'b0;
       prod_high_q <= {HIGH_W{1'b0}};
       prod_low_q <= {LOW_W{1'b0}};
       sum3_q <= {HIGH_W{1'b0}};
@@ -741,8 +772,10 @@ module pmr_track_lane (
     end else begin
       read_pend_q  <= acc_state_q == ACC_READ;
       read_valid_q <= hist_valid_q[ram_addr];
-      if (read_pend_q && read_valid_q) begin
-        acc_sum_q   <= acc_sum_q + {{(MEAN_W - PHASE_W) {slot_diff[PHASE_W-1]}}, slot_diff};
+      diff_q <= slot_diff;
+      diff_valid_q <= read_pend_q && read_valid_q;
+      if (diff_valid_q) begin
+        acc_sum_q   <= acc_sum_q + {{(MEAN_W - PHASE_W) {diff_q[PHASE_W-1]}}, diff_q};
         acc_count_q <= acc_count_q + 1'b1;
       end
       case (acc_state_q)
@@ -767,6 +800,9 @@ module pmr_track_lane (
           end
         end
         ACC_TAIL: begin
+          acc_state_q <= ACC_DRAIN;
+        end
+        ACC_DRAIN: begin
           acc_state_q <= ACC_LOAD;
         end
         ACC_LOAD: begin
