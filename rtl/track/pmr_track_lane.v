@@ -272,6 +272,19 @@ module pmr_track_lane (
     end
   end
 
+  // The index of an item is registered for its phase, which keeps the item
+  // decode out of the neighbour compare. An item is held until its entry
+  // returns, at least two cycles after the request.
+  reg [CODE_W-1:0] fetch_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_index_q <= {CODE_W{1'b0}};
+    end else begin
+      fetch_index_q <= fetch_index;
+    end
+  end
+
   assign item_need  = need;
   assign item_index = fetch_index;
   assign item_wr    = is_wr;
@@ -299,7 +312,7 @@ module pmr_track_lane (
   wire nb_rd_taken;
   wire nb_wr_taken;
 
-  assign item_phase = phase_of(fetch_index, lk_residue);
+  assign item_phase = phase_of(fetch_index_q, lk_residue);
   assign rd_item_dist = item_phase - rd_wphase_q;
   assign wr_item_dist = item_phase - wr_wphase_q;
   assign nb_rd_last = item == ITEM_NB_RD + NEIGHBOUR_NUM - 1;
