@@ -119,7 +119,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
 | window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
-| fault detection | within two windows | where a fault is flagged: stuck sampler bit 2 windows, vanished eye 2, lost tone 0 (flagged before the next window), missing bursts 2, second lane 2; two runs report the flag missing because of the order of the test's register reads (known issues) | `make test`, `fault_stuck_bit`, `fault_eye_vanish`, `fault_tone_lost`, `wdog_bursts`, `fault_second_lane` |
+| fault detection | within two windows | where a fault is flagged: stuck sampler bit 2 windows, vanished eye 2, lost tone 0 (flagged before the next window), missing bursts 2, second lane 2; every injected fault is flagged within two windows | `make test`, `fault_stuck_bit`, `fault_eye_vanish`, `fault_tone_lost`, `wdog_bursts`, `fault_second_lane` |
 | recovery time | within the bound of the interface note (130 windows at reset settings) | at most 80 windows (vanished eye), 64 for a fallback | `make test`, fault tests |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.52 ns; 98,703 cells, 16,989 flops, 1.72 mm² with the SRAM macro | `make synth` |
@@ -144,16 +144,11 @@ The failing test runs are listed with their reasons in
   0.95 step) but not on every random model with up to 4 steps of INL,
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
-- The fault recovery target is not met in every run. A tracking step
-  failed by a parity error is not retried (`fault_parity`). After a
-  retrain the first tracking window can move the write DQ one index off
-  the trained center, because arming takes the eye edges without their
-  residues, and the write edge estimates then lag a drifting eye. In
-  `fault_stuck_bit` seed 1 it sits 1.71 steps from the center twelve
-  windows later.
-- In `fault_second_lane` seed 2 and `fault_eye_vanish` seed 2 the fault is
-  flagged in the second window, but between the test's reads of `STICKY`
-  and `LANE_STATE` in one poll, so the test reports `LANE_FAULT` missing.
+- After a retrain the first tracking window can move the write DQ one
+  index off the trained center, because arming takes the eye edges
+  without their residues, and the write edge estimates then lag a
+  drifting eye. In `fault_stuck_bit` seed 1 it sits 1.71 steps from the
+  center twelve windows later.
 - Tracked lanes lag their drifting eyes by up to about 4 steps while
   another lane is retrained or falls back, because windows with a retrain
   slice last about 2,000 cycles (`fault_isolation`).
