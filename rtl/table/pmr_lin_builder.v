@@ -65,6 +65,8 @@ module pmr_lin_builder (
   localparam signed [DIFF_W-1:0] PHASE_MIN = -25'sd8388608;  // below every real phase
   localparam signed [DIFF_W-1:0] SPAN_LOW = 25'sd64000;
   localparam signed [DIFF_W-1:0] SPAN_HIGH = 25'sd66048;
+  localparam [LOG2_W-1:0] HALF_PERIOD_LOG2 = 4'd15;  // 32,768 units
+  localparam PI_SLOTS = 1 << PI_W;  // every value of an interpolator number
 
   // BUILD STATES
   localparam BUILD_W = 2;
@@ -144,6 +146,7 @@ module pmr_lin_builder (
   wire signed [DIFF_W-1:0] mg_wb_max;
   wire [IDX_W-1:0] mg_wb_max_code;
   wire [PI_NUM*IDX_W-1:0] mg_base;
+  wire [PI_SLOTS*IDX_W-1:0] mg_base_all;
   wire [PI_NUM-1:0] mg_busy;
   wire mg_idle;
   wire [PI_NUM-1:0] mg_fail_overflow;
@@ -199,6 +202,10 @@ module pmr_lin_builder (
       .tw_code(tw_code),
       .tw_residue(tw_residue)
   );
+
+  // Window bases padded with zeros to every interpolator number, so a
+  // select by p3_pi_q never passes the end of the bus.
+  assign mg_base_all = {{((PI_SLOTS - PI_NUM) * IDX_W) {1'b0}}, mg_base};
 
   // BUSY INTERPOLATORS
   // A result waits while its interpolator is anywhere in the pipeline or
@@ -294,10 +301,13 @@ module pmr_lin_builder (
   end
 
   // MEASURED PHASE
-  wire [LOG2_W-1:0] log2_eff = (cfg_log2 < SAMPLE_LOG2_MIN) ? SAMPLE_LOG2_MIN :
-      (cfg_log2 > SAMPLE_LOG2_MAX) ? SAMPLE_LOG2_MAX : cfg_log2;
-  wire [LOG2_W-1:0] fold_shift = 4'd15 - log2_eff;
-  wire [PHASE_W-1:0] folded = {1'b0, p1_xor_q} << fold_shift;
+  // Sample counts run up to 2^SAMPLE_LOG2_WIDE for a widened retry, which
+  // is also the largest value of cfg_log2, so only the low end is clamped.
+  // A full count of 2^15 is half a period unshifted, so the count is as
+  // wide as the phase.
+  wire [LOG2_W-1:0] log2_eff = (cfg_log2 < SAMPLE_LOG2_MIN) ? SAMPLE_LOG2_MIN : cfg_log2;
+  wire [LOG2_W-1:0] fold_shift = HALF_PERIOD_LOG2 - log2_eff;
+  wire [PHASE_W-1:0] folded = p1_xor_q << fold_shift;
   wire [COUNT_W-1:0] half_count = {{(COUNT_W - 1) {1'b0}}, 1'b1} << (log2_eff - 1'b1);
   wire early_high = p1_early_q > half_count;
   wire [PHASE_W-1:0] measured = early_high ? folded : ({PHASE_W{1'b0}} - folded);
@@ -363,7 +373,7 @@ module pmr_lin_builder (
   wire p3_checked = !p3_wrap_q && (p3_code_q != {IDX_W{1'b0}});
   wire mono_bad = p3_checked && (p3_phase_q < mono_floor);
   wire span_bad = !p3_wrap_q && (p3_code_q == IDX_LAST) && ((p3_phase_q < SPAN_LOW) || (p3_phase_q > SPAN_HIGH));
-  wire [IDX_W-1:0] p3_base = (p3_pi_q < PI_NUM) ? mg_base[p3_pi_q*IDX_W+:IDX_W] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] p3_base = mg_base_all[p3_pi_q*IDX_W+:IDX_W];
 
   always @(posedge clk) begin
     p4_pi_q <= p3_pi_q;
