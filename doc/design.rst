@@ -574,7 +574,7 @@ per-lane point records of ``pmr_run_search`` are written once per sweep
 position and kept across a pause, so the search at the end sees the whole
 sweep.
 
-A slice also pauses on time. ``eye_slice_cycles`` (300 in mission, 0 at
+A slice also pauses on time. ``eye_slice_cycles`` (900 in mission, 0 at
 boot) is the budget, and three saturating 12-bit counters in
 ``pmr_sweep_seq`` measure the slice so far, its walk out and the point just
 measured. The walk out stands for the walk back and the last point for the
@@ -586,18 +586,28 @@ path to the move requests.
 The cost of the slot is mostly walking. The sweep covers the whole circle at
 reset settings, so the swept interpolator is on average 32 codes from its
 last-good code, 192 cycles each way at one code every six cycles, and up to
-384 cycles each way. A slice far from the eye therefore measures one point
-in about 800 cycles, and a slice near it up to eight in about 300 to 600.
-Eight fixed points made slots of 800 to 1,500 cycles and windows of up to
-2,500 cycles, so the tracked lanes fell behind their drift.
+384 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
+and windows of up to 2,500 cycles, and the tracked lanes fell behind their
+drift in them.
 
-The price is the recovery time in windows. A slice measures at least one
-point, so an attempt of N points takes at most N slots and a widened one
-128, and a retrain ends within ``2*(N + 128*R)`` slots, 1,024 at reset
-settings against 128 with eight points a slice. The bound is reached only
-when every slice stops after its first point. In ``fault_isolation`` seed 1
-a retrain that passed took 214 windows (64 before), and windows with a slot
-lasted 1,100 to 1,600 cycles (1,300 to 2,500 before).
+The budget trades the length of a window with a slot against the time a
+retrain takes, and every extra slice adds a walk out and back. A budget of
+300 cycles, the window length target (section Window length), cut most
+slices to one point. A retrain then took 214 windows instead of 32, one eye
+sweep about 180,000 cycles, and a drifting eye moved by up to nine steps
+during its own sweep, so the trained centers missed the eye
+(``fault_stuck_bit`` seed 2). We therefore set 900 cycles. A model of the
+sweep (six cycles a code, 40 cycles of commands and lookup per walk, 60
+cycles a point) gives about 35 slices per eye instead of 16 and a longest
+slot of about 900 cycles instead of 1,270. Only slices that start far from
+the last-good code stop early, and there the walks alone take most of the
+budget.
+
+A slice measures at least one point, so an attempt of N points takes at
+most N slots and a widened one 128, and a retrain ends within
+``2*(N + 128*R)`` slots, 1,024 at reset settings against 128 with eight
+points a slice. The bound is reached only when every slice stops after its
+first point.
 
 The write eye moves write DQ only, at the points, at a pause and at the
 end. Read DQS therefore stays on its last-good code, which the supervisor
@@ -894,7 +904,7 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (300 in
+       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (900 in
        mission) is used up, exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused

@@ -539,7 +539,7 @@ cycles:
   settled, which stands for the next point.
 
 After a point that is not the last of the sweep, the engine pauses when the
-slice has measured s points or when ``T + W + P`` reaches 300 cycles:
+slice has measured s points or when ``T + W + P`` reaches 900 cycles:
 
 #. The read eye sends MPR_EXIT. The write eye sends nothing.
 #. Once the port is idle, the swept interpolator of each lane in the run
