@@ -125,6 +125,13 @@ Units
    * - ``pmr_boot_seq``
      - controller
      - boot order, boot ownership, retries and fallbacks of boot steps
+   * - ``pmr_boot_cal``
+     - controller
+     - held calibration abort, quiet time after it, sweep progress, tone-lost
+       event
+   * - ``pmr_boot_train``
+     - controller
+     - training order and enables of a boot, start-code and fallback moves
    * - ``pmr_recovery``
      - controller
      - fault detection, retrain slices, tracking fallbacks, mission
@@ -567,6 +574,31 @@ per-lane point records of ``pmr_run_search`` are written once per sweep
 position and kept across a pause, so the search at the end sees the whole
 sweep.
 
+A slice also pauses on time. ``eye_slice_cycles`` (300 in mission, 0 at
+boot) is the budget, and three saturating 12-bit counters in
+``pmr_sweep_seq`` measure the slice so far, its walk out and the point just
+measured. The walk out stands for the walk back and the last point for the
+next one, so a pause is decided when their sum reaches the budget and the
+slot ends close to it. The first point of a slice always runs. The decision
+is registered, one cycle behind the counters, to keep the adder out of the
+path to the move requests.
+
+The cost of the slot is mostly walking. The sweep covers the whole circle at
+reset settings, so the swept interpolator is on average 32 codes from its
+last-good code, 192 cycles each way at one code every six cycles, and up to
+384 cycles each way. A slice far from the eye therefore measures one point
+in about 800 cycles, and a slice near it up to eight in about 300 to 600.
+Eight fixed points made slots of 800 to 1,500 cycles and windows of up to
+2,500 cycles, so the tracked lanes fell behind their drift.
+
+The price is the recovery time in windows. A slice measures at least one
+point, so an attempt of N points takes at most N slots and a widened one
+128, and a retrain ends within ``2*(N + 128*R)`` slots, 1,024 at reset
+settings against 128 with eight points a slice. The bound is reached only
+when every slice stops after its first point. In ``fault_isolation`` seed 1
+a retrain that passed took 214 windows (64 before), and windows with a slot
+lasted 1,100 to 1,600 cycles (1,300 to 2,500 before).
+
 The write eye moves write DQ only, at the points, at a pause and at the
 end. Read DQS therefore stays on its last-good code, which the supervisor
 sets to the new read center when the read eye of the retrain passes, and
@@ -599,7 +631,11 @@ Supervisor
 ----------
 
 The supervisor is split in three units. ``pmr_boot_seq`` runs the boot
-states of the interface note with their retries and fallbacks.
+states of the interface note with their retries and fallbacks. It keeps
+its calibration bookkeeping in ``pmr_boot_cal`` and the choice of the
+training states, the boot's training enables and its own moves in
+``pmr_boot_train``. Both hold only registers that the sequence reads, and
+the sequence itself stays in ``pmr_boot_seq``.
 ``pmr_recovery`` runs the mission side (fault detection, the retrain queue,
 retrain slices and tracking fallbacks), and is also where the owners, the
 supervisor's move port, the saves and the eye trainer controls of both
@@ -704,7 +740,10 @@ the window can always close. A dropped window ends the slot with no
 ``win_slot_done``. The eye run is aborted and its launched steps land in
 the restore window. The walk back to the last-good codes then waits for the
 lane's next slot, so that no walk of the supervisor straddles a window it
-does not own.
+does not own. A walk of the supervisor that a dropped window cuts
+(``FALL``) hands over no further move and lets its launched step land. The
+lane walks again in its next slot, and the fallback events wait for that
+walk.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused
 eye run and returns to IDLE without a walk.
 
@@ -855,9 +894,18 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit, 8 in mission), exits MPR mode, parks its lanes on their
+       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (300 in
+       mission) is used up, exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
+   * - ``slot_hold``
+     - top level
+     - eye trainer (``eye_hold``), supervisor
+     - level, ``init_done`` is high and the window is not open with
+       ``maint_ack`` high; neither unit hands a move to a stepper, and a
+       move in progress gets its abort in the same cycle, so that no step
+       starts after an early drop while the registered ``win_drop`` is on
+       its way
    * - ``mv_abort``
      - owner of the move port, or the stepper's watchdog
      - stepper
@@ -1031,6 +1079,11 @@ needs at most 26 entries, 20 at reset settings in a window with a write
 edge. At reset the fetch takes about 280 cycles and the whole preparation
 about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
 410 cycles.
+
+A lane armed in this preparation re-centers its edge estimates on the
+working entry as it returns, so the lanes take their probe bases in the
+same cycle as their centers, after the working entries and before the
+first probe point lookup.
 
 A parity error in these lookups is known to the lane before the window
 opens. The lane then holds both its interpolators for the window and skips

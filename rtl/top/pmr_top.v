@@ -196,6 +196,8 @@ module pmr_top (
   wire [LANE_NUM-1:0] eye_lanes;
   wire eye_wide;
   wire [SLICE_W-1:0] eye_slice;
+  wire [SLICE_TIME_W-1:0] eye_slice_cycles;
+  wire slot_hold;
   wire eye_pause;
   wire eye_done;
   wire [PI_NUM-1:0] wl_mv_abort;
@@ -640,7 +642,7 @@ module pmr_top (
       .sup_mv_kind  (sup_mv_kind),
       .sup_mv_target(sup_mv_target),
       .sup_mv_ready (sup_mv_ready),
-      .sup_mv_abort (wd_step_expire),
+      .sup_mv_abort (wd_step_expire | {PI_NUM{slot_hold}}),
       .cal_mv_valid (cal_mv_valid),
       .cal_mv_kind  (cal_mv_kind),
       .cal_mv_target(cal_mv_target),
@@ -753,6 +755,10 @@ module pmr_top (
   );
 
   // TRAINING ENGINES
+  // In mission the eye trainer and the supervisor move a lane only inside
+  // its slot, and they must see the grant fall in the same cycle, not after
+  // the registered drop pulse.
+  assign slot_hold = init_done && !(win_open && maint_ack);
 
   pmr_wl_engine u_wl_engine (
       .clk            (clk),
@@ -789,51 +795,53 @@ module pmr_top (
   );
 
   pmr_eye_trainer u_eye_trainer (
-      .clk            (clk),
-      .rst_n          (rst_ctl_n),
-      .cfg_reads      (cfg_reads),
-      .cfg_sweep_first(cfg_sweep_first),
-      .cfg_sweep_count(cfg_sweep_count),
-      .cfg_retry_reads(cfg_retry_reads),
-      .eye_start      (eye_start),
-      .eye_mode_wr    (eye_mode_wr),
-      .eye_lanes      (eye_lanes),
-      .eye_wide       (eye_wide),
-      .eye_slice      (eye_slice),
-      .eye_resume     (eye_resume),
-      .eye_abort      (eye_abort),
-      .eye_pause      (eye_pause),
-      .eye_done       (eye_done),
-      .rd_ok          (rd_ok),
-      .rd_left        (rd_left),
-      .rd_right       (rd_right),
-      .rd_center      (rd_center),
-      .wr_ok          (wr_ok),
-      .wr_left        (wr_left),
-      .wr_right       (wr_right),
-      .wr_center      (wr_center),
-      .ev_eye_fail    (ev_eye_fail),
-      .eye_mv_valid   (eye_mv_valid),
-      .eye_mv_kind    (eye_mv_kind),
-      .eye_mv_target  (eye_mv_target),
-      .eye_mv_abort   (eye_mv_abort),
-      .eye_mv_ready   (eye_mv_ready),
-      .mv_done        (mv_done),
-      .mv_err         (mv_err),
-      .st_settled     (st_settled),
-      .lk_req         (eye_lk_req),
-      .lk_pi          (eye_lk_pi),
-      .lk_index       (eye_lk_index),
-      .lk_ack         (lk_ack[LK_ENGINE]),
-      .lk_residue     (lk_residue),
-      .tp_cmd_valid   (eye_tp_cmd_valid),
-      .tp_cmd_op      (eye_tp_cmd_op),
-      .tp_cmd_pat     (eye_tp_cmd_pat),
-      .tp_cmd_ready   (eye_tp_cmd_ready),
-      .tp_abort       (eye_tp_abort),
-      .tp_res_valid   (tp_res_valid),
-      .tp_res_pass    (tp_res_pass),
-      .tp_idle        (tp_idle)
+      .clk             (clk),
+      .rst_n           (rst_ctl_n),
+      .cfg_reads       (cfg_reads),
+      .cfg_sweep_first (cfg_sweep_first),
+      .cfg_sweep_count (cfg_sweep_count),
+      .cfg_retry_reads (cfg_retry_reads),
+      .eye_start       (eye_start),
+      .eye_mode_wr     (eye_mode_wr),
+      .eye_lanes       (eye_lanes),
+      .eye_wide        (eye_wide),
+      .eye_slice       (eye_slice),
+      .eye_slice_cycles(eye_slice_cycles),
+      .eye_hold        (slot_hold),
+      .eye_resume      (eye_resume),
+      .eye_abort       (eye_abort),
+      .eye_pause       (eye_pause),
+      .eye_done        (eye_done),
+      .rd_ok           (rd_ok),
+      .rd_left         (rd_left),
+      .rd_right        (rd_right),
+      .rd_center       (rd_center),
+      .wr_ok           (wr_ok),
+      .wr_left         (wr_left),
+      .wr_right        (wr_right),
+      .wr_center       (wr_center),
+      .ev_eye_fail     (ev_eye_fail),
+      .eye_mv_valid    (eye_mv_valid),
+      .eye_mv_kind     (eye_mv_kind),
+      .eye_mv_target   (eye_mv_target),
+      .eye_mv_abort    (eye_mv_abort),
+      .eye_mv_ready    (eye_mv_ready),
+      .mv_done         (mv_done),
+      .mv_err          (mv_err),
+      .st_settled      (st_settled),
+      .lk_req          (eye_lk_req),
+      .lk_pi           (eye_lk_pi),
+      .lk_index        (eye_lk_index),
+      .lk_ack          (lk_ack[LK_ENGINE]),
+      .lk_residue      (lk_residue),
+      .tp_cmd_valid    (eye_tp_cmd_valid),
+      .tp_cmd_op       (eye_tp_cmd_op),
+      .tp_cmd_pat      (eye_tp_cmd_pat),
+      .tp_cmd_ready    (eye_tp_cmd_ready),
+      .tp_abort        (eye_tp_abort),
+      .tp_res_valid    (tp_res_valid),
+      .tp_res_pass     (tp_res_pass),
+      .tp_idle         (tp_idle)
   );
 
   // BOOT SEQUENCER
@@ -970,6 +978,7 @@ module pmr_top (
       .maint_req          (maint_req),
       .win_open           (win_open),
       .win_drop           (ev_win_drop),
+      .slot_hold          (slot_hold),
       .win_slot_req       (win_slot_req),
       .win_slot_go        (win_slot_go),
       .win_slot_done      (win_slot_done),
@@ -996,6 +1005,7 @@ module pmr_top (
       .eye_lanes          (eye_lanes),
       .eye_wide           (eye_wide),
       .eye_slice          (eye_slice),
+      .eye_slice_cycles   (eye_slice_cycles),
       .eye_done           (eye_done),
       .eye_pause          (eye_pause),
       .rd_ok              (rd_ok),
