@@ -120,7 +120,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
 | window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every fault is flagged | `make test`, fault tests |
-| recovery time | within the bound of the interface note (130 windows at reset settings) | at most 80 windows (vanished eye), 64 for a fallback | `make test`, fault tests |
+| recovery time | within the bound of the interface note (1,024 windows at reset settings, plus the windows it adds) | about 210 windows for a retrain that passes, at most 564 (a write eye that falls back) | `make test`, fault tests |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.52 ns; 98,703 cells, 16,989 flops, 1.72 mm² with the SRAM macro | `make synth` |
 | mutants | every one killed, at most two waived | first 30 rows: 28 killed in the last full run, M01 and M07 killed on their own since; 30 rows drawn for the new units: 18 killed, M52 proved equivalent and waived, M39, M44 and M56 survived, 8 not run yet | `make mutants` |
@@ -144,16 +144,18 @@ The failing test runs are listed with their reasons in
   0.95 step) but not on every random model with up to 4 steps of INL,
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
-- The fault recovery target is not met in every run. After a
-  retrain the first tracking window can move the write DQ one index off
-  the trained center, because arming takes the eye edges without their
-  residues, and the write edge estimates then lag a drifting eye. In
-  `fault_stuck_bit` seed 1 it sits 1.71 steps from the center twelve
-  windows later.
-- Tracked lanes lag their drifting eyes by up to 2.5 steps while
-  another lane is retrained or falls back, because windows with a retrain
-  slice last about 2,000 cycles (2.26 steps in `fault_isolation`, 2.47 in
-  `fault_parity`).
+- The fault recovery target is not met in every run. With retrain slices
+  bounded at 300 cycles, each eye of a retrain takes about 107 slices and a
+  recovery about 210 windows, some 280,000 cycles, over which eyes drifting
+  at one step per 20,000 cycles move about 14 steps. The retrained codes
+  then miss the eye, and the lane fails its center check and turns faulty
+  again (`fault_stuck_bit`, `fault_eye_vanish`, `fault_second_lane`,
+  `fault_parity`). With slices of eight points a retrain took 32 windows,
+  and a write DQ could still sit 1.71 steps from its center twelve windows
+  later, because arming takes the eye edges without their residues.
+- Tracked lanes lag their drifting eyes by up to about 2.3 steps while
+  another lane is retrained or falls back (`fault_isolation`,
+  `fault_permanent`, `fault_eye_vanish`).
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
