@@ -398,7 +398,9 @@ latency of each fault kind, and it fails when a kind is above two windows or
 a fault was never flagged. Faults injected in a boot (``retry_widened``,
 ``fallback``, ``wdog_engines``, ``wdog_tone``, ``wdog_step`` and the boot
 parts of ``wdog_gnt``, ``wdog_bursts`` and ``fault_resets``) come before any
-window, so they report no latency. The recovery reference
+window, so they report no latency. The summary was run once with a limit
+of one window in a copy of the testbench, and ``fault_eye_vanish`` seed 1
+failed on its worst latency of two windows. The recovery reference
 runs alongside every mission test. It takes the noise-free center check of
 every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
