@@ -235,7 +235,10 @@ reading given here.
   mode is reported.
 * A pattern write that a window takes after ``init_done`` has fallen
   starts no write eye. The controller drops its write-eye move rule when
-  that window ends, because the boot goes on at CAL only then.
+  that window ends, because the sweep of CAL starts only then. An MPR or
+  leveling mode that such a window leaves entered does not restrict the
+  sweep either, because the next training run exits it before it moves an
+  interpolator.
 
 Top-level tests
 ---------------

@@ -59,6 +59,7 @@ void CtrlModel::reset_state() {
   taken_last = false;
   dram.mode = dram::MODE_NONE;
   write_phase = false;
+  mode_left = false;
   for (auto &lane : bursts) lane.clear();
   writes.clear();
   // reads cut by the reset retire silently
@@ -105,6 +106,9 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   // only its own mode. The restore pass after an early drop sends both
   // without knowing which mode, if any, was left entered.
   dram::Mode &mode = dram.mode;
+  if (op == ctrl::kWlEnter || op == ctrl::kMprEnter || op == ctrl::kWlExit ||
+      op == ctrl::kMprExit)
+    mode_left = false;
   switch (op) {
     case ctrl::kWlEnter:
     case ctrl::kMprEnter:
@@ -345,7 +349,7 @@ void CtrlModel::clk_before_edge(Bench &b) {
 // after it only read DQS and write DQ while maint_req is high.
 bool CtrlModel::may_move(int pi, bool maint_req) const {
   if (init_seen) return maint_req && pi % 3 != 0 && pi != dram::kPiCkca;
-  dram::Mode mode = dram.mode;
+  dram::Mode mode = mode_left ? dram::MODE_NONE : dram.mode;
   if (pi == dram::kPiCkca) return mode == dram::MODE_NONE && !write_phase;
   int role = pi % 3;
   if (mode == dram::MODE_WL) return role != 2;
@@ -607,7 +611,12 @@ void CtrlModel::clk_after_edge(Bench &b) {
   // A pattern write taken after init_done fell, in the window that the fall
   // met, must not carry the write-eye rule into the sweep, because the boot
   // goes on at CAL only once that window has ended.
-  if (!init_seen && req_level && !top->maint_req) write_phase = false;
+  // For the same reason an MPR or leveling mode that the window left entered
+  // does not restrict the sweep. The next training run exits it first.
+  if (!init_seen && req_level && !top->maint_req) {
+    write_phase = false;
+    mode_left = dram.mode != dram::MODE_NONE;
+  }
   bool maint_req = top->maint_req || req_level;
   for (int pi = 0; pi < PiBank::kPiNum; pi++) {
     int code = pi_code_of(top, pi);

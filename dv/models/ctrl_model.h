@@ -184,6 +184,7 @@ class CtrlModel : public Agent {
   bool taken_last = false;
   unsigned stall_left = 0;
   bool write_phase = false;
+  bool mode_left = false;  // mode that a window cut by a recalibration left
   int last_select = 0;
   unsigned ordinal[16] = {};
 
