@@ -141,6 +141,7 @@ run_one() {
 
   verdict() {
     echo "$1" >"$work/verdict"
+    basename "$base" >"$work/tree"
     printf '%s  %-12s %s  %s\n' "$id" "$1" "$test" "$2"
   }
 
