@@ -828,10 +828,11 @@ recovery registers and the rules that came with them.
        not in retrain) before the window met by the fall has ended, a
        request not granted at the fall gone at the next edge, no rise
        while ``init_done`` is low, every lane tracked and no retrain
-       queued after DONE, and a window requested again. RECHECK lasts about 68,000 cycles, so the seed
-       decides what the fall of ``init_done`` meets, and the test reports
-       it. Seeds 1, 2 and 4 all meet a granted window, so no listed seed
-       covers a fall with no request
+       queued after DONE, and a window requested again. RECHECK lasts
+       about 68,000 cycles, so the seed decides what the fall of
+       ``init_done`` meets, and the test reports it. Seeds 1, 2 and 4 all
+       meet a granted window, so no listed seed covers a fall with no
+       request
    * - ``regs_ctrl_recal_pending``
      - as ``regs_ctrl_in_mission``, with the controller granting no window
        from 60,000 cycles into RECHECK until ``init_done`` falls, so that
