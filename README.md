@@ -120,7 +120,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
 | window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
 | fault detection | within two windows | where a fault is flagged: stuck sampler bit 2 windows, vanished eye 2, lost tone 0 (flagged before the next window), missing bursts 2, second lane 2; two runs report the flag missing because of the order of the test's register reads (known issues) | `make test`, `fault_stuck_bit`, `fault_eye_vanish`, `fault_tone_lost`, `wdog_bursts`, `fault_second_lane` |
-| recovery time | within the bound of the interface note (1,026 windows at reset settings) | `fault_isolation` seed 1: 214 windows for a retrain that passes, 458 for a fallback | `make test`, fault tests |
+| recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, fallbacks 127 to 132, vanished eye up to 154 | `make test`, fault tests |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.52 ns; 98,703 cells, 16,989 flops, 1.72 mm² with the SRAM macro | `make synth` |
 | mutants | every one killed, at most two waived | first 30 rows: 28 killed in the last full run, M01 and M07 killed on their own since; 30 rows drawn for the new units: 18 killed, M52 proved equivalent and waived, M39, M44 and M56 survived, 8 not run yet | `make mutants` |
@@ -154,13 +154,14 @@ The failing test runs are listed with their reasons in
 - In `fault_second_lane` seed 2 and `fault_eye_vanish` seed 2 the fault is
   flagged in the second window, but between the test's reads of `STICKY`
   and `LANE_STATE` in one poll, so the test reports `LANE_FAULT` missing.
-- Windows with a retrain slot last about 1,300 cycles on average at reset
-  settings (longest 1,900), against 560 to 1,000 without, because every
-  slice walks the lane out to its points and back to its last-good codes.
-  Most slices then stop on time after one point, so a recovery takes about
-  three times as many windows as with eight-point slices (214 windows for
-  the retrain that passes in `fault_isolation` seed 1, 458 for its
-  fallback).
+- Windows with a retrain slot last 1,618 cycles on average at reset
+  settings (longest 1,975), against 850 without, because every slice walks
+  the lane out to its points and back to its last-good codes. The slice
+  budget of 900 cycles trims only the longest slots, since a shorter budget
+  lengthens the retrain so much that a drifting eye moves during its own
+  sweep (design note, section Pause and resume). Tracked lanes on drifting
+  eyes therefore sit up to 1.89 steps from their centers during another
+  lane's recovery (`fault_isolation`).
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
