@@ -1073,7 +1073,7 @@ histories and update their estimates. This is serial per lane, one history
 slot per cycle, then a multiply by the reciprocal of the slot count at two
 reciprocal bits a cycle, 14 + ``ACC`` cycles an edge and 72 cycles for the
 four edges at reset. The sequencer then arms or disarms lanes, latches the
-plan (rotation, probe bases, spans, working indices) and starts the fetch.
+plan (rotation, spans, working indices) and starts the fetch.
 The ``TRK_CFG`` fields of the window are sampled in registers when this
 preparation starts, so a write during it changes nothing until the next.
 
@@ -1089,6 +1089,11 @@ needs at most 26 entries, 20 at reset settings in a window with a write
 edge. At reset the fetch takes about 280 cycles and the whole preparation
 about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
 410 cycles.
+
+A lane armed in this preparation re-centers its edge estimates on the
+working entry as it returns, so the lanes take their probe bases in the
+same cycle as their centers, after the working entries and before the
+first probe point lookup.
 
 A parity error in these lookups is known to the lane before the window
 opens. The lane then holds both its interpolators for the window and skips
