@@ -591,17 +591,45 @@ and windows of up to 2,500 cycles, and the tracked lanes fell behind their
 drift in them.
 
 The budget trades the length of a window with a slot against the time a
-retrain takes, and every extra slice adds a walk out and back. A budget of
-300 cycles, the window length target (section Window length), cut most
-slices to one point. A retrain then took 214 windows instead of 32, one eye
-sweep about 180,000 cycles, and a drifting eye moved by up to nine steps
-during its own sweep, so the trained centers missed the eye
-(``fault_stuck_bit`` seed 2). We therefore set 900 cycles. A model of the
-sweep (six cycles a code, 40 cycles of commands and lookup per walk, 60
-cycles a point) gives about 35 slices per eye instead of 16 and a longest
-slot of about 900 cycles instead of 1,270. Only slices that start far from
-the last-good code stop early, and there the walks alone take most of the
-budget.
+retrain takes, because every extra slice adds a walk out and back. We ran
+the fault list at three settings, with eyes drifting one step per 20,000
+cycles. The window figures are from ``fault_isolation`` seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - budget
+     - slices per eye, attempt 0
+     - windows per retrain that passes
+     - windows with a retrain, mean and longest
+     - outcome
+   * - none (eight points)
+     - 16
+     - 32
+     - 1,679 and 2,490 cycles
+     - retrains pass; tracked lanes reach 1.14 step at the one check
+       after a fallback
+   * - 300 cycles
+     - about 107
+     - 214
+     - 1,323 and 1,868 cycles
+     - an eye drifts up to nine steps during its own sweep and the trained
+       codes miss it (``fault_stuck_bit``, ``fault_eye_vanish``,
+       ``fault_second_lane``, ``fault_parity``)
+   * - 900 cycles
+     - 22 to 24
+     - 43 to 47
+     - 1,618 and 1,975 cycles
+     - retrains pass; tracked lanes reach 1.89 step, checked in every
+       window of another lane's recovery
+
+We keep 900 cycles, because a lane must come back from its retrain. It
+trims the longest windows by about 500 cycles and costs about 40 % more
+windows per retrain. The one-step limit on tracked lanes during a
+recovery is not met at any setting we ran, and the 300-cycle window length
+target cannot be met by a slot that must walk the lane out and back. Only
+slices that start far from the last-good code stop early, where the walks
+alone take most of the budget.
 
 A slice measures at least one point, so an attempt of N points takes at
 most N slots and a widened one 128, and a retrain ends within
