@@ -1011,92 +1011,261 @@ Line and branch coverage and formal proofs are not run yet.
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults,
-drawn by ``dv/mutants/draw.sh`` across the units, about half in control
-logic. Each row names the test that must catch it. Five rows left the table
-when the training engines were restructured and their lines went away, and
-five new draws replaced them. CI runs the rows of the stepper and the
-builder, whose unit testbenches catch them quickly. The others each need a
-rebuild of the top-level testbench and run with ``make mutants``. The last
-full run killed 28 of 30. The two survivors now name tests that kill
-them, and no row is waived.
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults drawn
+by ``dv/mutants/draw.sh`` across the units, about half in control logic.
+Each row gives the file, the line, the old and the new text, and the test
+that must catch the fault. That test is a unit testbench (``unit:NAME``,
+all of its cases) or one top-level test and seed (``top:TEST:SEED``, with
+``:quick`` added for the shorter run of that test). ``dv/mutants/run.sh``
+applies each row to a copy of the tree under ``build/mutants`` and runs its
+test there, so the product is never changed. A line that has moved is found
+by its text when the text occurs once in the file. A row whose line has gone
+stays in the table as a ``#left`` comment, and a later draw adds a row in
+its place. Draws only add rows.
 
-* M07 lets the short window count wrap instead of saturating. It is not
-  equivalent at the ports: a tone near 26 MHz wraps its count into the band,
-  and ``tone_count_wrap`` sees the band verdict fail.
-* M01 shortens the gap of a restarted long window from four tone cycles to
-  two. The cut follows the request by a fixed number of tone edges, so the
-  gap always spans a ``clk`` edge at ratios near 3.5 (tones of 280 to
-  300 MHz) and can miss one near 2.5. On a tone near 200 MHz
-  ``tone_fast_restart`` at seed 1 reads a long count of 80,165 against an
-  ideal 53,406 in three of its eight rounds.
+Each row ends with one verdict.
 
-Both were run on their own (``dv/mutants/run.sh M01 M07``) and killed. The
-other rows were not run again.
+* killed: the test fails, by a check of its own, a bound checker or the
+  cycle watchdog of the testbench.
+* survived: every check passes. A survivor counts as waived only when the
+  table holds a ``#waived`` line for it with the reason it is equivalent,
+  and the table may hold two such lines at most.
+* not killed for another reason: a build error, a stale line, the
+  wall-clock limit (``MUTANT_TIMEOUT``, 600 s) or ``no-baseline``. None of
+  these counts as a kill.
 
-A second draw added M36 to M65 for the units that came with the drift
-tracker, the split register file and the error supervisor. It was made
-with ``draw.sh --add 30`` and the new files named, and committed before any
-run. No row fell on ``pmr_track_moves``, ``pmr_track_ram``,
-``pmr_match_count`` or ``pmr_watchdog``. Rows of the register file, the
-recovery unit and the tracker lanes run on their unit testbenches, the
-others on top-level tests. A top-level row names a test that passes on the
-unmutated design, so the tracker rows name register tests of the window
-commands rather than the tracking tests, which fail on the design for
-reasons of their own.
+Baseline
+~~~~~~~~
+
+A row proves nothing when its test already fails on the unmutated design.
+Before any row runs, ``run.sh`` copies the unmutated tree to
+``build/mutants/base-DIGEST`` and runs every distinct test of the selection
+there once. A row whose test fails there is reported as ``no-baseline``.
+The digest covers every file a test is built from (``Makefile``, ``rtl/``,
+``dv/`` outside ``dv/mutants/``, ``sw/`` and ``tools/``), so the baselines
+run again only when one of them changes. Each verdict notes the base copy it
+was judged against (``build/mutants/ID/tree``).
+
+Shared builds
+~~~~~~~~~~~~~
+
+A top-level row needs the whole testbench built with its changed line. The
+base copy builds it once, and each row starts from a copy of its objects.
+The simulator writes every generated file anew, so ``dv/mutants/verilate.sh``
+gives each file that came out unchanged the time of its copy, and make then
+compiles only the files that the changed line reaches. Most rows recompile
+one file of the design and link. A row that changes the declarations of the
+design (M03, for example) recompiles the whole model.
+
+With two rows at a time on a shared machine (load about 25 on 8 cores) a
+top-level row took 65 to 450 s including its test, and a unit row 12 to
+45 s. A build from scratch took about 5 minutes there.
+
+CI
+~~
+
+``make mutants-ci``, part of ``make ci``, runs every row of the table, as
+``make mutants`` does. It prints one line per row and a last line
+``K killed, W waived, N not killed of T``, and it fails when N is not 0 or
+the table holds more than two waiver lines. At ``MUTANT_JOBS`` 4 (the
+default) each row builds with ``NPROC`` jobs. CI has not timed the whole set yet.
+
+Draws
+~~~~~
+
+The first draw gave 30 rows, and five of them were replaced when the
+training engines were restructured. A second draw added M36 to M65 for the
+tracker, the split register file and the error supervisor. We take the
+share of a unit to be its part of the candidate lines that ``draw.sh``
+finds, times the 60 rows of those two draws. That is one row for about 16
+candidate lines (959 candidates before the split of the boot sequencer, 980
+after it). Four units were below their share, and later draws
+(``draw.sh --add N`` with the file named) added rows for them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 52
+
+   * - unit
+     - candidate lines
+     - share
+     - rows before
+     - rows added
+   * - ``pmr_recovery``
+     - 106
+     - 7
+     - 4
+     - M66, M67, M68
+   * - ``pmr_track_lane``
+     - 112
+     - 7
+     - 4
+     - M69, M70, M71
+   * - ``pmr_track_seq``
+     - 74
+     - 5
+     - 4
+     - M72
+   * - ``pmr_boot_seq`` after its split
+     - 81
+     - 5
+     - 4
+     - M75
+
+The other units named for this check hold their share or more
+(``pmr_boot_cal``, ``pmr_boot_train``, ``pmr_wdog_count``,
+``pmr_window_ctrl``, ``pmr_drift_tracker``, ``pmr_track_fetch``,
+``pmr_reg_config`` and ``pmr_reg_status``). ``pmr_watchdog`` (1 candidate
+line), ``pmr_track_moves`` (6) and ``pmr_track_ram`` (1) have a share below
+one half and no row. The lines of M62 and M71 went away with later designs,
+so M73 and M74 were drawn for their files.
+
+Results
+~~~~~~~
+
+The table holds 68 rows. On the current tree 13 are killed, 0 survived with a waiver, 0 survived without one and 55 have not been run on it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
 
    * - rows
      - test
      - verdict
+   * - M03
+     - ``top:apb_after_reset:1``
+     - killed
+   * - M04
+     - ``top:boot_train_full:1``
+     - killed
+   * - M58
+     - ``top:maint_ack_drop:1``
+     - killed
+   * - M05
+     - ``top:random_init_boot:1``
+     - killed
+   * - M01
+     - ``top:tone_fast_restart:1``
+     - killed
+   * - M43, M44, M53, M59
+     - ``top:trk_fields_windows:1``
+     - killed
+   * - M45, M47, M60
+     - ``top:window_requests_status:1``
+     - killed
+   * - M02
+     - ``unit:stepper``
+     - killed
+   * - M17, M29
+     - ``top:apb_after_reset:1``
+     - not run on this tree
+   * - M18, M21, M25, M33, M34
+     - ``top:boot_train_full:1``
+     - not run on this tree
+   * - M51
+     - ``top:drift_target:1``
+     - not run on this tree
+   * - M56
+     - ``top:long_verdict_change:1``
+     - not run on this tree
+   * - M72
+     - ``top:maint_ack_drop:1``
+     - not run on this tree
+   * - M06, M09, M15, M23, M28
+     - ``top:random_init_boot:1``
+     - not run on this tree
+   * - M46
+     - ``top:regs_cfg_in_boot:1``
+     - not run on this tree
+   * - M73
+     - ``top:regs_irq_wdog:1``
+     - not run on this tree
+   * - M75
+     - ``top:regs_reset:1``
+     - not run on this tree
+   * - M26
+     - ``top:rst_in_cal:1``
+     - not run on this tree
+   * - M07
+     - ``top:tone_count_wrap:1``
+     - not run on this tree
+   * - M08, M19, M24
+     - ``top:tone_sweep:1``
+     - not run on this tree
+   * - M67
+     - ``top:wdog_maint_ack:1``
+     - not run on this tree
+   * - M39, M48, M61
+     - ``top:wdog_tone:1``
+     - not run on this tree
+   * - M10, M22, M31, M32, M35
+     - ``unit:builder``
+     - not run on this tree
+   * - M36, M38, M54, M57, M66, M68
+     - ``unit:recovery``
+     - not run on this tree
    * - M37, M49, M50, M63, M64
      - ``unit:regs``
-     - killed
-   * - M36, M38, M57
-     - ``unit:recovery``
-     - killed
-   * - M54
-     - ``unit:recovery``
-     - survived the first run, killed by the new case
-       ``queued_not_watched``: a lane queued by ``CTRL.RETRAIN`` must not
-       turn faulty while it waits
-   * - M40, M41, M42, M55, M65
+     - not run on this tree
+   * - M12, M13, M16
+     - ``unit:stepper``
+     - not run on this tree
+   * - M40, M41, M42, M52, M55, M65, M69, M70, M74
      - ``unit:tracker``
-     - killed
-   * - M52
-     - ``unit:tracker``
-     - survived; proved equivalent from the reset with ``make mutant-eq``
-       and waived
-   * - M45, M60
-     - ``regs_windows_mission``
-     - killed (``TRK_STATUS`` against the windows at the ports)
-   * - M62
-     - ``regs_irq_wdog``
-     - killed
-   * - M56
-     - ``long_verdict_change``
-     - survived ``random_init_boot`` and the new test; the equivalence
-       check finds it differs at the ports of ``pmr_boot_seq``, and the
-       proof on the whole block had not ended when this table was written
-   * - M44
-     - ``regs_trk_cfg_probes``
-     - survived ``regs_windows_mission``; not yet run on the new test
-   * - M46
-     - ``regs_cfg_in_boot``
-     - killed
-   * - M39
-     - ``wdog_tone``
-     - survived; it needs a new test or a proof
-   * - M43, M47, M48, M53, M59, M61
-     - as in the table
-     - not yet run (M47 and M61 were stopped in their builds)
-   * - M51, M58
-     - ``drift_target``, ``regs_drop_in_slot``
-     - not run: both tests fail on the unmutated design (known issues)
+     - not run on this tree
 
-Every row of the register file, the recovery unit and the tracker lanes is
-killed or proved equivalent, so ``ci_units.txt`` lists those units with the
-stepper and the builder. One row of the table is waived.
+Equivalent rows
+~~~~~~~~~~~~~~~
+
+Three rows are equivalent to the design in every run we could reason out
+or set up, one more than the two waivers allowed. ``make mutants-ci``
+therefore fails on M39 until the table or the rule changes.
+
+* M52 widens a zero fill that the assignment cuts back to the width of
+  ``nb_wr_step``. ``make mutant-eq ID=M52`` proves it equivalent from the
+  reset. It is waived.
+* M56 swaps the two sources of the long verdict that FINE uses, and M39
+  inverts the watchdog 1 branch that FINE takes while the long verdict is
+  missing. Both differ only when FINE is entered before the long verdict.
+  That never happens: the long window closes at least 127 code steps of the
+  sweep (a handshake and a walk of one code each) before the last count
+  ends, while the check takes ``QMAX`` + 4 cycles, 515 at most, and no
+  other check runs between the long verdict and FINE. The M39 mutant ran
+  exactly as the design in ``long_check_short_sweep`` (SETTLE 0, 16
+  samples, ``QMAX`` 511, a tone near 611 MHz), the setting closest to a late
+  verdict. M56 is waived. M39 is not, and stays not killed.
+
+The watchdog 1 expiry in FINE that the interface note lists (section Errors
+and recovery, Watchdogs) can therefore never be reached, and no test
+exercises it.
+
+Tests written for the rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were written from the interface note for rows whose earlier
+test failed on the unmutated design or let the row survive. They run in
+``make test`` from ``dv/tests/mutant_kill.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - ``window_requests_status``
+     - rises of ``maint_req`` exactly one ``WINDOW_INTERVAL`` apart where
+       the window before has ended and its preparation has had 420 cycles,
+       the last window after ``TRACK_EN`` is cleared in an open one, and
+       ``TRK_STATUS`` against the windows seen at the ports
+   * - ``trk_fields_windows``
+     - the commands of 24 windows under six settings of ``SPAN``,
+       ``TRK_READS`` and ``EDGE_SET``, each written while a window is open
+       so that the next preparation samples it, and ``TRK_EDGE`` over the
+       first four windows: an edge never probed shows its armed value from
+       the trained edges, and an edge not probed in a window keeps its
+       estimate while it has one valid history slot
+   * - ``long_check_short_sweep``
+     - a boot at SETTLE 0, 16 samples, ``QMAX`` 511 and a tone near
+       611 MHz, checked against the calibration reference, with no retry
+       and no fallback. It fails on the design (known issues): the
+       calibration probe sees counts of pi 12 taken while the interpolator
+       already holds the next code
