@@ -574,7 +574,7 @@ per-lane point records of ``pmr_run_search`` are written once per sweep
 position and kept across a pause, so the search at the end sees the whole
 sweep.
 
-A slice also pauses on time. ``eye_slice_cycles`` (300 in mission, 0 at
+A slice also pauses on time. ``eye_slice_cycles`` (900 in mission, 0 at
 boot) is the budget, and three saturating 12-bit counters in
 ``pmr_sweep_seq`` measure the slice so far, its walk out and the point just
 measured. The walk out stands for the walk back and the last point for the
@@ -586,18 +586,28 @@ path to the move requests.
 The cost of the slot is mostly walking. The sweep covers the whole circle at
 reset settings, so the swept interpolator is on average 32 codes from its
 last-good code, 192 cycles each way at one code every six cycles, and up to
-384 cycles each way. A slice far from the eye therefore measures one point
-in about 800 cycles, and a slice near it up to eight in about 300 to 600.
-Eight fixed points made slots of 800 to 1,500 cycles and windows of up to
-2,500 cycles, so the tracked lanes fell behind their drift.
+384 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
+and windows of up to 2,500 cycles, and the tracked lanes fell behind their
+drift in them.
 
-The price is the recovery time in windows. A slice measures at least one
-point, so an attempt of N points takes at most N slots and a widened one
-128, and a retrain ends within ``2*(N + 128*R)`` slots, 1,024 at reset
-settings against 128 with eight points a slice. The bound is reached only
-when every slice stops after its first point. In ``fault_isolation`` seed 1
-a retrain that passed took 214 windows (64 before), and windows with a slot
-lasted 1,100 to 1,600 cycles (1,300 to 2,500 before).
+The budget trades the length of a window with a slot against the time a
+retrain takes, and every extra slice adds a walk out and back. A budget of
+300 cycles, the window length target (section Window length), cut most
+slices to one point. A retrain then took 214 windows instead of 32, one eye
+sweep about 180,000 cycles, and a drifting eye moved by up to nine steps
+during its own sweep, so the trained centers missed the eye
+(``fault_stuck_bit`` seed 2). We therefore set 900 cycles. A model of the
+sweep (six cycles a code, 40 cycles of commands and lookup per walk, 60
+cycles a point) gives about 35 slices per eye instead of 16 and a longest
+slot of about 900 cycles instead of 1,270. Only slices that start far from
+the last-good code stop early, and there the walks alone take most of the
+budget.
+
+A slice measures at least one point, so an attempt of N points takes at
+most N slots and a widened one 128, and a retrain ends within
+``2*(N + 128*R)`` slots, 1,024 at reset settings against 128 with eight
+points a slice. The bound is reached only when every slice stops after its
+first point.
 
 The write eye moves write DQ only, at the points, at a pause and at the
 end. Read DQS therefore stays on its last-good code, which the supervisor
@@ -894,7 +904,7 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (300 in
+       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (900 in
        mission) is used up, exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
@@ -1063,7 +1073,7 @@ histories and update their estimates. This is serial per lane, one history
 slot per cycle, then a multiply by the reciprocal of the slot count at two
 reciprocal bits a cycle, 14 + ``ACC`` cycles an edge and 72 cycles for the
 four edges at reset. The sequencer then arms or disarms lanes, latches the
-plan (rotation, probe bases, spans, working indices) and starts the fetch.
+plan (rotation, spans, working indices) and starts the fetch.
 The ``TRK_CFG`` fields of the window are sampled in registers when this
 preparation starts, so a write during it changes nothing until the next.
 
@@ -1079,6 +1089,11 @@ needs at most 26 entries, 20 at reset settings in a window with a write
 edge. At reset the fetch takes about 280 cycles and the whole preparation
 about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
 410 cycles.
+
+A lane armed in this preparation re-centers its edge estimates on the
+working entry as it returns, so the lanes take their probe bases in the
+same cycle as their centers, after the working entries and before the
+first probe point lookup.
 
 A parity error in these lookups is known to the lane before the window
 opens. The lane then holds both its interpolators for the window and skips

@@ -235,7 +235,10 @@ reading given here.
   mode is reported.
 * A pattern write that a window takes after ``init_done`` has fallen
   starts no write eye. The controller drops its write-eye move rule when
-  that window ends, because the boot goes on at CAL only then.
+  that window ends, because the sweep of CAL starts only then. An MPR or
+  leveling mode that such a window leaves entered does not restrict the
+  sweep either, because the next training run exits it before it moves an
+  interpolator.
 
 Top-level tests
 ---------------
@@ -395,7 +398,12 @@ early drop or at a reset. Each fault test prints the detection latency of
 every fault, counted in windows that began after the injection up to the
 window in which the sticky bit was set. At its end it prints the worst
 latency of each fault kind, and it fails when a kind is above two windows or
-a fault was never flagged. The recovery reference
+a fault was never flagged. Faults injected in a boot (``retry_widened``,
+``fallback``, ``wdog_engines``, ``wdog_tone``, ``wdog_step`` and the boot
+parts of ``wdog_gnt``, ``wdog_bursts`` and ``fault_resets``) come before any
+window, so they report no latency. The summary was run once with a limit
+of one window in a copy of the testbench, and ``fault_eye_vanish`` seed 1
+failed on its worst latency of two windows. The recovery reference
 runs alongside every mission test. It takes the noise-free center check of
 every lane at the end of each window and checks ``CENTER_FAIL`` and the
 window in which a lane becomes faulty. Recoveries must end within the bound
@@ -749,12 +757,20 @@ recovery registers and the rules that came with them.
        spans its long window over 128 times the held sample count and
        starts every interpolator on its held start index; the
        recalibration after it is refused with ``TONE_RATIO``
+   * - ``regs_qmax_in_boot``
+     - long ``QMAX`` written to 256 in CAL: that boot checks its long count
+       to order 16 and keeps every table valid, and the recalibration after
+       it raises ``TONE_RATIO`` with every table invalid. By the rule of the
+       interface note a 77.3 MHz tone at 64 samples (long count 8,474 to
+       8,482) passes at order 16 and fails below order 64
    * - ``regs_retry_cfg_in_boot``
      - with one retry, ``RETRY_CFG.READS`` written in attempt 0 of a read
        eye that fails on lane 0 (128 points of 4 MPR reads in attempt 0 and
        of 2 in the retry), and ``RETRY_CFG.WL_VOTES`` written in attempt 0
        of a leveling run with stuck feedback on lane 0 (128 points of 5
-       pulses, then of 3); ``RETRY`` and ``FALLBACK`` after each
+       pulses, then of 3), and ``RETRY_MAX`` cut from 3 to 1 with ``READS``
+       in attempt 0 of the failing read eye (one retry of 2 reads a point);
+       ``RETRY`` and ``FALLBACK`` after each
    * - ``regs_lost_limit``
      - the tone stopped with ``LOST_LIMIT`` 2,000: no loss for 600 cycles,
        then ``LOST_LIMIT`` 100 written, after which ``TONE_LOST`` shows
@@ -831,6 +847,11 @@ recovery registers and the rules that came with them.
      - ``TRN_CFG.READS`` and ``SWEEP`` written while the read eye of a
        retrain runs, without retries: that read eye sends 128 points of 4
        MPR reads, and the read eye of the next retrain 32 points of 2
+   * - ``regs_trn_lat_in_mission``
+     - ``TRN_LAT`` written to an arrival window of 36 to 44 cycles with
+       ``TRACK_EN`` clear, the controller then returning every burst after
+       40 cycles: four windows with no ``PROTO``, ``LANE_FAULT`` or failed
+       center check
    * - ``regs_recover_en``
      - a vanished read eye on lane 0 with ``RECOVER_EN`` clear: the lane is
        faulty, untracked and not queued for 3,000 cycles, and is queued
@@ -880,10 +901,12 @@ them, are listed below.
        ``regs_windows_mission`` and ``regs_track_reenable``
        (``TRACK_EN``), ``regs_recover_en`` (``RECOVER_EN``),
        ``regs_trn_cfg_in_mission`` (``TRN_CFG`` and ``SWEEP`` in mission),
+       ``regs_trn_lat_in_mission`` (``TRN_LAT`` in mission),
        ``regs_lost_limit`` (``LOST_LIMIT``), ``regs_wdog_in_window``
        (``WDOG4``), ``regs_irq_*`` (``IRQ_EN``), ``regs_masks``
        (``TBL_SEL``), ``regs_cal_cfg_in_boot`` (``BAND_MIN``, ``BAND_MAX``,
        ``CAL_CFG``, ``RATIO_LIMIT``, ``START_CODE0`` to 3 in a boot),
+       ``regs_qmax_in_boot`` (``RATIO_QMAX``),
        ``regs_retry_cfg_in_boot`` (``RETRY_CFG``), ``regs_retry_span``
        (``RETRY_CFG.SPAN``), ``regs_acc_in_window`` (``ACC``); ``unit:regs``
        for the
@@ -891,12 +914,13 @@ them, are listed below.
    * - an access in the first cycle after each reset
      - ``regs_apb_after_reset``
 
-These parts of the table "Configuration changes" of the interface note
-have no top-level test yet: ``TRN_LAT`` written in mission,
-``RATIO_QMAX`` written during a boot, and ``RETRY_MAX``. The same-cycle
-race of ``PARITY_PI`` and ``LANE_FAIL`` runs only in ``unit:regs``, because
-``LANE_FAIL`` has no path to ``irq`` from which a top-level test could find
-the edge, and a parity boot takes too long to repeat six times.
+Every field of the table "Configuration changes" of the interface note has
+a top-level test. A ``TRN_LAT`` write with reads in flight is not tested,
+because the note leaves software to avoid it, and ``RETRY_MAX`` is tested
+only in a boot step. The same-cycle race of ``PARITY_PI`` and ``LANE_FAIL``
+runs only in ``unit:regs``, because ``LANE_FAIL`` has no path to ``irq``
+from which a top-level test could find the edge, and a parity boot takes
+too long to repeat six times.
 
 The window tests place every rise of ``maint_req`` between two edges. The
 earliest is the latest of these: the edge at which the interval falls due,
@@ -910,6 +934,13 @@ and the rise must come on the due edge. The design prepares a window in
 263 cycles. With the bound cut to 200 cycles in a copy of the testbench,
 ``regs_windows_mission`` failed on the five rises that wait for the
 preparation, so the check can fail.
+
+Two more checks were run once against a planted fault in a copy of the
+testbench, and both failed as they should. With the tracking reference
+taking a new ``ACC`` one window late, ``regs_acc_in_window`` saw
+``TRK_EDGE``, probe points and ``WORK`` differ from window 17 on. With the
+``TRN_LAT`` write left out, ``regs_trn_lat_in_mission`` saw ``PROTO``,
+``LANE_FAULT`` and failed center checks on every lane.
 
 The same-cycle tests rebuild the testbench from one seed for every run, so
 the event lands on the same edge each time. The first run finds that edge
@@ -972,6 +1003,20 @@ retry and fallback counts and the fallback interpolators, that no
 interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
 eye and window watchdogs, and a boot in the middle of a retrain.
+
+``unit:tracker`` runs the fetch engine and the four lanes of the drift
+tracker for 2,000 windows against its own model of the interface note,
+section Mission. Tables carry repeated and backward codes and random
+parity errors, settings change every seventh window, and reads expire at
+random. It checks every lookup and its order, the decisions, targets and
+probe points, the seeding of a freshly armed lane, the window estimates
+with expired reads left out, the history, the estimates and the
+``TRK_EDGE`` fields. The same testbench runs the window controller and the
+step sequencer with the command port and steppers played as always ready.
+It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
+``TRACK_EN`` is cleared at four different points and set again, the report
+of a failed preparation in step 1 of its window and its loss on an abort,
+and that a lane with a failed move saves nothing.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
