@@ -1,12 +1,6 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-# Stands in for the simulator in a mutant build whose object folder was
-# copied from the unmutated build. The simulator writes every C++ file anew,
-# so a file that came out the same takes back the time of its copy, and make
-# then compiles only what the changed line reaches. Called with the
-# arguments of the Makefile.
-
 simulator=${MUTANT_SIMULATOR:-verilator}
 arguments=()
 make_flags=()
@@ -34,6 +28,9 @@ find "$folder" -maxdepth 1 -type f \( -name '*.cpp' -o -name '*.h' -o -name '*.m
 "$simulator" "${arguments[@]}"
 
 # RESTORE THE TIMES OF UNCHANGED FILES
+# The simulator writes every file anew, so a file that came out the same as
+# its copy from the base build takes back the time of that copy, and make
+# compiles only what the changed line reaches.
 for file in "$saved"/*; do
   [[ -e $file ]] || continue
   generated=$folder/${file##*/}
