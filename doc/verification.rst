@@ -1102,9 +1102,9 @@ compiles only the files that the changed line reaches. Most rows recompile
 one file of the design and link. A row that changes the declarations of the
 design (M03, for example) recompiles the whole model.
 
-With two rows at a time on a shared machine (load about 25 on 8 cores) a
-top-level row took 65 to 450 s including its test, and a unit row 12 to
-45 s. A build from scratch took about 5 minutes there.
+With two rows at a time on a shared machine (a load of 25 to 36 on 8
+cores) a top-level row took 65 to 740 s including its test, and a unit row
+12 to 45 s. A build from scratch took about 5 minutes at a load of 20.
 
 CI
 ~~
@@ -1113,7 +1113,14 @@ CI
 ``make mutants`` does. It prints one line per row and a last line
 ``K killed, W waived, N not killed of T``, and it fails when N is not 0 or
 the table holds more than two waiver lines. At ``MUTANT_JOBS`` 4 (the
-default) each row builds with ``NPROC`` jobs. CI has not timed the whole set yet.
+default) each row builds with ``NPROC`` jobs.
+
+We have not timed the whole set on an idle machine. Going by the rows timed
+here, the 39 top-level rows would take about 15 minutes at ``MUTANT_JOBS``
+4, with about 6 minutes more for the base build, the baselines and the unit
+rows, so ``make ci`` with ``make test`` would not stay well under 30
+minutes. This limit is not met yet. Running the longest tests with
+``:quick`` is the next step, where the quick run still kills its rows.
 
 Draws
 ~~~~~
@@ -1167,7 +1174,11 @@ so M73 and M74 were drawn for their files.
 Results
 ~~~~~~~
 
-The table holds 68 rows. On the current tree 13 are killed, 0 survived with a waiver, 0 survived without one and 55 have not been run on it yet.
+The table holds 68 rows. They were judged on the design before its last
+change to ``pmr_track_lane`` and the recovery constants, so the rows of
+those units must run again. Of the rows run so far 16 are killed, 0 survived
+with a waiver and 0 without one, and 52 have not been run on this design
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -1182,7 +1193,10 @@ The table holds 68 rows. On the current tree 13 are killed, 0 survived with a wa
    * - M04
      - ``top:boot_train_full:1``
      - killed
-   * - M58
+   * - M51
+     - ``top:drift_target:1``
+     - killed
+   * - M58, M72
      - ``top:maint_ack_drop:1``
      - killed
    * - M05
@@ -1194,6 +1208,9 @@ The table holds 68 rows. On the current tree 13 are killed, 0 survived with a wa
    * - M43, M44, M53, M59
      - ``top:trk_fields_windows:1``
      - killed
+   * - M48
+     - ``top:wdog_tone:1``
+     - killed
    * - M45, M47, M60
      - ``top:window_requests_status:1``
      - killed
@@ -1202,61 +1219,55 @@ The table holds 68 rows. On the current tree 13 are killed, 0 survived with a wa
      - killed
    * - M17, M29
      - ``top:apb_after_reset:1``
-     - not run on this tree
+     - not run
    * - M18, M21, M25, M33, M34
      - ``top:boot_train_full:1``
-     - not run on this tree
-   * - M51
-     - ``top:drift_target:1``
-     - not run on this tree
+     - not run
    * - M56
      - ``top:long_verdict_change:1``
-     - not run on this tree
-   * - M72
-     - ``top:maint_ack_drop:1``
-     - not run on this tree
+     - not run
    * - M06, M09, M15, M23, M28
      - ``top:random_init_boot:1``
-     - not run on this tree
+     - not run
    * - M46
      - ``top:regs_cfg_in_boot:1``
-     - not run on this tree
+     - not run
    * - M73
      - ``top:regs_irq_wdog:1``
-     - not run on this tree
+     - not run
    * - M75
      - ``top:regs_reset:1``
-     - not run on this tree
+     - not run
    * - M26
      - ``top:rst_in_cal:1``
-     - not run on this tree
+     - not run
    * - M07
      - ``top:tone_count_wrap:1``
-     - not run on this tree
+     - not run
    * - M08, M19, M24
      - ``top:tone_sweep:1``
-     - not run on this tree
+     - not run
    * - M67
      - ``top:wdog_maint_ack:1``
-     - not run on this tree
-   * - M39, M48, M61
+     - not run
+   * - M39, M61
      - ``top:wdog_tone:1``
-     - not run on this tree
+     - not run
    * - M10, M22, M31, M32, M35
      - ``unit:builder``
-     - not run on this tree
+     - not run
    * - M36, M38, M54, M57, M66, M68
      - ``unit:recovery``
-     - not run on this tree
+     - not run
    * - M37, M49, M50, M63, M64
      - ``unit:regs``
-     - not run on this tree
+     - not run
    * - M12, M13, M16
      - ``unit:stepper``
-     - not run on this tree
+     - not run
    * - M40, M41, M42, M52, M55, M65, M69, M70, M74
      - ``unit:tracker``
-     - not run on this tree
+     - not run
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
