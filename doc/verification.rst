@@ -1176,8 +1176,8 @@ Results
 
 The table holds 68 rows. They were judged on the design before its last
 change to ``pmr_track_lane`` and the recovery constants, so the rows of
-those units must run again. Of the rows run so far 16 are killed, 0 survived
-with a waiver and 0 without one, and 52 have not been run on this design
+those units must run again. Of the rows run so far 50 are killed, 2 survived
+with a waiver and 2 without one, and 14 have not been run on this design
 yet.
 
 .. list-table::
@@ -1199,8 +1199,17 @@ yet.
    * - M58, M72
      - ``top:maint_ack_drop:1``
      - killed
-   * - M05
+   * - M05, M06, M09, M15
      - ``top:random_init_boot:1``
+     - killed
+   * - M73
+     - ``top:regs_irq_wdog:1``
+     - killed
+   * - M75
+     - ``top:regs_reset:1``
+     - killed
+   * - M07
+     - ``top:tone_count_wrap:1``
      - killed
    * - M01
      - ``top:tone_fast_restart:1``
@@ -1208,65 +1217,59 @@ yet.
    * - M43, M44, M53, M59
      - ``top:trk_fields_windows:1``
      - killed
+   * - M67
+     - ``top:wdog_maint_ack:1``
+     - killed
    * - M48
      - ``top:wdog_tone:1``
      - killed
    * - M45, M47, M60
      - ``top:window_requests_status:1``
      - killed
-   * - M02
+   * - M10, M22, M31, M32, M35
+     - ``unit:builder``
+     - killed
+   * - M36, M38, M54, M57, M66, M68
+     - ``unit:recovery``
+     - killed
+   * - M37, M49, M50, M63, M64
+     - ``unit:regs``
+     - killed
+   * - M02, M12, M13, M16
      - ``unit:stepper``
      - killed
+   * - M40, M41, M42, M55, M65, M69, M70, M74
+     - ``unit:tracker``
+     - killed
+   * - M56
+     - ``top:long_verdict_change:1``
+     - survived, waived
+   * - M52
+     - ``unit:tracker``
+     - survived, waived
+   * - M61
+     - ``top:cal_retry_attempt:1``
+     - survived
+   * - M39
+     - ``top:wdog_tone:1``
+     - survived
    * - M17, M29
      - ``top:apb_after_reset:1``
      - not run
    * - M18, M21, M25, M33, M34
      - ``top:boot_train_full:1``
      - not run
-   * - M56
-     - ``top:long_verdict_change:1``
-     - not run
-   * - M06, M09, M15, M23, M28
+   * - M23, M28
      - ``top:random_init_boot:1``
      - not run
    * - M46
      - ``top:regs_cfg_in_boot:1``
      - not run
-   * - M73
-     - ``top:regs_irq_wdog:1``
-     - not run
-   * - M75
-     - ``top:regs_reset:1``
-     - not run
    * - M26
      - ``top:rst_in_cal:1``
      - not run
-   * - M07
-     - ``top:tone_count_wrap:1``
-     - not run
    * - M08, M19, M24
      - ``top:tone_sweep:1``
-     - not run
-   * - M67
-     - ``top:wdog_maint_ack:1``
-     - not run
-   * - M39, M61
-     - ``top:wdog_tone:1``
-     - not run
-   * - M10, M22, M31, M32, M35
-     - ``unit:builder``
-     - not run
-   * - M36, M38, M54, M57, M66, M68
-     - ``unit:recovery``
-     - not run
-   * - M37, M49, M50, M63, M64
-     - ``unit:regs``
-     - not run
-   * - M12, M13, M16
-     - ``unit:stepper``
-     - not run
-   * - M40, M41, M42, M52, M55, M65, M69, M70, M74
-     - ``unit:tracker``
      - not run
 
 Equivalent rows
@@ -1288,7 +1291,8 @@ therefore fails on M39 until the table or the rule changes.
   other check runs between the long verdict and FINE. The M39 mutant ran
   exactly as the design in ``long_check_short_sweep`` (SETTLE 0, 16
   samples, ``QMAX`` 511, a tone near 611 MHz), the setting closest to a late
-  verdict. M56 is waived. M39 is not, and stays not killed.
+  verdict. M56 is waived. M39 is not, and survives ``wdog_tone``, the test
+of watchdog 1 it names.
 
 The watchdog 1 expiry in FINE that the interface note lists (section Errors
 and recovery, Watchdogs) can therefore never be reached, and no test
@@ -1319,6 +1323,11 @@ test failed on the unmutated design or let the row survive. They run in
        first four windows: an edge never probed shows its armed value from
        the trained edges, and an edge not probed in a window keeps its
        estimate while it has one valid history slot
+   * - ``cal_retry_attempt``
+     - a tone that stops in the sweep past the calibration budget and short
+       of ``LOST_LIMIT``: the retry shows as attempt 1 with ``RECOV_STATE``
+       RETRY, and the boot ends with ``RETRY``, watchdog 0 alone and no
+       fallback
    * - ``long_check_short_sweep``
      - a boot at SETTLE 0, 16 samples, ``QMAX`` 511 and a tone near
        611 MHz, checked against the calibration reference, with no retry

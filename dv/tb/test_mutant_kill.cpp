@@ -297,6 +297,70 @@ PMR_TEST(long_check_short_sweep) {
   return static_cast<int>(bench.errors());
 }
 
+// ATTEMPT OF A CALIBRATION RETRY
+// The tone stops in the sweep for longer than the calibration budget, short
+// of LOST_LIMIT, so watchdog 0 expires and the sweep runs again as attempt 1
+// with RECOV_STATE RETRY. The retry then passes.
+PMR_TEST(cal_retry_attempt) {
+  std::mt19937_64 rng(args.seed);
+  calref::Config ref;
+  ref.sample_log2 = 6;
+  ref.qmax = 16;
+  BenchConfig cfg;
+  cfg.seed = args.seed;
+  cfg.tone_mhz = pick_tone(ref, cfg.clk_mhz, rng);
+  CalEnv env(cfg, rng());
+  env.ref = ref;
+  Bench &bench = env.bench;
+  random_models(env.bank, 0.25, rng);
+  pmr_set_watchdog(600000);
+  const uint32_t budget = 20000;
+
+  bench.power_on();
+  env.configure();
+  bench.apb_write(PMR_RETRY_CFG, PMR_RETRY_CFG_RESET);
+  bench.apb_write(PMR_LOST_LIMIT, 0xFFFF);
+  bench.apb_write(PMR_WDOG(PMR_WDOG_CAL), budget);
+  bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+  env.start_boot(0);
+  if (!env.wait_state(PMR_BOOT_CAL, 200000)) {
+    bench.error("CAL not reached");
+    return static_cast<int>(bench.errors());
+  }
+  bench.run_clk(1000);
+  env.bank.set_tone_running(false);
+  bench.run_clk(budget + 5000);
+  env.bank.set_tone_running(true);
+
+  unsigned seen[4] = {};
+  bool retry_state = false;
+  uint64_t limit = bench.clk_cycles + 200000;
+  while (bench.clk_cycles < limit) {
+    uint32_t status = bench.apb_read(PMR_STATUS);
+    uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
+    if (PMR_STATUS_STATE(status) != PMR_BOOT_CAL) break;
+    seen[PMR_RECOV_ATTEMPT(recov)]++;
+    if (PMR_RECOV_ATTEMPT(recov) != 0)
+      retry_state = retry_state || PMR_RECOV_STATE(recov) == PMR_RECOV_RETRY;
+  }
+  bench.info("ATTEMPT read 0, 1, 2, 3: %u, %u, %u, %u times in CAL", seen[0],
+             seen[1], seen[2], seen[3]);
+  if (seen[1] == 0 || seen[2] != 0 || seen[3] != 0)
+    bench.error("the retry of CAL did not show as attempt 1 alone");
+  if (!retry_state) bench.error("RECOV_STATE never read RETRY in the retry");
+
+  env.wait_done(200000);
+  uint32_t sticky = bench.apb_read(PMR_STICKY);
+  uint32_t wdog = bench.apb_read(PMR_WDOG_STATUS);
+  if (!(sticky & PMR_STK_RETRY) || (sticky & PMR_STK_FALLBACK) ||
+      (sticky & PMR_STK_TONE_LOST))
+    bench.error("STICKY 0x%04x, expected RETRY without FALLBACK or TONE_LOST",
+                sticky);
+  if (wdog != PMR_WDOG_BIT(PMR_WDOG_CAL))
+    bench.error("WDOG_STATUS 0x%02x, expected watchdog 0 alone", wdog);
+  return static_cast<int>(bench.errors());
+}
+
 namespace {
 
 // MISSION BENCH
