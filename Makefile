@@ -107,9 +107,13 @@ test: $(TOP_TB) $(BUILD)/unit/units.txt
 
 # MUTANTS
 # Each row runs in a copy of the tree under build/mutants, built from the
-# objects of one unmutated copy there. CI runs every row of the table.
+# objects of one unmutated copy there. CI runs every row of the table, one
+# row per core, each built with two jobs.
+MUTANT_JOBS ?= $(NPROC)
+MUTANT_NPROC ?= 2
+
 mutants mutants-ci:
-	NPROC=$(NPROC) bash dv/mutants/run.sh --all
+	MUTANT_JOBS=$(MUTANT_JOBS) NPROC=$(MUTANT_NPROC) bash dv/mutants/run.sh --all
 
 # ELABORATION, SYNTHESIS AND LAYOUT
 include tools/tools.mk

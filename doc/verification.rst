@@ -1112,15 +1112,13 @@ CI
 ``make mutants-ci``, part of ``make ci``, runs every row of the table, as
 ``make mutants`` does. It prints one line per row and a last line
 ``K killed, W waived, N not killed of T``, and it fails when N is not 0 or
-the table holds more than two waiver lines. At ``MUTANT_JOBS`` 4 (the
-default) each row builds with ``NPROC`` jobs.
+the table holds more than two waiver lines. The base copy builds with
+every core. The rows then run one per core (``MUTANT_JOBS``, the core count
+by default), each built with two make jobs (``MUTANT_NPROC``).
 
-We have not timed the whole set on an idle machine. Going by the rows timed
-here, the 39 top-level rows would take about 15 minutes at ``MUTANT_JOBS``
-4, with about 6 minutes more for the base build, the baselines and the unit
-rows, so ``make ci`` with ``make test`` would not stay well under 30
-minutes. This limit is not met yet. Running the longest tests with
-``:quick`` is the next step, where the quick run still kills its rows.
+The whole set has not been timed on an idle machine yet. The longest rows
+still run the full test of their row, because no row has been tried with the
+``:quick`` run of its test.
 
 Draws
 ~~~~~

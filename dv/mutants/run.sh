@@ -3,7 +3,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 timeout_s=${MUTANT_TIMEOUT:-600}
 waiver_limit=2
 results=build/mutants
@@ -231,14 +231,15 @@ case ${1:-} in
 esac
 
 # RUN
-# The top level is built in the base copy before the baselines share it.
+# The top level is built in the base copy with every core before the
+# baselines share it. The rows then build with NPROC jobs each.
 MUTANT_BASE=$results/base-$(source_digest)
 export MUTANT_BASE
 base=$MUTANT_BASE
 prepare_base
 mapfile -t tests < <(for id in "${selected[@]}"; do test_of "$id"; done | sort -u)
 if grep -q '^top:' <(printf '%s\n' "${tests[@]}"); then
-  make_in "$base" build/top/pmr_tb >"$base/build/top.log" 2>&1 ||
+  NPROC=$(nproc) make_in "$base" build/top/pmr_tb >"$base/build/top.log" 2>&1 ||
     echo "the unmutated top level does not build, see $base/build/top.log"
 fi
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash "$0" --baseline {}
