@@ -574,7 +574,7 @@ per-lane point records of ``pmr_run_search`` are written once per sweep
 position and kept across a pause, so the search at the end sees the whole
 sweep.
 
-A slice also pauses on time. ``eye_slice_cycles`` (300 in mission, 0 at
+A slice also pauses on time. ``eye_slice_cycles`` (900 in mission, 0 at
 boot) is the budget, and three saturating 12-bit counters in
 ``pmr_sweep_seq`` measure the slice so far, its walk out and the point just
 measured. The walk out stands for the walk back and the last point for the
@@ -586,18 +586,56 @@ path to the move requests.
 The cost of the slot is mostly walking. The sweep covers the whole circle at
 reset settings, so the swept interpolator is on average 32 codes from its
 last-good code, 192 cycles each way at one code every six cycles, and up to
-384 cycles each way. A slice far from the eye therefore measures one point
-in about 800 cycles, and a slice near it up to eight in about 300 to 600.
-Eight fixed points made slots of 800 to 1,500 cycles and windows of up to
-2,500 cycles, so the tracked lanes fell behind their drift.
+384 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
+and windows of up to 2,500 cycles, and the tracked lanes fell behind their
+drift in them.
 
-The price is the recovery time in windows. A slice measures at least one
-point, so an attempt of N points takes at most N slots and a widened one
-128, and a retrain ends within ``2*(N + 128*R)`` slots, 1,024 at reset
-settings against 128 with eight points a slice. The bound is reached only
-when every slice stops after its first point. In ``fault_isolation`` seed 1
-a retrain that passed took 214 windows (64 before), and windows with a slot
-lasted 1,100 to 1,600 cycles (1,300 to 2,500 before).
+The budget trades the length of a window with a slot against the time a
+retrain takes, because every extra slice adds a walk out and back. We ran
+the fault list at three settings, with eyes drifting one step per 20,000
+cycles. The window figures are from ``fault_isolation`` seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - budget
+     - slices per eye, attempt 0
+     - windows per retrain that passes
+     - windows with a retrain, mean and longest
+     - outcome
+   * - none (eight points)
+     - 16
+     - 32
+     - 1,679 and 2,490 cycles
+     - retrains pass; tracked lanes reach 1.14 step at the one check
+       after a fallback
+   * - 300 cycles
+     - about 107
+     - 214
+     - 1,323 and 1,868 cycles
+     - an eye drifts up to nine steps during its own sweep and the trained
+       codes miss it (``fault_stuck_bit``, ``fault_eye_vanish``,
+       ``fault_second_lane``, ``fault_parity``)
+   * - 900 cycles
+     - 22 to 24
+     - 43 to 47
+     - 1,618 and 1,975 cycles
+     - retrains pass; tracked lanes reach 1.89 step, checked in every
+       window of another lane's recovery
+
+We keep 900 cycles, because a lane must come back from its retrain. It
+trims the longest windows by about 500 cycles and costs about 40 % more
+windows per retrain. The one-step limit on tracked lanes during a
+recovery is not met at any setting we ran, and the 300-cycle window length
+target cannot be met by a slot that must walk the lane out and back. Only
+slices that start far from the last-good code stop early, where the walks
+alone take most of the budget.
+
+A slice measures at least one point, so an attempt of N points takes at
+most N slots and a widened one 128, and a retrain ends within
+``2*(N + 128*R)`` slots, 1,024 at reset settings against 128 with eight
+points a slice. The bound is reached only when every slice stops after its
+first point.
 
 The write eye moves write DQ only, at the points, at a pause and at the
 end. Read DQS therefore stays on its last-good code, which the supervisor
@@ -894,7 +932,7 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (300 in
+       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (900 in
        mission) is used up, exits MPR mode, parks its lanes on their
        last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
