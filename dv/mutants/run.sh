@@ -239,7 +239,7 @@ base=$MUTANT_BASE
 prepare_base
 mapfile -t tests < <(for id in "${selected[@]}"; do test_of "$id"; done | sort -u)
 if grep -q '^top:' <(printf '%s\n' "${tests[@]}"); then
-  NPROC=$(nproc) make_in "$base" build/top/pmr_tb >"$base/build/top.log" 2>&1 ||
+  NPROC=${MUTANT_BASE_NPROC:-$(nproc)} make_in "$base" build/top/pmr_tb >"$base/build/top.log" 2>&1 ||
     echo "the unmutated top level does not build, see $base/build/top.log"
 fi
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash "$0" --baseline {}

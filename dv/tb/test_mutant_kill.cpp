@@ -314,7 +314,8 @@ PMR_TEST(cal_retry_attempt) {
   Bench &bench = env.bench;
   random_models(env.bank, 0.25, rng);
   pmr_set_watchdog(600000);
-  const uint32_t budget = 20000;
+  // covers a widened sweep at 128 samples and stays below LOST_LIMIT
+  const uint32_t budget = 50000;
 
   bench.power_on();
   env.configure();
@@ -330,6 +331,7 @@ PMR_TEST(cal_retry_attempt) {
   bench.run_clk(1000);
   env.bank.set_tone_running(false);
   bench.run_clk(budget + 5000);
+  env.probe.clear();
   env.bank.set_tone_running(true);
 
   unsigned seen[4] = {};
