@@ -524,7 +524,8 @@ uint32_t probe_cfg(const ProbeSetting &set) {
 // EDGE ESTIMATES
 // Fields of TRK_EDGE in 1/4 step plus four times the working index of
 // their interpolator, which cancels a move of the working index between
-// two reads.
+// two reads. No window moves an interpolator before its first accumulation,
+// because arming puts the center on the working phase.
 struct EdgeReading {
   bool armed = false;
   int absolute[4] = {};  // read left, read right, write left, write right
@@ -537,7 +538,11 @@ int quarter_steps(int estimate, int work) {
   return std::max(-128, std::min(127, field));
 }
 
-EdgeReading read_edges(Bench &bench, int lane) {
+// Arming centers both edges of an interpolator on its working phase, half
+// the trained eye width and half a step either side. Tables are invalid
+// here, so ph(W) is 512 W. arm_work holds W of the read DQS and the write
+// DQ at arming, or -1 to take the working indices read now.
+EdgeReading read_edges(Bench &bench, int lane, int *arm_work) {
   EdgeReading reading;
   uint32_t rd = bench.apb_read(PMR_LANE_RD(lane));
   uint32_t wr = bench.apb_read(PMR_LANE_WR(lane));
@@ -545,12 +550,17 @@ EdgeReading read_edges(Bench &bench, int lane) {
   uint32_t edges = bench.apb_read(PMR_TRK_EDGE(lane));
   int work_rd = PMR_WORK_INDEX(bench.apb_read(PMR_WORK(3 * lane + 2)));
   int work_wr = PMR_WORK_INDEX(bench.apb_read(PMR_WORK(3 * lane + 1)));
+  if (arm_work[0] < 0) {
+    arm_work[0] = work_rd;
+    arm_work[1] = work_wr;
+  }
   const int work[4] = {work_rd, work_rd, work_wr, work_wr};
-  const int armed_at[4] = {
-      static_cast<int>(512 * PMR_LANE_RD_LEFT(rd)) - 256,
-      static_cast<int>(512 * PMR_LANE_RD_RIGHT(rd)) + 256,
-      static_cast<int>(512 * PMR_LANE_WR_LEFT(wr)) - 256,
-      static_cast<int>(512 * PMR_LANE_WR_RIGHT(wr)) + 256};
+  int width_rd = (PMR_LANE_RD_RIGHT(rd) - PMR_LANE_RD_LEFT(rd)) & 0x7F;
+  int width_wr = (PMR_LANE_WR_RIGHT(wr) - PMR_LANE_WR_LEFT(wr)) & 0x7F;
+  const int armed_at[4] = {512 * arm_work[0] - 256 * width_rd - 256,
+                           512 * arm_work[0] + 256 * width_rd + 256,
+                           512 * arm_work[1] - 256 * width_wr - 256,
+                           512 * arm_work[1] + 256 * width_wr + 256};
   for (int e = 0; e < 4; e++) {
     reading.absolute[e] = PMR_TRK_EDGE_EST(edges, e) + 4 * work[e];
     reading.trained[e] = quarter_steps(armed_at[e], work[e]) + 4 * work[e];
@@ -641,7 +651,7 @@ PMR_TEST(window_requests_status) {
 // write that enables tracking. Over the first four windows every edge has
 // at most one valid history slot, so an edge that a window does not probe
 // keeps its estimate exactly while it has one valid slot, and an edge never
-// probed shows the value it was armed with from the trained edges.
+// probed shows the value it was armed with from the trained eye width.
 PMR_TEST(trk_fields_windows) {
   MissionBench env(args.seed, CtrlConfig());
   Bench &bench = env.bench;
@@ -660,6 +670,7 @@ PMR_TEST(trk_fields_windows) {
                              {true, false, false, true},
                              {false, true, false, false}};
   EdgeReading before[4];
+  int arm_work[4][2] = {{-1, -1}, {-1, -1}, {-1, -1}, {-1, -1}};
   int checked = 0;
 
   const std::vector<WindowRecord> &windows = env.ctrl.windows;
@@ -701,7 +712,7 @@ PMR_TEST(trk_fields_windows) {
       if (n >= 4) continue;
       bench.run_clk(100);
       for (int lane = 0; lane < 4; lane++) {
-        EdgeReading now = read_edges(bench, lane);
+        EdgeReading now = read_edges(bench, lane, arm_work[lane]);
         if (!now.armed) continue;
         for (int e = 0; e < 4; e++) {
           int slots = 0;
