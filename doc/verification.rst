@@ -1113,11 +1113,12 @@ CI
 ``make mutants`` does. It prints one line per row and a last line
 ``K killed, W waived, N not killed of T``, and it fails when N is not 0 or
 the table holds more than two waiver lines. The base copy builds with
-every core. The rows then run one per core (``MUTANT_JOBS``, the core count
+every core (``MUTANT_BASE_NPROC``). The rows then run one per core (``MUTANT_JOBS``, the core count
 by default), each built with two make jobs (``MUTANT_NPROC``).
 
-The whole set has not been timed on an idle machine yet. The longest rows
-still run the full test of their row, because no row has been tried with the
+The whole set has not been timed on an idle machine yet. When the machine
+was nearly idle, with two rows at a time at two jobs each, a top-level row
+took 21 to 90 s and a unit row 5 to 40 s. No row has been tried yet with the
 ``:quick`` run of its test.
 
 Draws
@@ -1172,103 +1173,129 @@ so M73 and M74 were drawn for their files.
 Results
 ~~~~~~~
 
-The table holds 68 rows. They were judged on the design before its last
-change to ``pmr_track_lane`` and the recovery constants, so the rows of
-those units must run again. Of the rows run so far 50 are killed, 2 survived
-with a waiver and 2 without one, and 14 have not been run on this design
-yet.
+The table holds 68 rows. 60 are killed, 2 survived with a waiver, 1 survived
+without one and 3 have not been run. The design column tells which design a
+row was judged on: final is the design as it stands, earlier the design
+before its last change to ``pmr_track_lane`` and to the slice length of the
+error supervisor (``SLICE_CYCLES``). A row marked earlier has not been run
+on the final design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 30 36
+   :widths: 30 28 22 20
 
    * - rows
      - test
      - verdict
-   * - M03
-     - ``top:apb_after_reset:1``
+     - design
+   * - M61
+     - ``top:cal_retry_attempt:1``
      - killed
-   * - M04
-     - ``top:boot_train_full:1``
-     - killed
-   * - M51
-     - ``top:drift_target:1``
-     - killed
+     - final
    * - M58, M72
      - ``top:maint_ack_drop:1``
      - killed
-   * - M05, M06, M09, M15
-     - ``top:random_init_boot:1``
-     - killed
+     - final
    * - M73
      - ``top:regs_irq_wdog:1``
      - killed
+     - final
    * - M75
      - ``top:regs_reset:1``
      - killed
-   * - M07
-     - ``top:tone_count_wrap:1``
-     - killed
-   * - M01
-     - ``top:tone_fast_restart:1``
-     - killed
-   * - M43, M44, M53, M59
+     - final
+   * - M44
      - ``top:trk_fields_windows:1``
      - killed
+     - final
    * - M67
      - ``top:wdog_maint_ack:1``
      - killed
-   * - M48
-     - ``top:wdog_tone:1``
-     - killed
+     - final
    * - M45, M47, M60
      - ``top:window_requests_status:1``
      - killed
+     - final
    * - M10, M22, M31, M32, M35
      - ``unit:builder``
      - killed
+     - final
    * - M36, M38, M54, M57, M66, M68
      - ``unit:recovery``
      - killed
+     - final
    * - M37, M49, M50, M63, M64
      - ``unit:regs``
      - killed
+     - final
    * - M02, M12, M13, M16
      - ``unit:stepper``
      - killed
+     - final
    * - M40, M41, M42, M55, M65, M69, M70, M74
      - ``unit:tracker``
      - killed
+     - final
+   * - M03, M17, M29
+     - ``top:apb_after_reset:1``
+     - killed
+     - earlier
+   * - M04, M18, M21, M25, M33, M34
+     - ``top:boot_train_full:1``
+     - killed
+     - earlier
+   * - M05, M06, M09, M15, M23, M28
+     - ``top:random_init_boot:1``
+     - killed
+     - earlier
+   * - M46
+     - ``top:regs_cfg_in_boot:1``
+     - killed
+     - earlier
+   * - M26
+     - ``top:rst_in_cal:1``
+     - killed
+     - earlier
+   * - M07
+     - ``top:tone_count_wrap:1``
+     - killed
+     - earlier
+   * - M01
+     - ``top:tone_fast_restart:1``
+     - killed
+     - earlier
+   * - M08, M19, M24
+     - ``top:tone_sweep:1``
+     - killed
+     - earlier
    * - M56
      - ``top:long_verdict_change:1``
      - survived, waived
+     - final
    * - M52
      - ``unit:tracker``
      - survived, waived
-   * - M61
-     - ``top:cal_retry_attempt:1``
-     - survived
+     - final
    * - M39
      - ``top:wdog_tone:1``
      - survived
-   * - M17, M29
-     - ``top:apb_after_reset:1``
+     - final
+   * - M53, M59
+     - ``top:trk_fields_windows:1``
+     - no-baseline
+     - final
+   * - M51
+     - ``top:drift_target:1``
      - not run
-   * - M18, M21, M25, M33, M34
-     - ``top:boot_train_full:1``
+     - 
+   * - M43
+     - ``top:trk_fields_windows:1``
      - not run
-   * - M23, M28
-     - ``top:random_init_boot:1``
+     - 
+   * - M48
+     - ``top:wdog_tone:1``
      - not run
-   * - M46
-     - ``top:regs_cfg_in_boot:1``
-     - not run
-   * - M26
-     - ``top:rst_in_cal:1``
-     - not run
-   * - M08, M19, M24
-     - ``top:tone_sweep:1``
-     - not run
+     - 
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
@@ -1290,7 +1317,7 @@ therefore fails on M39 until the table or the rule changes.
   exactly as the design in ``long_check_short_sweep`` (SETTLE 0, 16
   samples, ``QMAX`` 511, a tone near 611 MHz), the setting closest to a late
   verdict. M56 is waived. M39 is not, and survives ``wdog_tone``, the test
-of watchdog 1 it names.
+  of watchdog 1 it names.
 
 The watchdog 1 expiry in FINE that the interface note lists (section Errors
 and recovery, Watchdogs) can therefore never be reached, and no test
@@ -1318,9 +1345,10 @@ test failed on the unmutated design or let the row survive. They run in
      - the commands of 24 windows under six settings of ``SPAN``,
        ``TRK_READS`` and ``EDGE_SET``, each written while a window is open
        so that the next preparation samples it, and ``TRK_EDGE`` over the
-       first four windows: an edge never probed shows its armed value from
-       the trained edges, and an edge not probed in a window keeps its
-       estimate while it has one valid history slot
+       first four windows: an edge never probed shows its armed value,
+       centered on the working index with the trained eye width, and an
+       edge not probed in a window keeps its estimate while it has one valid
+       history slot
    * - ``cal_retry_attempt``
      - a tone that stops in the sweep past the calibration budget and short
        of ``LOST_LIMIT``: the retry shows as attempt 1 with ``RECOV_STATE``
