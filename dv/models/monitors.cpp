@@ -31,6 +31,10 @@ void pmr_probe_result(int pi, int code, int xcount, int ecount) {
   if (active_probe) active_probe->result(pi, code, xcount, ecount);
 }
 
+void pmr_probe_count_end() {
+  if (active_probe) active_probe->count_end();
+}
+
 // INTERPOLATOR PORT MONITOR
 PiMonitor::PiMonitor(Bench &bench) {
   for (int pi = 0; pi < kPiNum; pi++) {
@@ -291,6 +295,7 @@ CalProbe::~CalProbe() {
 void CalProbe::clear() {
   armed = true;
   results = 0;
+  counts = 0;
   worst = 0.0;
   for (int pi = 0; pi < kPiNum; pi++)
     for (int c = 0; c < kCodeNum; c++) {
@@ -317,12 +322,21 @@ void CalProbe::result(int pi, int code, int xor_value, int early_value) {
   xor_count[pi][code] = static_cast<uint32_t>(xor_value);
   early_count[pi][code] = static_cast<uint32_t>(early_value);
   if (bank) {
-    taken_code[pi][code] = bank->taken_code(pi);
-    if (bank->taken_code(pi) != code)
-      bench.error("probe: pi %d counted at code %d, interpolator holds %d",
-                  pi, code, bank->taken_code(pi));
+    if (code >= counts)
+      bench.error("probe: result pi %d code %d before the end of its count",
+                  pi, code);
+    else if (taken_code[pi][code] != code)
+      bench.error("probe: pi %d counted at code %d, interpolator held %d",
+                  pi, code, taken_code[pi][code]);
   }
   results++;
+}
+
+void CalProbe::count_end() {
+  if (!armed || !bank || counts >= kCodeNum) return;
+  for (int pi = 0; pi < kPiNum; pi++)
+    taken_code[pi][counts] = bank->taken_code(pi);
+  counts++;
 }
 
 void CalProbe::check_counts(int log2n) {

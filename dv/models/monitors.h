@@ -115,12 +115,15 @@ class CalProbe {
   uint32_t early_count[kPiNum][kCodeNum];
 
   void result(int pi, int code, int xor_value, int early_value);
+  // end of one count of the sweep: the codes it was taken at
+  void count_end();
 
  private:
   Bench &bench;
   const PiBank *bank;
   bool armed = false;
   int results = 0;
+  int counts = 0;
   int taken_code[kPiNum][kCodeNum];
   double worst = 0.0;
 };
