@@ -155,6 +155,8 @@ module pmr_lin_merge (
   reg signed [OFF_W-1:0] p7_off_q;
   reg signed [DIFF_W-1:0] p7_last_phase_q;  // for the entering grid point
   reg signed [DIFF_W-1:0] p7_high_phase_q;
+  reg signed [DIFF_W:0] p7_pair_sum_q;
+  reg [IDX_W-1:0] p7_enter_index_q;
 
   // STAGE 8, slot refill
   reg [PI_NUM-1:0] p8_pi_hot_q;  // all low when no refill is due
@@ -348,6 +350,8 @@ module pmr_lin_merge (
   wire [PI_SLOTS*IDX_W-1:0] high_code_all = {{(PAD_NUM * IDX_W) {1'b0}}, un_high_code};
   wire [PI_SLOTS*DIFF_W-1:0] last_phase_all = {{(PAD_NUM * DIFF_W) {1'b0}}, un_last_phase};
   wire [PI_SLOTS*DIFF_W-1:0] high_phase_all = {{(PAD_NUM * DIFF_W) {1'b0}}, un_high_phase};
+  wire signed [DIFF_W-1:0] pick_last_phase = last_phase_all[pick_pi*DIFF_W+:DIFF_W];
+  wire signed [DIFF_W-1:0] pick_high_phase = high_phase_all[pick_pi*DIFF_W+:DIFF_W];
 
   // ENTERING GRID POINT
   // The grid point that takes over the slot lies above every code before
@@ -355,13 +359,13 @@ module pmr_lin_merge (
   // Their phases are taken into the write stage with the pick. They cannot
   // change before the write, because the interpolator stays busy from its
   // write back until its last entry is written.
-  wire [IDX_W-1:0] enter_index = p7_index_q + 8'd8;
+  wire [IDX_W-1:0] enter_index = p7_enter_index_q;
   wire signed [DIFF_W-1:0] enter_grid = $signed(
       {{(DIFF_W - IDX_W - STEP_SHIFT) {1'b0}}, enter_index, {STEP_SHIFT{1'b0}}}
   );
   wire signed [DIFF_W-1:0] last_phase = p7_last_phase_q;
   wire signed [DIFF_W-1:0] high_phase = p7_high_phase_q;
-  wire signed [DIFF_W:0] pair_sum = {last_phase[DIFF_W-1], last_phase} + {high_phase[DIFF_W-1], high_phase};
+  wire signed [DIFF_W:0] pair_sum = p7_pair_sum_q;
   wire signed [DIFF_W:0] grid_twice = {enter_grid, 1'b0};
   wire last_below = last_phase < enter_grid;
   wire last_wins = last_below ? (last_phase > high_phase) : (pair_sum < grid_twice);
@@ -415,8 +419,11 @@ module pmr_lin_merge (
         p7_code_q <= {CODE_W{1'b0}};
         p7_off_q  <= {OFF_W{1'b0}};
       end
-      p7_last_phase_q <= last_phase_all[pick_pi*DIFF_W+:DIFF_W];
-      p7_high_phase_q <= high_phase_all[pick_pi*DIFF_W+:DIFF_W];
+      p7_enter_index_q <= pick_base + 8'd8;
+      p7_last_phase_q <= pick_last_phase;
+      p7_high_phase_q <= pick_high_phase;
+      p7_pair_sum_q <= {pick_last_phase[DIFF_W-1], pick_last_phase} +
+          {pick_high_phase[DIFF_W-1], pick_high_phase};
     end
   end
 
