@@ -605,10 +605,11 @@ cycles. The window figures are from ``fault_isolation`` seed 1.
      - outcome
    * - none (eight points)
      - 16
-     - 32
+     - 29 to 32
      - 1,679 and 2,490 cycles
-     - retrains pass; tracked lanes reach 1.14 step at the one check
-       after a fallback
+     - retrains come back, but in ``fault_stuck_bit`` seed 1 write DQ sits
+       1.78 steps from the center after its retrain; tracked lanes reach
+       1.14 step, checked in every window
    * - 300 cycles
      - about 107
      - 214
@@ -620,16 +621,19 @@ cycles. The window figures are from ``fault_isolation`` seed 1.
      - 22 to 24
      - 43 to 47
      - 1,618 and 1,975 cycles
-     - retrains pass; tracked lanes reach 1.89 step, checked in every
-       window of another lane's recovery
+     - retrains come back, but in ``fault_parity`` seed 1 a retried read
+       eye leaves read DQS 3.51 steps from the center; tracked lanes reach
+       1.89 step, checked in every window
 
-We keep 900 cycles, because a lane must come back from its retrain. It
-trims the longest windows by about 500 cycles and costs about 40 % more
-windows per retrain. The one-step limit on tracked lanes during a
-recovery is not met at any setting we ran, and the 300-cycle window length
-target cannot be met by a slot that must walk the lane out and back. Only
-slices that start far from the last-good code stop early, where the walks
-alone take most of the budget.
+The 300-cycle setting is ruled out, because the lane must come back from
+its retrain. At 900 cycles the longest windows are about 500 cycles
+shorter, but a retrain takes about 40 % more windows, and on the seeds we
+ran the tracked lanes did worse than with eight-point slices, because they
+spend more windows beside a slot. The time bound therefore does not yet
+earn its place. It stays at 900 cycles until a run over more seeds decides
+between 900 and no bound. The one-step limit on tracked lanes during a
+recovery is met at no setting we ran, and the 300-cycle window length
+target cannot be met by a slot that must walk the lane out and back.
 
 A slice measures at least one point, so an attempt of N points takes at
 most N slots and a widened one 128, and a retrain ends within
