@@ -1173,129 +1173,94 @@ so M73 and M74 were drawn for their files.
 Results
 ~~~~~~~
 
-The table holds 68 rows. 60 are killed, 2 survived with a waiver, 1 survived
-without one and 3 have not been run. The design column tells which design a
-row was judged on: final is the design as it stands, earlier the design
-before its last change to ``pmr_track_lane`` and to the slice length of the
-error supervisor (``SLICE_CYCLES``). A row marked earlier has not been run
-on the final design.
+The table holds 68 rows, all run on the design as it stands. 65 are killed,
+2 survived with a waiver (M52, M56) and 1 without one (M39). The rows of
+calibration tests other than ``long_check_short_sweep`` were judged before
+the fix of the calibration probe below. The unmutated design passes six
+calibration tests with the fixed probe.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 28 22 20
+   :widths: 36 36 28
 
    * - rows
      - test
      - verdict
-     - design
-   * - M61
-     - ``top:cal_retry_attempt:1``
-     - killed
-     - final
-   * - M58, M72
-     - ``top:maint_ack_drop:1``
-     - killed
-     - final
-   * - M73
-     - ``top:regs_irq_wdog:1``
-     - killed
-     - final
-   * - M75
-     - ``top:regs_reset:1``
-     - killed
-     - final
-   * - M44
-     - ``top:trk_fields_windows:1``
-     - killed
-     - final
-   * - M67
-     - ``top:wdog_maint_ack:1``
-     - killed
-     - final
-   * - M45, M47, M60
-     - ``top:window_requests_status:1``
-     - killed
-     - final
-   * - M10, M22, M31, M32, M35
-     - ``unit:builder``
-     - killed
-     - final
-   * - M36, M38, M54, M57, M66, M68
-     - ``unit:recovery``
-     - killed
-     - final
-   * - M37, M49, M50, M63, M64
-     - ``unit:regs``
-     - killed
-     - final
-   * - M02, M12, M13, M16
-     - ``unit:stepper``
-     - killed
-     - final
-   * - M40, M41, M42, M55, M65, M69, M70, M74
-     - ``unit:tracker``
-     - killed
-     - final
    * - M03, M17, M29
      - ``top:apb_after_reset:1``
      - killed
-     - earlier
    * - M04, M18, M21, M25, M33, M34
      - ``top:boot_train_full:1``
      - killed
-     - earlier
+   * - M61
+     - ``top:cal_retry_attempt:1``
+     - killed
+   * - M51
+     - ``top:drift_target:1``
+     - killed
+   * - M58, M72
+     - ``top:maint_ack_drop:1``
+     - killed
    * - M05, M06, M09, M15, M23, M28
      - ``top:random_init_boot:1``
      - killed
-     - earlier
    * - M46
      - ``top:regs_cfg_in_boot:1``
      - killed
-     - earlier
+   * - M73
+     - ``top:regs_irq_wdog:1``
+     - killed
+   * - M75
+     - ``top:regs_reset:1``
+     - killed
    * - M26
      - ``top:rst_in_cal:1``
      - killed
-     - earlier
    * - M07
      - ``top:tone_count_wrap:1``
      - killed
-     - earlier
    * - M01
      - ``top:tone_fast_restart:1``
      - killed
-     - earlier
    * - M08, M19, M24
      - ``top:tone_sweep:1``
      - killed
-     - earlier
+   * - M43, M44, M53, M59
+     - ``top:trk_fields_windows:1``
+     - killed
+   * - M67
+     - ``top:wdog_maint_ack:1``
+     - killed
+   * - M48
+     - ``top:wdog_tone:1``
+     - killed
+   * - M45, M47, M60
+     - ``top:window_requests_status:1``
+     - killed
+   * - M10, M22, M31, M32, M35
+     - ``unit:builder``
+     - killed
+   * - M36, M38, M54, M57, M66, M68
+     - ``unit:recovery``
+     - killed
+   * - M37, M49, M50, M63, M64
+     - ``unit:regs``
+     - killed
+   * - M02, M12, M13, M16
+     - ``unit:stepper``
+     - killed
+   * - M40, M41, M42, M55, M65, M69, M70, M74
+     - ``unit:tracker``
+     - killed
    * - M56
      - ``top:long_verdict_change:1``
      - survived, waived
-     - final
    * - M52
      - ``unit:tracker``
      - survived, waived
-     - final
    * - M39
-     - ``top:wdog_tone:1``
+     - ``top:long_check_short_sweep:1``
      - survived
-     - final
-   * - M53, M59
-     - ``top:trk_fields_windows:1``
-     - no-baseline
-     - final
-   * - M51
-     - ``top:drift_target:1``
-     - not run
-     - 
-   * - M43
-     - ``top:trk_fields_windows:1``
-     - not run
-     - 
-   * - M48
-     - ``top:wdog_tone:1``
-     - not run
-     - 
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
@@ -1316,8 +1281,8 @@ therefore fails on M39 until the table or the rule changes.
   other check runs between the long verdict and FINE. The M39 mutant ran
   exactly as the design in ``long_check_short_sweep`` (SETTLE 0, 16
   samples, ``QMAX`` 511, a tone near 611 MHz), the setting closest to a late
-  verdict. M56 is waived. M39 is not, and survives ``wdog_tone``, the test
-  of watchdog 1 it names.
+  verdict. M56 is waived. M39 is not, and survives that test, which it
+  names.
 
 The watchdog 1 expiry in FINE that the interface note lists (section Errors
 and recovery, Watchdogs) can therefore never be reached, and no test
@@ -1357,6 +1322,7 @@ test failed on the unmutated design or let the row survive. They run in
    * - ``long_check_short_sweep``
      - a boot at SETTLE 0, 16 samples, ``QMAX`` 511 and a tone near
        611 MHz, checked against the calibration reference, with no retry
-       and no fallback. It fails on the design (known issues): the
-       calibration probe sees counts of pi 12 taken while the interpolator
-       already holds the next code
+       and no fallback. The calibration probe now takes the codes of a
+       count when its acknowledge rises, where the count ends. It took them
+       when the builder accepted the result, which at SETTLE 0 can come
+       after the next step
