@@ -1174,10 +1174,10 @@ so M73 and M74 were drawn for their files.
 Results
 ~~~~~~~
 
-The table holds 68 rows. 65 are killed, 2 survived with a waiver (M52, M56)
+The table holds 68 rows. 63 are killed, 2 survived with a waiver (M52, M56)
 and 1 without one (M39). The design column tells which design a row was
-judged on. 48 rows, marked earlier, were judged on the design before its
-last change to ``pmr_track_lane`` (the phase of a fetched entry from the
+judged on. 4 rows, marked earlier, were judged on the design before its last
+change to ``pmr_track_lane`` (the phase of a fetched entry from the
 registered item index) and have not been run on the current one. The rows of
 calibration tests other than ``long_check_short_sweep`` were judged before
 the fix of the calibration probe below. The unmutated design passes six
@@ -1191,6 +1191,66 @@ calibration tests with the fixed probe.
      - test
      - verdict
      - design
+   * - M03, M17
+     - ``top:apb_after_reset:1``
+     - killed
+     - current
+   * - M04, M18, M21, M25
+     - ``top:boot_train_full:1``
+     - killed
+     - current
+   * - M61
+     - ``top:cal_retry_attempt:1``
+     - killed
+     - current
+   * - M51
+     - ``top:drift_target:1``
+     - killed
+     - current
+   * - M58, M72
+     - ``top:maint_ack_drop:1``
+     - killed
+     - current
+   * - M05, M06, M09, M15, M23
+     - ``top:random_init_boot:1``
+     - killed
+     - current
+   * - M73
+     - ``top:regs_irq_wdog:1``
+     - killed
+     - current
+   * - M75
+     - ``top:regs_reset:1``
+     - killed
+     - current
+   * - M07
+     - ``top:tone_count_wrap:1``
+     - killed
+     - current
+   * - M01
+     - ``top:tone_fast_restart:1``
+     - killed
+     - current
+   * - M08, M19, M24
+     - ``top:tone_sweep:1``
+     - killed
+     - current
+   * - M43, M44, M53, M59
+     - ``top:trk_fields_windows:1``
+     - killed
+     - current
+   * - M67
+     - ``top:wdog_maint_ack:1``
+     - killed
+     - current
+   * - M48
+     - ``top:wdog_tone:1``
+     - killed
+     - current
+   * - M45, M47, M60
+     - ``top:window_requests_status:1``
+     - killed
+     - current
    * - M10, M22, M31, M32, M35
      - ``unit:builder``
      - killed
@@ -1207,90 +1267,42 @@ calibration tests with the fixed probe.
      - ``unit:stepper``
      - killed
      - current
-   * - M03, M17, M29
+   * - M40, M41, M42, M55, M65, M69, M70, M74
+     - ``unit:tracker``
+     - killed
+     - current
+   * - M29
      - ``top:apb_after_reset:1``
      - killed
      - earlier
-   * - M04, M18, M21, M25, M33, M34
+   * - M33, M34
      - ``top:boot_train_full:1``
-     - killed
-     - earlier
-   * - M61
-     - ``top:cal_retry_attempt:1``
-     - killed
-     - earlier
-   * - M51
-     - ``top:drift_target:1``
-     - killed
-     - earlier
-   * - M58, M72
-     - ``top:maint_ack_drop:1``
-     - killed
-     - earlier
-   * - M05, M06, M09, M15, M23, M28
-     - ``top:random_init_boot:1``
      - killed
      - earlier
    * - M46
      - ``top:regs_cfg_in_boot:1``
      - killed
      - earlier
-   * - M73
-     - ``top:regs_irq_wdog:1``
-     - killed
-     - earlier
-   * - M75
-     - ``top:regs_reset:1``
-     - killed
-     - earlier
-   * - M26
-     - ``top:rst_in_cal:1``
-     - killed
-     - earlier
-   * - M07
-     - ``top:tone_count_wrap:1``
-     - killed
-     - earlier
-   * - M01
-     - ``top:tone_fast_restart:1``
-     - killed
-     - earlier
-   * - M08, M19, M24
-     - ``top:tone_sweep:1``
-     - killed
-     - earlier
-   * - M43, M44, M53, M59
-     - ``top:trk_fields_windows:1``
-     - killed
-     - earlier
-   * - M67
-     - ``top:wdog_maint_ack:1``
-     - killed
-     - earlier
-   * - M48
-     - ``top:wdog_tone:1``
-     - killed
-     - earlier
-   * - M45, M47, M60
-     - ``top:window_requests_status:1``
-     - killed
-     - earlier
-   * - M40, M41, M42, M55, M65, M69, M70, M74
-     - ``unit:tracker``
-     - killed
-     - earlier
    * - M56
      - ``top:long_verdict_change:1``
      - survived, waived
-     - earlier
+     - current
    * - M52
      - ``unit:tracker``
      - survived, waived
-     - earlier
+     - current
    * - M39
      - ``top:long_check_short_sweep:1``
      - survived
-     - earlier
+     - current
+   * - M28
+     - ``top:random_init_boot:1``
+     - not run
+     - 
+   * - M26
+     - ``top:rst_in_cal:1``
+     - not run
+     - 
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
