@@ -1176,7 +1176,7 @@ Results
 
 The table holds 68 rows. 63 are killed, 2 survived with a waiver (M52, M56)
 and 1 without one (M39). The design column tells which design a row was
-judged on. 4 rows, marked earlier, were judged on the design before its last
+judged on. 0 rows, marked earlier, were judged on the design before its last
 change to ``pmr_track_lane`` (the phase of a fetched entry from the
 registered item index) and have not been run on the current one. The rows of
 calibration tests other than ``long_check_short_sweep`` were judged before
@@ -1191,11 +1191,11 @@ calibration tests with the fixed probe.
      - test
      - verdict
      - design
-   * - M03, M17
+   * - M03, M17, M29
      - ``top:apb_after_reset:1``
      - killed
      - current
-   * - M04, M18, M21, M25
+   * - M04, M18, M21, M25, M33
      - ``top:boot_train_full:1``
      - killed
      - current
@@ -1211,7 +1211,7 @@ calibration tests with the fixed probe.
      - ``top:maint_ack_drop:1``
      - killed
      - current
-   * - M05, M06, M09, M15, M23
+   * - M05, M06, M09, M15, M23, M28
      - ``top:random_init_boot:1``
      - killed
      - current
@@ -1221,6 +1221,10 @@ calibration tests with the fixed probe.
      - current
    * - M75
      - ``top:regs_reset:1``
+     - killed
+     - current
+   * - M26
+     - ``top:rst_in_cal:1``
      - killed
      - current
    * - M07
@@ -1271,18 +1275,6 @@ calibration tests with the fixed probe.
      - ``unit:tracker``
      - killed
      - current
-   * - M29
-     - ``top:apb_after_reset:1``
-     - killed
-     - earlier
-   * - M33, M34
-     - ``top:boot_train_full:1``
-     - killed
-     - earlier
-   * - M46
-     - ``top:regs_cfg_in_boot:1``
-     - killed
-     - earlier
    * - M56
      - ``top:long_verdict_change:1``
      - survived, waived
@@ -1295,12 +1287,12 @@ calibration tests with the fixed probe.
      - ``top:long_check_short_sweep:1``
      - survived
      - current
-   * - M28
-     - ``top:random_init_boot:1``
+   * - M34
+     - ``top:boot_train_full:1``
      - not run
      - 
-   * - M26
-     - ``top:rst_in_cal:1``
+   * - M46
+     - ``top:regs_cfg_in_boot:1``
      - not run
      - 
 
