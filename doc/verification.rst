@@ -1175,13 +1175,11 @@ Results
 ~~~~~~~
 
 The table holds 68 rows. 63 are killed, 2 survived with a waiver (M52, M56)
-and 1 without one (M39). The design column tells which design a row was
-judged on. 0 rows, marked earlier, were judged on the design before its last
-change to ``pmr_track_lane`` (the phase of a fetched entry from the
-registered item index) and have not been run on the current one. The rows of
-calibration tests other than ``long_check_short_sweep`` were judged before
-the fix of the calibration probe below. The unmutated design passes six
-calibration tests with the fixed probe.
+and 1 without one (M39). M34 and M46 were stopped before their verdict on
+the current design and are listed as not run. The rows of calibration tests
+other than ``long_check_short_sweep`` were judged before the fix of the
+calibration probe below. The unmutated design passes six calibration tests
+with the fixed probe.
 
 .. list-table::
    :header-rows: 1
