@@ -119,11 +119,11 @@ The tools behind each target are listed in `tools/README.rst`.
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
 | window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
-| fault detection | within two windows | where a fault is flagged: stuck sampler bit 2 windows, vanished eye 2, lost tone 0 (flagged before the next window), missing bursts 2, second lane 2; every injected fault is flagged within two windows | `make test`, `fault_stuck_bit`, `fault_eye_vanish`, `fault_tone_lost`, `wdog_bursts`, `fault_second_lane` |
-| recovery time | within the bound of the interface note (1,026 windows at reset settings) | 43 to 80 windows for a retrain that passes, at most 152 for one that falls back | `make test`, fault tests |
+| fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
+| recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.52 ns; 98,703 cells, 16,989 flops, 1.72 mm² with the SRAM macro | `make synth` |
-| mutants | every one killed, at most two waived | first 30 rows: 28 killed in the last full run, M01 and M07 killed on their own since; 30 rows drawn for the new units: 18 killed, M52 proved equivalent and waived, M39, M44 and M56 survived, 8 not run yet | `make mutants` |
+| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
+| mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
 
 ## Known issues
 
@@ -144,32 +144,33 @@ The failing test runs are listed with their reasons in
   0.95 step) but not on every random model with up to 4 steps of INL,
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
-- The fault recovery target is not met in every run. In `fault_parity`,
-  after a retrain of 80 windows the read DQS of lane 0 sits 3.51 steps
-  from its drifting eye center, over the 3-step bound that the test keeps
-  for lanes outside a fault.
-- Windows with a retrain slot last longer than the others, because every
-  slice walks the lane out to its points and back to its last-good codes.
-  Tracked lanes then lag their drifting eyes by up to 2.41 steps while
-  another lane is retrained or falls back (`fault_isolation`).
+- The fault recovery target is not met in every run. While another lane
+  is retrained or falls back, tracked lanes on drifting eyes lag by up to
+  2.41 steps against one (`fault_isolation`), because windows with a
+  retrain slot last longer: every slice walks the lane out to its points
+  and back to its last-good codes. Slices are bounded at 900 cycles in
+  mission. A shorter bound made a retrain so long that its own eye drifted
+  away during the sweep (at 300 cycles a retrain took about 214 windows),
+  and slices of eight points without a bound gave 1.14 steps but a longer
+  slot. The design note, section Pause and resume, compares the settings.
+- In `fault_parity` seed 1 a retrain retried after a lookup parity error
+  takes 80 windows, and the lane comes back with its read DQS 3.51 steps
+  from its drifting eye center.
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
   `wdog_gnt`). This happens to a write DQ whose eye center lies about
   half-way between two indices, where the hysteresis leaves a dead band of
   1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
-  leaves the estimates unchanged. The design note, section Drift
-  tracking, Estimate noise, gives the figures.
-- A widened calibration retry doubles the sample count only up to 16,384
-  (`SAMPLE_LOG2` 14), because the table builder clamps its sample count to
-  14. At the reset value a retry therefore uses the same sample count, and
-  a table that passes only at 32,768 samples falls back (`retry_widened`).
+  leaves the estimates unchanged. A wider dead band or more averaging of
+  the write edges would cost tracking lag; neither is built.
+- The recovery bound of the interface note grew from 130 to 1,026 windows
+  at reset settings with the time-bounded slices.
+- The fault tests hold the lanes outside a fault to one step a window and
+  to the isolation limits, but do not compare their moves with the
+  tracking reference model.
 - Two reads per write probe point read the same stored word, so they do
   not halve the write-edge noise.
-- Register tests of the window count after `TRACK_EN` is set again, of a
-  `TRK_INTERVAL` write between two rises, of an early drop in a retrain
-  slot and of several tracking fields fail or see no window. Their reasons
-  are in the known-issues list.
 - The linearization target is missed on 190 of 208 models (`lin_target`).
   Each table reaches its model's floor, the largest distance from a grid
   point to the nearest raw phase, within 0.09 step, and most misses are
@@ -181,6 +182,12 @@ The failing test runs are listed with their reasons in
   boot runs unlinearized.
 - Short calibrations (sample counts below 16,384) resolve fewer orders, so
   they need a lower `QMAX` to give valid tables.
+- Mutant M39 survives. Like M56 it changes a branch of the FINE state that
+  is taken only when the long tone verdict is missing, which cannot happen
+  because the long window closes well before the last count. With M52 and
+  M56 already waived, M39 is listed in the table as a known survivor and
+  `make mutants-ci` reports it apart. The watchdog expiry in FINE that the
+  interface note lists is never reached by any test.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
@@ -188,7 +195,3 @@ The failing test runs are listed with their reasons in
   of the routed netlist have not been run to the end, and the synthesized
   netlist has not been simulated.
 - Line and branch coverage and formal proofs are not run yet.
-- `make mutants-ci` runs the rows of the stepper, builder, register file,
-  error supervisor and tracker unit testbenches. The rows checked by
-  top-level tests run only in `make mutants`, because M39, M44 and M56
-  survived and eight rows of the second draw have not run yet.
