@@ -1174,12 +1174,13 @@ so M73 and M74 were drawn for their files.
 Results
 ~~~~~~~
 
-The table holds 68 rows. 63 are killed, 2 survived with a waiver (M52, M56)
-and 1 without one (M39). M34 and M46 were stopped before their verdict on
-the current design and are listed as not run. The rows of calibration tests
-other than ``long_check_short_sweep`` were judged before the fix of the
-calibration probe below. The unmutated design passes six calibration tests
-with the fixed probe.
+The table holds 68 rows. ``make mutants-ci`` in a clean clone of the
+final design, with every baseline passing, gives 65 killed, 2 survived with
+a waiver (M52, M56) and 1 known survivor without one (M39), in about 10
+minutes on 8 idle cores. The table below gives the verdict of each row from
+the runs made during the work; where its design column says earlier, that
+clean run has judged it again with the same verdict. M34 and M46 were
+judged by that run alone.
 
 .. list-table::
    :header-rows: 1
@@ -1287,12 +1288,12 @@ with the fixed probe.
      - current
    * - M34
      - ``top:boot_train_full:1``
-     - not run
-     - 
+     - killed
+     - current
    * - M46
      - ``top:regs_cfg_in_boot:1``
-     - not run
-     - 
+     - killed
+     - current
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
