@@ -314,12 +314,15 @@ shows as follows, with the window open.
      - sees pending fall
      - ``pi_update`` high
 
-A code change in cycle c after a strobe in cycle s needs c >= s + SETTLE + 1
-(SETTLE full cycles between them) and c >= s + 2, because the code must not
-change as the strobe falls. A walk can therefore advance one code every
-P = max(SETTLE, 1) + 2 cycles. The stepper keeps this pace by launching
-the next step before the strobe of the current one, under three rules. Let
-c be the cycle in which the current step's code change shows.
+The interpolator acts only at the strobe, so the settle time is counted
+from one strobe to the next: a strobe in cycle s allows the next strobe in
+s + SETTLE + 1. The code bus adds c >= s + 2 for a change in cycle c,
+because the code must not change as the strobe falls. With the window open
+the strobe follows its change by one cycle, so a change needs c >= s +
+SETTLE and c >= s + 2, and a walk can advance one code every
+P = max(SETTLE, 2) + 1 cycles. The stepper keeps this pace by launching the
+next step before the strobe of the current one, under three rules. Let c be
+the cycle in which the current step's code change shows.
 
 .. list-table::
    :header-rows: 1
@@ -329,18 +332,18 @@ c be the cycle in which the current step's code change shows.
      - condition
      - next change
    * - quiet
-     - s + SETTLE - 3 or later, after the strobe s; s itself when SETTLE
-       <= 3
+     - s + SETTLE - 4 or later, after the strobe s; s itself when SETTLE
+       <= 4
      - no request in flight, no strobe pending
-     - s + SETTLE + 1 or later
+     - s + SETTLE or later, s + 4 at the earliest
    * - in sync
      - c - 1
-     - SETTLE <= 1, the current step in the second flop, no strobe
+     - SETTLE <= 2, the current step in the second flop, no strobe
        pending, two or more codes to go
      - c + 3
    * - at landing
      - c
-     - SETTLE = 2, the code change seen in this cycle
+     - SETTLE = 3, the code change seen in this cycle
      - c + 4
 
 The quiet rule also starts every walk. Requests are at least three cycles
@@ -368,13 +371,16 @@ the stage takes no request while pending or while the strobe is high, so a
 second change can never come before the strobe of the first.
 
 *Settle after a strobe.* A quiet launch is made after the strobe has been
-seen, so its change is at s + SETTLE + 1 or later. The other two rules
-launch before the strobe of the current step. If that strobe comes on time
-(s = c + 1), the in-sync step changes the code at c + 3 = s + 2 and the
-at-landing step at c + 4 = s + 3, which meets SETTLE 1 and 2. If the window
-holds the strobe back (s >= c + 2), the early request is dropped. If the
-current step is itself dropped, the early one lands alone, later than the
-rule needs.
+seen, so its change is at s + SETTLE or later and its own strobe at
+s + SETTLE + 1 or later. The other two rules launch before the strobe of
+the current step. If that strobe comes on time (s = c + 1), the in-sync
+step changes the code at c + 3 = s + 2 and the at-landing step at
+c + 4 = s + 3, which meets SETTLE 2 and 3. If the window holds the strobe
+back (s >= c + 2), the early request is dropped. If the current step is
+itself dropped, the early one lands alone, later than the rule needs. A
+strobe is never earlier than the cycle after its change, so every rule that
+keeps c >= s + SETTLE also keeps the next strobe at s + SETTLE + 1 or
+later, whatever the window does.
 
 * An in-sync request reaches the second flop in c + 2. The strobe is
   pending then if s > c + 2 and is high if s = c + 2.
@@ -402,7 +408,7 @@ request per held strobe and never an extra code change.
 leaves its code, pending flag, strobe and drop flags alone.
 
 * A request already in the synchronizer lands with the timing it was
-  launched with. With SETTLE <= 1 two requests can be on their way, one in
+  launched with. With SETTLE <= 2 two requests can be on their way, one in
   the second flop and one just launched, spaced as the rules above.
 * A ``step_req`` pulse cut by ``rst_n`` reaches the first flop only, which
   resolves to a step or to none. The code and pending both follow the
@@ -430,10 +436,12 @@ goes out once the window is open.
 Walk rate
 ~~~~~~~~~
 
-With the window open, a walk advances one code every SETTLE + 2 cycles, or
-every 3 cycles at SETTLE 0 (6 cycles at the reset value of 4). A walk of n
-codes that starts settled takes n times that period plus 6 cycles from the
-acceptance of the move to ``mv_done`` (plus 5 at SETTLE 0).
+With the window open, a walk advances one code every SETTLE + 1 cycles, or
+every 3 cycles at SETTLE 0 to 2 (3 cycles at the reset value of 2). A walk
+of n codes that starts settled takes (n - 1) times that period plus
+SETTLE + 8 cycles from the acceptance of the move to ``mv_done``. The table
+gives the figures of the ``pace`` test of the stepper testbench
+(``make test``, ``unit:stepper``).
 
 .. list-table::
    :header-rows: 1
@@ -448,17 +456,31 @@ acceptance of the move to ``mv_done`` (plus 5 at SETTLE 0).
      - 3
      - 198
    * - 2
-     - 4
-     - 262
+     - 3
+     - 199
    * - 4
-     - 6
-     - 390
+     - 5
+     - 327
    * - 8
-     - 10
-     - 646
+     - 9
+     - 583
 
-At SETTLE 0 the walk rate is 3 cycles and not 2, because the interface note
-keeps the code constant until the strobe has fallen.
+Below SETTLE 2 the period is set by the code bus and not by the
+synchronizer. A change, its strobe one cycle later and the cycle in which
+the strobe falls take three cycles, and the interface note keeps the code
+constant through all three. The synchronizer puts four cycles between a
+launch and its change, which is more than a period, so a walk at SETTLE 3
+or less keeps its next request in flight before it sees the strobe, and
+relies on the drops of the stage when the window closes. What the
+synchronizer costs is latency. The first change of a walk shows five cycles
+after the move is accepted, and after a held strobe the next change comes
+at least four cycles after that strobe, because the stepper launches it
+only once it has seen the strobe.
+
+Counting SETTLE from strobe to strobe, rather than from a strobe to the
+next code change, saves one cycle per code. The interpolator takes the code
+at the strobe, so the cycle between a change and its strobe adds nothing to
+its settling.
 
 Abort
 ~~~~~

@@ -163,11 +163,42 @@ effect on the strobe two cycles later. The block drops ``maint_req`` and
 raises ``init_done`` only when no strobe is pending, so this delay never
 lets a strobe out of a window.
 
-Between updates of one interpolator at least ``SETTLE`` cycles pass after the
-strobe. A walk that is running when ``SETTLE`` is written keeps the value it
-started with. A walk from raw code a to raw code b goes the shorter way round
-(up when ``(b - a) mod 128`` is 64 or less, otherwise down) and passes
-through every code in between.
+The interpolator takes ``pi_code`` at the rising edge of ``pi_update`` and
+must have settled 20 ns after that edge. From then on its output has the
+phase of the code it took. Before then the output may keep the old phase or
+lie anywhere between the old and the new one, so a phase-detector sample or
+a DRAM burst taken with it can be wrong. The block assumes this timing of
+every interpolator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - value
+   * - settle time, from the rise of ``pi_update`` to the new phase
+     - 20 ns at most
+   * - ``pi_code`` stable before the rise of ``pi_update``
+     - one ``clk`` cycle at least
+   * - ``pi_code`` stable after the fall of ``pi_update``
+     - one ``clk`` cycle at least
+
+``SETTLE`` covers the settle time. The next strobe of an interpolator comes
+``SETTLE + 1`` cycles or more after its last strobe, so that ``SETTLE`` full
+cycles pass between the two. A move ends, with ``CODE.SETTLED`` set, no
+earlier than that cycle, and the engines sample through an interpolator only
+after its move has ended. With the window open a walk advances one code
+every ``SETTLE + 1`` cycles. For ``SETTLE`` 0 to 2 it advances one code every
+3 cycles, the shortest period that the two stable times in the table allow.
+A walk that is running when ``SETTLE`` is written keeps the value it started
+with. A walk from raw code a to raw code b goes the shorter way
+round (up when ``(b - a) mod 128`` is 64 or less, otherwise down) and
+passes through every code in between.
+
+``SETTLE`` must be at least the settle time in ``clk`` cycles, rounded up.
+The cycle of the strobe itself is then the margin, one full cycle. At 80 MHz
+this gives the reset value of 2, which leaves the interpolator 37.5 ns from
+a strobe to the next strobe or the first sample, 17.5 ns more than it
+needs. A ``SETTLE`` of 1 would leave 5 ns, less than a cycle.
 
 The output stage is reset by ``por_n`` only. ``por_n`` sets every code to 0
 with no strobe pending, which matches an interpolator that ``por_n`` also
@@ -991,7 +1022,7 @@ Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
 drained. The budget of watchdog 6 must cover the longest walk, 64 codes
-of ``SETTLE + 2`` cycles each (3 at ``SETTLE`` 0) and 6 cycles more.
+of ``SETTLE + 1`` cycles each (3 for ``SETTLE`` 0 to 2) and 7 cycles more.
 
 Retries
 ~~~~~~~
@@ -1429,7 +1460,8 @@ these bits and only writes and resets clear them, so a boot clears none.
    * - 0x014
      - SETTLE
      - RW
-     - [7:0] cycles after each strobe before the next update (4)
+     - [7:0] cycles that pass between two strobes of one interpolator, at
+       least (2)
    * - 0x018
      - CAL_CFG
      - RW
@@ -1645,7 +1677,8 @@ the write. When the engines see it depends on the field.
      - as above, and then at once, also for reads in flight, so it is
        written only while ``TRACK_EN`` is clear and no retrain runs
    * - SETTLE
-     - at the next update of each interpolator, which loads it
+     - at the next move of each interpolator, which takes it when the move
+       is accepted. ``CODE.SETTLED`` of an idle interpolator uses it at once
    * - LOST_LIMIT, IRQ_EN
      - in the next cycle
    * - TBL_SEL
