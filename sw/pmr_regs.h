@@ -59,7 +59,7 @@
 /* reset values of the read-write registers */
 #define PMR_CTRL_RESET        0x00000700u
 #define PMR_IRQ_EN_RESET      0x00000000u
-#define PMR_SETTLE_RESET      0x00000004u
+#define PMR_SETTLE_RESET      0x00000002u
 #define PMR_CAL_CFG_RESET     0x0000400Eu
 #define PMR_BAND_MIN_RESET    62415u
 #define PMR_BAND_MAX_RESET    74898u

@@ -71,7 +71,10 @@ module pmr_stepper_checker (
   // Steps that a reset cut can land in the first cycles after rst_n, under
   // the settle of a move this checker no longer knows. Code changes are
   // checked once the stepper has sent a request of its own.
+  // A strobe is checked against the settle of the move that changed its
+  // code, because a strobe held over an abort can go out in the next move.
   logic [SETTLE_W-1:0] settle_move_q;
+  logic [SETTLE_W-1:0] settle_step_q;  // settle of the change awaiting its strobe
   logic own_step_q;
   logic code_first_q;  // out_code has been sampled since rst_n
   wire accept = mv_valid && mv_ready;
@@ -79,11 +82,15 @@ module pmr_stepper_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_move_q <= '0;
+      settle_step_q <= '0;
       own_step_q <= 1'b0;
       code_first_q <= 1'b0;
     end else begin
       if (accept) begin
         settle_move_q <= cfg_settle;
+      end
+      if (code_first_q && code_moved) begin
+        settle_step_q <= own_step_q ? settle_move_q : '0;
       end
       if (step_req) begin
         own_step_q <= 1'b1;
@@ -112,10 +119,20 @@ module pmr_stepper_checker (
   default disable iff (!rst_n);
 
   // SETTLE
+  // The settle time runs from strobe to strobe. A change may come one cycle
+  // before the end of it, because its own strobe follows a cycle later.
   a_settle_after_strobe :
   assert property (code_first_q && code_moved && own_step_q && have_strobe_q
-      |-> since_q >= settle_move_q)
+      |-> {1'b0, since_q} + 1'b1 >= {1'b0, settle_move_q})
   else $error("code changed %0d cycles after a strobe, settle %0d", since_q, settle_move_q);
+
+  a_change_after_fall :
+  assert property (code_first_q && code_moved && have_strobe_q |-> since_q != '0)
+  else $error("code changed in the cycle after a strobe");
+
+  a_settle_between_strobes :
+  assert property (strobe && have_strobe_q |-> since_q >= settle_step_q)
+  else $error("strobe %0d cycles after the last one, settle %0d", since_q, settle_step_q);
 
   a_settled_quiet :
   assert property (st_settled |-> !out_pending && !st_busy)

@@ -22,7 +22,7 @@ struct RegReset {
 const RegReset kRwRegs[] = {
     {PMR_CTRL, 0x700, 0x100},
     {PMR_IRQ_EN, 0x000, 0x1FF},
-    {PMR_SETTLE, 4, 9},
+    {PMR_SETTLE, 2, 9},
     {PMR_CAL_CFG, 0x400E, 0x3206},
     {PMR_BAND_MIN, 62415, 62000},
     {PMR_BAND_MAX, 74898, 75500},
@@ -246,7 +246,7 @@ PMR_TEST(apb_after_reset) {
 
       // the setup cycle is the first cycle after the release
       bool slverr = false;
-      uint32_t expect_settle = controller ? 4 : 9;
+      uint32_t expect_settle = controller ? 2 : 9;
       uint32_t value = 0;
       if (access == 0) {
         value = bench.apb_read(PMR_SETTLE, &slverr);

@@ -140,7 +140,7 @@ localparam BOOT_DONE = 5'd9;
 localparam BOOT_RECHECK = 5'd10;     // tone check of a recalibration in mission
 
 // RESET VALUES
-localparam SETTLE_RST = 8'd4;
+localparam SETTLE_RST = 8'd2;
 localparam MONO_TOL_RST = 7'd64;        // 2 steps in 1/32 step
 localparam MONO_TOL_W = 7;
 localparam BAND_MIN_RST = 17'd62415;    // tone at 84 MHz

@@ -82,11 +82,14 @@ module pmr_stepper (
   localparam RECOVER_W = 2;
   localparam RECOVER_CYCLES = 2'd3;
 
-  // A step launched in one cycle shows on the stage's code four cycles later.
-  localparam [SETTLE_W:0] LAUNCH_LEAD = 4;
-  localparam [SETTLE_W-1:0] SETTLE_AT_STROBE = 3;  // largest settle a launch at the strobe meets
-  localparam [SETTLE_W-1:0] SETTLE_EARLY_SYNC = 1;  // largest settle for a launch before landing
-  localparam [SETTLE_W-1:0] SETTLE_EARLY_LAND = 2;  // settle for a launch at landing
+  // A step launched in one cycle shows on the stage's code four cycles
+  // later and is strobed in the cycle after that. The settle time runs from
+  // one strobe to the next, so a launch may come five cycles ahead of the
+  // end of the settle time.
+  localparam [SETTLE_W:0] LAUNCH_LEAD = 5;
+  localparam [SETTLE_W-1:0] SETTLE_AT_STROBE = 4;  // largest settle a launch at the strobe meets
+  localparam [SETTLE_W-1:0] SETTLE_EARLY_SYNC = 2;  // largest settle for a launch before landing
+  localparam [SETTLE_W-1:0] SETTLE_EARLY_LAND = 3;  // settle for a launch at landing
   localparam [SETTLE_W-1:0] SINCE_MAX = {SETTLE_W{1'b1}};
   localparam [CODE_W-1:0] ONE_STEP = 7'd1;
 
@@ -217,12 +220,12 @@ module pmr_stepper (
   assign launch_quiet = !in_flight && !out_pending && lead_done && !at_target;
 
   // Next step while the last one is in the synchronizer, for settle values
-  // of one or less. A pending strobe means the stage drops the last one,
+  // of two or less. A pending strobe means the stage drops the last one,
   // and then this one would wait for the window too.
   assign launch_sync = req_sync_q && !out_pending && settle_q <= SETTLE_EARLY_SYNC
       && distance > ONE_STEP;
 
-  // Next step as the last one lands, for a settle of two.
+  // Next step as the last one lands, for a settle of three.
   assign launch_land = landed && settle_q == SETTLE_EARLY_LAND && !at_target;
 
   assign walking = move_state_q == MOVE_WALK && !mv_abort;

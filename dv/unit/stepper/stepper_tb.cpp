@@ -30,12 +30,18 @@ const int kMvGood = 3;
 const uint64_t kLateStepSamples = 3;
 
 // WALK TIMING OF THE DESIGN NOTE
-// The code never changes as a strobe falls, so a walk advances one code
-// every SETTLE + 2 cycles, and every 3 cycles at SETTLE 0.
-const uint64_t kWalkConstant = 6;  // acceptance to mv_done beyond n periods
+// SETTLE counts from strobe to strobe, and the code never changes as a
+// strobe falls, so a walk advances one code every SETTLE + 1 cycles and
+// every 3 cycles at SETTLE 0 to 2.
 const int kSinceMax = 255;
+const int kShortestPeriod = 3;
 
-int step_period(int settle) { return (settle < 1 ? 1 : settle) + 2; }
+int step_period(int settle) { return settle + 1 < kShortestPeriod ? kShortestPeriod : settle + 1; }
+
+// acceptance to mv_done for a walk of codes that starts settled
+uint64_t walk_cycles(int codes, int settle) {
+  return static_cast<uint64_t>((codes - 1) * step_period(settle) + settle + 8);
+}
 
 const int kMaxPrinted = 20;
 const int kGiveUpErrors = 200;  // a broken design ends its test early
@@ -331,6 +337,7 @@ class Checker {
   bool last_strobe_held_ = false;
   int drops_since_change_ = 0;
   uint64_t strobe_index_ = 0;
+  int step_settle_ = 0;  // settle of the change awaiting its strobe
 
   // controller side model
   bool recovering_ = true;
@@ -450,9 +457,11 @@ class Checker {
       if (last_.out_pending) report_.error("pi_code changed while a strobe was pending");
       bool late = !active_ && reset_index_ != 0 && cur.index - reset_index_ <= kLateStepSamples;
       int settle = active_ ? move_.settle : late ? cut_settle_ : cur.in.cfg_settle;
-      if (have_strobe_ && cur.index - strobe_index_ - 1 < static_cast<uint64_t>(settle))
-        report_.error("only %llu cycles after the strobe before the next change, settle %d",
-                      static_cast<unsigned long long>(cur.index - strobe_index_ - 1), settle);
+      // the strobe of this change follows a cycle later at the earliest
+      if (have_strobe_ && cur.index - strobe_index_ < static_cast<uint64_t>(settle))
+        report_.error("change %llu cycles after the strobe, settle %d",
+                      static_cast<unsigned long long>(cur.index - strobe_index_), settle);
+      step_settle_ = settle;
       strobe_owed_ = true;
       drops_since_change_ = 0;
       check_walk_step(cur, from, to);
@@ -461,6 +470,9 @@ class Checker {
     if (rose) {
       strobes++;
       if (!strobe_owed_) report_.error("strobe without a code change");
+      if (have_strobe_ && cur.index - strobe_index_ - 1 < static_cast<uint64_t>(step_settle_))
+        report_.error("only %llu cycles between two strobes, settle %d",
+                      static_cast<unsigned long long>(cur.index - strobe_index_ - 1), step_settle_);
       strobe_owed_ = false;
       if (__builtin_popcount(static_cast<unsigned>(cur.pi_code ^ taken_code_)) != 1)
         report_.error("interpolator saw gray %02x after %02x", cur.pi_code, taken_code_);
@@ -1068,31 +1080,78 @@ int test_settle(uint64_t seed) {
   return bench.result();
 }
 
-// Acceptance to mv_done with the window open, for SETTLE 0 to 8.
+// Acceptance to mv_done with the window open, for SETTLE 0 to 8, on walks
+// of several lengths both ways and across the wrap both ways. Each walk
+// starts settled, so its length is exact.
+struct PaceWalk {
+  uint64_t cycles = 0;       // acceptance to mv_done
+  uint64_t strobe_span = 0;  // first to last strobe
+  int strobes = 0;
+};
+
+PaceWalk pace_walk(Bench &bench, int target) {
+  PaceWalk walk;
+  bench.wait_settled();
+  if (!bench.issue(kMvRaw, target)) return walk;
+  uint64_t accepted = bench.checker.last_accept;
+  uint64_t first = 0;
+  bool outcome = bench.run_until(
+      [&] {
+        if (bench.last.pi_update) {
+          if (walk.strobes++ == 0) first = bench.last.index;
+          walk.strobe_span = bench.last.index - first;
+        }
+        return bench.last.mv_done;
+      },
+      20000);
+  if (!outcome) bench.report.error("walk to %d did not finish", target);
+  walk.cycles = bench.checker.last_done - accepted;
+  return walk;
+}
+
+void pace_expect(Bench &bench, const PaceWalk &walk, int codes, int settle, const char *what) {
+  uint64_t expected = walk_cycles(codes, settle);
+  if (walk.strobes != codes)
+    bench.report.error("%s: %d strobes for %d codes", what, walk.strobes, codes);
+  if (walk.cycles != expected)
+    bench.report.error("%s: %d codes at settle %d took %llu cycles, expected %llu", what, codes, settle,
+                       static_cast<unsigned long long>(walk.cycles), static_cast<unsigned long long>(expected));
+}
+
 int test_pace(uint64_t seed) {
   Bench bench(seed);
   bench.power_on();
   const int lengths[] = {1, 2, 3, 7, 20, 64};
+  const int kWrapFrom = 118;
+  const int kWrapTo = 10;
+  const int kWrapCodes = 20;
   for (int settle = 0; settle <= 8; settle++) {
     bench.in.cfg_settle = settle;
-    uint64_t longest = 0;
+    PaceWalk longest;
     for (int length : lengths) {
       for (int down = 0; down < 2; down++) {
-        bench.wait_settled();
-        int target = bench.raw() + (down ? -length : length);
-        if (!bench.issue(kMvRaw, target)) continue;
-        uint64_t accepted = bench.checker.last_accept;
-        if (bench.finish_move() != 1) continue;
-        uint64_t cycles = bench.checker.last_done - accepted;
-        uint64_t limit = static_cast<uint64_t>(length * step_period(settle)) + kWalkConstant;
-        if (cycles > limit)
-          bench.report.error("walk of %d codes at settle %d took %llu cycles, limit %llu", length, settle,
-                             static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(limit));
-        if (length == 64) longest = cycles;
+        PaceWalk walk = pace_walk(bench, bench.raw() + (down ? -length : length));
+        pace_expect(bench, walk, length, settle, down ? "down" : "up");
+        if (length == 64) longest = walk;
       }
     }
-    std::printf("  settle %d: 64 codes in %llu cycles, %.2f cycles per code\n", settle,
-                static_cast<unsigned long long>(longest), static_cast<double>(longest) / 64.0);
+
+    // 127 to 0 upwards, then 0 to 127 downwards
+    pace_walk(bench, kWrapFrom);
+    PaceWalk wrap_up = pace_walk(bench, kWrapTo);
+    pace_expect(bench, wrap_up, kWrapCodes, settle, "wrap up");
+    PaceWalk wrap_down = pace_walk(bench, kWrapFrom);
+    pace_expect(bench, wrap_down, kWrapCodes, settle, "wrap down");
+
+    std::printf("  settle %d: %.2f cycles per code, 64 codes in %llu cycles, wrap up %.2f and down %.2f "
+                "cycles per code\n",
+                settle, static_cast<double>(longest.strobe_span) / 63.0,
+                static_cast<unsigned long long>(longest.cycles),
+                static_cast<double>(wrap_up.strobe_span) / (kWrapCodes - 1),
+                static_cast<double>(wrap_down.strobe_span) / (kWrapCodes - 1));
+    if (longest.strobe_span != static_cast<uint64_t>(63 * step_period(settle)))
+      bench.report.error("settle %d: 64 strobes over %llu cycles, expected %d", settle,
+                         static_cast<unsigned long long>(longest.strobe_span), 63 * step_period(settle));
   }
   expect(bench, bench.checker.periods > 1000 && bench.checker.period_errors == 0,
          "step period differs from the walk rate of the design note");
@@ -1249,17 +1308,19 @@ int test_window(uint64_t seed) {
 }
 
 // rst_n at every cycle offset from a step request inside a walk, with the
-// steps pipelined at settle values of 0 to 2
+// steps pipelined at settle values of 0 to 3 and at random settle values
 int test_reset_offsets(uint64_t seed) {
+  const int kFixedSettles = 4;
   Bench bench(seed);
   bench.power_on();
-  for (int pass = 0; pass < 8; pass++) {
-    bool closed_after = pass >= 4;
-    int settle_choice = pass % 4;
+  for (int pass = 0; pass < 2 * (kFixedSettles + 1); pass++) {
+    bool closed_after = pass > kFixedSettles;
+    int settle_choice = pass % (kFixedSettles + 1);
+    bool fixed = settle_choice < kFixedSettles;
     bench.checker.strict_window = !closed_after;
-    int offsets = 2 * step_period(settle_choice < 3 ? settle_choice : 4) + 6;
+    int offsets = 2 * step_period(fixed ? settle_choice : 5) + 6;
     for (int offset = 0; offset < offsets; offset++) {
-      bench.in.cfg_settle = settle_choice < 3 ? settle_choice : static_cast<int>(bench.rng() % 5);
+      bench.in.cfg_settle = fixed ? settle_choice : static_cast<int>(bench.rng() % 6);
       bench.in.init_done = false;
       bench.in.maint_req = false;
       bench.in.maint_ack = false;
