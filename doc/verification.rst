@@ -32,15 +32,22 @@ Models
        harmonics with optional backward steps at quadrant boundaries, a
        near-ideal curve with 0.1 step of INL, a repeated-code curve, or an
        explicit table; takes ``pi_code`` on the rising edge of ``pi_update``;
-       reset to code 0 by ``por_n`` only; 3 ps rms jitter
+       reset to code 0 by ``por_n`` only; 3 ps rms jitter; for the 20 ns
+       settle time after each strobe every look at the output finds a
+       phase drawn between the old and the new code's
    * - phase detector
      - the XOR of the interpolator output and the 320 MHz reference at each
-       tone edge, and the early/late sign, from the jittered phase
+       tone edge, and the early/late sign, from the jittered phase of the
+       output at that edge, unsettled inside the settle time
    * - DRAM, per lane
      - leveling feedback from write DQS against CK/CA with chatter near the
        edge; MPR and pattern data through a read eye and a write eye of
        random center and width, evaluated when the burst is sampled, with
-       jittered edges and centers that drift; MPR and leveling modes; an
+       jittered edges and centers that drift; a burst is captured over the
+       ``clk`` cycle before the edge that hands it over, with the output
+       phases at the start of that cycle, and is corrupted when one of its
+       interpolators was strobed after the command was taken or was still
+       settling at that start; MPR and leveling modes; an
        application region that training must leave alone; faults of stuck
        leveling feedback, empty and vanished eyes and a stuck sampler bit
    * - controller
@@ -90,6 +97,9 @@ Checks on every test
 * One gray bit per code change, never a skipped raw code, exactly one
   strobe per change, the code stable around its strobe, and no strobe
   outside a permitted window (C++ monitor and ``pmr_pi_checker``).
+* At least ``SETTLE`` cycles between two strobes of one interpolator, with
+  the value of the move that changed the code, and no code change in the
+  cycle after a strobe (``pmr_stepper_checker``).
 * Every valid table read back over APB equals the reference and is
   monotonic in true phase and spans one period.
 * In training tests: no strobe of a lane interpolator while a transfer is in
@@ -778,10 +788,16 @@ recovery registers and the rules that came with them.
    * - ``regs_settle_in_walk``
      - START walks of 64, 28 and 1 codes, up and down and across the wrap,
        at ``SETTLE`` 4, 24, 0 and 2, each written to another value after
-       the tenth strobe: every code change comes at least ``SETTLE`` cycles
-       after the strobe before it, and the walk moves one code every
-       ``SETTLE`` + 2 cycles (3 at ``SETTLE`` 0) with the value it started
-       with
+       the tenth strobe: at least ``SETTLE`` cycles pass between two
+       strobes, no code changes in the cycle after a strobe, and the walk
+       moves one code every ``SETTLE`` + 1 cycles (3 for ``SETTLE`` 0 to 2)
+       with the value it started with
+   * - ``pi_settle_model``
+     - a START walk of 60 codes of one read DQS at the reset ``SETTLE``:
+       inside the 20 ns after each strobe the model's output lies between
+       the old and the new phase and never on the new one, and an MPR burst
+       captured then is corrupted; after the settle time and before the
+       next strobe the output has the new phase and a burst is clean
    * - ``regs_windows_mission``
      - window requests at a ``TRK_INTERVAL`` of 300 cycles, which the
        preparation outlasts, and of 900 cycles, at which every rise is due
@@ -986,15 +1002,17 @@ Unit testbenches
 ``unit:stepper`` checks power-on, raw walks (wrap, the half-turn tie, a move
 to the current code), linear moves with random grant delays and parity
 errors, working and last-good codes, settle values, the walk rate for
-SETTLE 0 to 8, ``maint_ack`` dropped at every cycle of a walk for one, two,
-three and more cycles, ``mv_abort`` at every cycle of a walk or lookup with
-the window open, closed and closing, ``rst_n`` at every offset of a
-pipelined walk (with cut requests that the stage takes), ``por_n`` in a walk,
-a random soak with aborts, resets, window changes and settle changes,
-requests forced into the stage over a strobe, and that its own checks catch
-a forced bad step. Its model of the output stage and of the stepper's
-timing rules predicts every code change, strobe, ``mv_done``, end of an
-abort and ``st_settled`` to the cycle.
+SETTLE 0 to 8 (every walk timed to the cycle, on lengths of 1 to 64 codes
+and across the wrap both ways), ``maint_ack`` dropped at every cycle of a
+walk for one, two, three and more cycles, ``mv_abort`` at every cycle of a
+walk or lookup with the window open, closed and closing, ``rst_n`` at every
+offset of a pipelined walk at SETTLE 0 to 3 and at random values (with cut
+requests that the stage takes), ``por_n`` in a walk, a random soak with
+aborts, resets, window changes and settle changes, requests forced into the
+stage over a strobe, and that its own checks catch a forced bad step. Its
+model of the output stage and of the stepper's timing rules predicts every
+code change, strobe, ``mv_done``, end of an abort and ``st_settled`` to the
+cycle.
 
 ``unit:recovery`` runs the error supervisor alone against models of the
 window side of the tracker, the eye trainer, the steppers and the

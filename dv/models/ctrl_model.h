@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/pmr_regs.h"
 #include "../tb/bench.h"
 #include "dram_model.h"
 
@@ -34,7 +35,7 @@ struct CtrlConfig {
   unsigned wr_lat = 8;
   bool lat_fixed = false;  // every burst at lat_value, else random
   unsigned lat_value = 32;
-  unsigned settle = 4;  // must match SETTLE
+  unsigned settle = PMR_SETTLE_RESET;  // must match SETTLE
 
   // MAINTENANCE WINDOWS
   // The controller grants the windows. A test that drives maint_ack itself

@@ -24,7 +24,6 @@ DramModel::DramModel(Bench &bench, PiBank &bank, uint64_t seed)
     for (auto &w : app[l]) w = rng();
     app_copy[l] = app[l];
   }
-  for (int pi = 0; pi < PiBank::kPiNum; pi++) last_strobe[pi] = 0;
 }
 
 // Boundaries of every eye are kept at least 0.3 step away from the grid so
@@ -107,13 +106,19 @@ Transfer DramModel::begin(int l) const {
   return t;
 }
 
+// A burst handed over at an edge was captured over the clk cycle before it,
+// so it is disturbed when the interpolator was still settling at the start
+// of that cycle, or when it was strobed after the command was taken.
+double DramModel::capture_ps() const {
+  return bench.now_ps - 1.0e6 / bench.cfg.clk_mhz;
+}
+
 bool DramModel::disturbed(const Transfer &t, int pi) const {
-  return bank.strobes(pi) != t.strobes[pi] ||
-         cycle < last_strobe[pi] + settle_cycles;
+  return bank.strobes(pi) != t.strobes[pi] || bank.settling(pi, capture_ps());
 }
 
 double DramModel::jittered(int pi) {
-  return bank.phase_steps(pi) + gauss(rng) * bank.jitter_steps();
+  return bank.output_steps(pi, capture_ps()) + gauss(rng) * bank.jitter_steps();
 }
 
 uint64_t DramModel::corrupt(uint64_t word) {
@@ -178,7 +183,7 @@ Burst DramModel::wl_burst(const Transfer &t) {
   int l = t.lane;
   std::uniform_real_distribution<double> noise(-wl_chatter, wl_chatter);
   bool level = wl_level(l, jittered(dram::pi_wdqs(l)) + noise(rng),
-                        bank.phase_steps(dram::kPiCkca));
+                        bank.output_steps(dram::kPiCkca, capture_ps()));
   if (disturbed(t, dram::pi_wdqs(l)) || disturbed(t, dram::kPiCkca))
     level = rng() & 1;
   if (lane[l].feedback_stuck >= 0) level = lane[l].feedback_stuck;
@@ -212,10 +217,12 @@ void DramModel::pat_write(const Transfer &t, int select) {
   int l = t.lane;
   uint64_t pattern = dram::kPatterns[select & 3];
   double phase = jittered(dram::pi_wdq(l));
+  double ck = bank.output_steps(dram::kPiCkca, capture_ps());
+  double center =
+      dram::wrap(wr_center(l, ck) + lane[l].wr_drift.at(bench.clk_cycles));
   uint64_t errors = lane[l].wr_vanished
                         ? ~0ull
-                        : eye_errors(phase, wr_center_at(l, bench.clk_cycles),
-                                     lane[l].wr_width);
+                        : eye_errors(phase, center, lane[l].wr_width);
   bool moved = disturbed(t, dram::pi_wdq(l)) || disturbed(t, dram::pi_wdqs(l));
   train_word[l] = moved ? corrupt(pattern) : pattern ^ (errors & rng());
   train_select[l] = select & 3;
@@ -255,12 +262,4 @@ bool DramModel::app_intact() const {
   for (int l = 0; l < dram::kLanes; l++)
     if (app[l] != app_copy[l]) return false;
   return true;
-}
-
-// strobe times, for the settling rule
-void DramModel::clk_after_edge(Bench &b) {
-  cycle++;
-  uint32_t update = b.top->pi_update;
-  for (int pi = 0; pi < PiBank::kPiNum; pi++)
-    if (update >> pi & 1) last_strobe[pi] = cycle;
 }

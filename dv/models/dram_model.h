@@ -68,9 +68,8 @@ class DramModel : public Agent {
   DramModel(Bench &bench, PiBank &bank, uint64_t seed);
 
   DramLane lane[dram::kLanes];
-  double wl_chatter = 0.6;     // half width of the feedback noise, steps
-  unsigned settle_cycles = 3;  // output not usable this long after a strobe
-  double edge_jitter = 1.0;    // rms of the eye edges, steps
+  double wl_chatter = 0.6;   // half width of the feedback noise, steps
+  double edge_jitter = 1.0;  // rms of the eye edges, steps
   dram::Grain grain = dram::GRAIN_BIT;
   dram::Mode mode = dram::MODE_NONE;  // set by the controller's commands
   // A failing burst carries random data, so each bit matches by chance,
@@ -123,7 +122,6 @@ class DramModel : public Agent {
   // no word of the region changed except by application writes
   bool app_intact() const;
 
-  void clk_after_edge(Bench &b) override;
 
  private:
   Bench &bench;
@@ -135,9 +133,7 @@ class DramModel : public Agent {
   uint8_t read_fail_bits[dram::kLanes];
   std::vector<uint64_t> app[dram::kLanes];
   std::vector<uint64_t> app_copy[dram::kLanes];
-  uint64_t cycle = 0;
-  uint64_t last_strobe[PiBank::kPiNum];
-
+  double capture_ps() const;
   bool disturbed(const Transfer &t, int pi) const;
   bool in_read_eye(int l, double rdqs_phase) const;
   uint64_t read_errors(int l);

@@ -13,6 +13,8 @@ const double kDnlNoise = 0.15;   // uniform, steps
 const int kJitterPoints = 401;   // quadrature of the jitter average
 const double kJitterSpan = 4.0;  // sigmas covered by the quadrature
 
+const double kNever = -1.0e30;  // strobe time before any strobe, ps
+
 // REPEATED CODES
 // The clump sits a quarter step off the shared grid points, so that phase
 // errors of a short calibration rarely reorder it against them.
@@ -48,13 +50,24 @@ double jitter_average(Fn fn, double theta, double sigma) {
 }  // namespace
 
 PiBank::PiBank(Bench &bench_ref, uint64_t seed)
-    : bench(bench_ref), rng(seed), phase(kPiNum) {
+    : bench(bench_ref),
+      rng(seed),
+      phase(kPiNum),
+      settle_rng(seed ^ 0x736574746c65ull) {
   for (int pi = 0; pi < kPiNum; pi++) {
     make_ideal(pi);
     offsets[pi] = 0.0;
     taken[pi] = 0;
+    previous[pi] = 0;
+    strobe_ps[pi] = kNever;
     strobe_count[pi] = 0;
   }
+}
+
+void PiBank::hold(int pi, int raw) {
+  taken[pi] = raw & (kCodeNum - 1);
+  previous[pi] = taken[pi];
+  strobe_ps[pi] = kNever;
 }
 
 // CURVES
@@ -168,6 +181,22 @@ double PiBank::phase_steps(int pi) const {
   return phase[pi][taken[pi]] + offsets[pi];
 }
 
+// SETTLING
+bool PiBank::settling(int pi, double at_ps) const {
+  return at_ps < strobe_ps[pi] + settle_ns * 1000.0;
+}
+
+// The draw goes the short way between the two phases, as the output does
+// across the wrap.
+double PiBank::output_steps(int pi, double at_ps) {
+  double settled = phase_steps(pi);
+  if (!settling(pi, at_ps)) return settled;
+  double old = phase[pi][previous[pi]] + offsets[pi];
+  double step = settled - old;
+  step -= kCodeNum * std::floor(step / kCodeNum + 0.5);
+  return old + settle_mix(settle_rng) * step;
+}
+
 // EXPECTED DETECTOR OUTPUTS
 double PiBank::jitter_steps() const {
   double dram_period_ps = 1.0e6 / (4.0 * bench.cfg.clk_mhz);
@@ -204,7 +233,9 @@ void PiBank::clk_after_edge(Bench &b) {
   if (!rising) return;
   for (int pi = 0; pi < kPiNum; pi++) {
     if (!(rising >> pi & 1u)) continue;
+    previous[pi] = taken[pi];
     taken[pi] = gray_to_binary(pi_code_field(b.top->pi_code, pi));
+    strobe_ps[pi] = b.now_ps;
     strobe_count[pi]++;
     blind_until[pi] = b.tone_cycles + pd_blind_cycles[pi];
   }
@@ -217,7 +248,7 @@ void PiBank::tone_before_edge(Bench &b) {
   double sigma = jitter_steps() / kCodeNum;
   uint32_t xor_bits = 0, early_bits = 0;
   for (int pi = 0; pi < kPiNum; pi++) {
-    double theta = phase_steps(pi) / kCodeNum;
+    double theta = output_steps(pi, b.now_ps) / kCodeNum;
     if (sigma > 0.0) theta += sigma * gauss(rng);
     if (b.tone_cycles < blind_until[pi]) {
       if (reference) xor_bits |= 1u << pi;
@@ -234,6 +265,8 @@ void PiBank::tone_before_edge(Bench &b) {
 void PiBank::on_por(Bench &) {
   for (int pi = 0; pi < kPiNum; pi++) {
     taken[pi] = 0;
+    previous[pi] = 0;
+    strobe_ps[pi] = kNever;
     blind_until[pi] = 0;
   }
   last_update = 0;

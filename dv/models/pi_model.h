@@ -34,12 +34,12 @@ class PiBank : public Agent {
   void set_offset(int pi, double steps);
   // the interpolator takes a code without a strobe, for runs of the models
   // without the design
-  void hold(int pi, int raw) { taken[pi] = raw & (kCodeNum - 1); }
+  void hold(int pi, int raw);
 
   double code_phase(int pi, int raw) const;  // static phase, no offset
   double offset(int pi) const { return offsets[pi]; }
   int taken_code(int pi) const { return taken[pi]; }
-  double phase_steps(int pi) const;          // with offset, no jitter
+  double phase_steps(int pi) const;          // settled, with offset, no jitter
   uint64_t strobes(int pi) const { return strobe_count[pi]; }
 
   // expected pd_xor duty and pd_early probability of a raw code, jitter
@@ -52,6 +52,15 @@ class PiBank : public Agent {
   void set_tone_running(bool running);
 
   double jitter_ps = 3.0;  // rms phase jitter of every output
+
+  // SETTLING
+  // For settle_ns after the rise of pi_update the output has not reached
+  // the phase of the new code. Each look at it in that time finds a phase
+  // drawn between the old and the new one, so anything sampled with it is
+  // off by up to the whole step.
+  double settle_ns = 20.0;
+  bool settling(int pi, double at_ps) const;
+  double output_steps(int pi, double at_ps);  // with offset, no jitter
   // Blind phase detector: for this many tone cycles after each strobe the
   // detector of the interpolator sees no output edge, so pd_xor follows the
   // reference alone and pd_early stays low. The bias of a count falls with
@@ -69,6 +78,10 @@ class PiBank : public Agent {
   std::vector<std::vector<double>> phase;  // [pi][code]
   double offsets[kPiNum];
   int taken[kPiNum];
+  int previous[kPiNum];     // code taken before the last strobe
+  double strobe_ps[kPiNum];  // time of the last strobe
+  std::mt19937_64 settle_rng;
+  std::uniform_real_distribution<double> settle_mix{0.0, 1.0};
   uint64_t strobe_count[kPiNum];
   uint32_t last_update = 0;
   uint64_t blind_until[kPiNum] = {};  // tone cycle

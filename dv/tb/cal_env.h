@@ -4,6 +4,7 @@
 #include <memory>
 #include <random>
 
+#include "../../sw/pmr_regs.h"
 #include "bench.h"
 #include "cal_ref.h"
 #include "monitors.h"
@@ -42,7 +43,7 @@ class CalEnv {
   int start_index[calref::kPiNum];
 
   // writes the calibration registers from ref and SETTLE
-  void configure(int settle = 4);
+  void configure(int settle = PMR_SETTLE_RESET);
   void write_start_codes();
   void start_boot(uint32_t ctrl_enables = 0);
   uint32_t state();

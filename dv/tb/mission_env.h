@@ -89,7 +89,7 @@ struct MissionConfig {
   int sample_log2 = 6;
   int qmax = 16;
   unsigned interval = 1000;
-  unsigned settle = 4;
+  unsigned settle = PMR_SETTLE_RESET;
   bool recover = true;
   track_ref::Settings settings;
   double app_rate = 0.02;

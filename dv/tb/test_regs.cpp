@@ -52,7 +52,7 @@ std::vector<RegSpec> register_map() {
       {"STATUS", PMR_STATUS, kRo, 0x0F1F, 0, 0, 0},
       {"STICKY", PMR_STICKY, kW1c, 0xFFFF, 0, kMissionBits, 0},
       {"IRQ_EN", PMR_IRQ_EN, kRw, 0xFFFF, 0, kMissionBits, 0},
-      {"SETTLE", PMR_SETTLE, kRw, 0xFF, 4, 0, 0},
+      {"SETTLE", PMR_SETTLE, kRw, 0xFF, 2, 0, 0},
       {"CAL_CFG", PMR_CAL_CFG, kRw, 0x7F0F, 0x400E, 0, 0},
       {"BAND_MIN", PMR_BAND_MIN, kRw, 0x1FFFF, 62415, 0, 0},
       {"BAND_MAX", PMR_BAND_MAX, kRw, 0x1FFFF, 74898, 0, 0},
@@ -2264,10 +2264,11 @@ struct WalkCase {
   int target[13];           // start indices, raw codes of invalid tables
 };
 
-// One START walk with the window open. A code change comes at least SETTLE
-// cycles after the strobe of the change before it, and the walk advances
-// one code every SETTLE + 2 cycles (3 at SETTLE 0), both with the value
-// that SETTLE held when the walk started.
+// One START walk with the window open. SETTLE full cycles pass between two
+// strobes, a code change comes no earlier than the second cycle after the
+// strobe before it, and the walk advances one code every SETTLE + 1 cycles
+// (3 for SETTLE 0 to 2), all with the value that SETTLE held when the walk
+// started.
 void settle_walk(RegEnv &env, WalkLog &log, const WalkCase &walk) {
   Bench &bench = env.bench;
   int from[13];
@@ -2296,7 +2297,7 @@ void settle_walk(RegEnv &env, WalkLog &log, const WalkCase &walk) {
   env.wait_done(kQuickBoot);
 
   const uint64_t settle = walk.settle;
-  const uint64_t period = (settle > 1 ? settle : 1) + 2;
+  const uint64_t period = std::max<uint64_t>(settle + 1, 3);
   for (int pi = 0; pi < 13; pi++) {
     const std::vector<uint64_t> &change = log.changes[pi];
     const std::vector<uint64_t> &strobe = log.strobes[pi];
@@ -2323,12 +2324,15 @@ void settle_walk(RegEnv &env, WalkLog &log, const WalkCase &walk) {
                     walk.settle, pi, i,
                     static_cast<unsigned long long>(strobe[i]));
       if (i + 1 == steps) break;
-      uint64_t quiet = change[i + 1] - strobe[i] - 1;
-      if (quiet < settle || quiet < 1)
-        bench.error("SETTLE %u: pi %d, %llu cycles from strobe %zu to the "
-                    "next code change",
+      uint64_t quiet = strobe[i + 1] - strobe[i] - 1;
+      if (quiet < settle)
+        bench.error("SETTLE %u: pi %d, %llu cycles between strobes %zu and "
+                    "%zu",
                     walk.settle, pi, static_cast<unsigned long long>(quiet),
-                    i);
+                    i, i + 1);
+      if (change[i + 1] < strobe[i] + 2)
+        bench.error("SETTLE %u: pi %d, code change %zu as strobe %zu falls",
+                    walk.settle, pi, i + 1, i);
       uint64_t gap = change[i + 1] - change[i];
       if (gap != period)
         bench.error("SETTLE %u: pi %d codes %zu and %zu are %llu cycles "
@@ -2344,6 +2348,132 @@ void settle_walk(RegEnv &env, WalkLog &log, const WalkCase &walk) {
                walk.settle, walk.settle_written, log.changes[0].size(),
                static_cast<unsigned long long>(log.changes[0].back() -
                                                log.changes[0].front()));
+}
+
+// INTERPOLATOR SETTLING
+// The read DQS of lane 0 is watched through a START walk at the reset value
+// of SETTLE. Inside the settle time of the interface note every look at its
+// output finds a phase between the old and the new code's, never the new
+// one, and a burst captured then is corrupted. Between the end of the settle
+// time and the next strobe the output has the new code's phase and a burst
+// is clean. A burst handed over at an edge was captured over the clk cycle
+// before it.
+const int kSettlePi = 2;
+const int kSettleLane = 0;
+const int kSettleTarget = 60;
+const int kSettleFirstChecked = 10;  // codes from here on lie well inside the eye
+const double kSettlePs = 20000.0;
+const double kSettleClkPs = 12500.0;
+
+class SettleProbe : public Agent {
+ public:
+  SettleProbe(PiBank &bank, DramModel &dram) : bank(bank), dram(dram) {}
+
+  unsigned strobes = 0;
+  unsigned looks_inside = 0;
+  unsigned looks_after = 0;
+  unsigned bursts_inside = 0;
+  unsigned bursts_after = 0;
+
+  void clk_after_edge(Bench &b) override {
+    bool strobe = (b.top->pi_update >> kSettlePi & 1u) != 0;
+    if (strobe && !last_update) {
+      strobes++;
+      old_code = new_code;
+      new_code = bank.taken_code(kSettlePi);
+      strobe_ps = b.now_ps;
+    }
+    last_update = strobe;
+  }
+
+  void clk_before_edge(Bench &b) override {
+    if (!checked()) return;
+    bool inside = b.now_ps - kSettleClkPs < strobe_ps + kSettlePs;
+    Burst burst = dram.mpr_burst(dram.begin(kSettleLane));
+    bool clean = burst.dq == dram::kPatMpr && burst.dqs == dram::kDqsExpect;
+    if (inside) {
+      bursts_inside++;
+      if (clean)
+        b.error("burst %.1f ns after strobe %u clean inside the settle time",
+                (b.now_ps - strobe_ps) / 1000.0, strobes);
+    } else {
+      bursts_after++;
+      if (!clean)
+        b.error("burst %.1f ns after strobe %u corrupted after the settle "
+                "time",
+                (b.now_ps - strobe_ps) / 1000.0, strobes);
+    }
+  }
+
+  void tone_before_edge(Bench &b) override {
+    if (!checked()) return;
+    double got = bank.output_steps(kSettlePi, b.now_ps);
+    double old_phase = bank.code_phase(kSettlePi, old_code);
+    double new_phase = bank.code_phase(kSettlePi, new_code);
+    if (b.now_ps < strobe_ps + kSettlePs) {
+      looks_inside++;
+      if (got == new_phase || got < std::min(old_phase, new_phase) ||
+          got > std::max(old_phase, new_phase))
+        b.error("phase %.4f inside the settle time after code %d to %d", got,
+                old_code, new_code);
+    } else {
+      looks_after++;
+      if (got != new_phase)
+        b.error("phase %.4f after the settle time of code %d, expected %.4f",
+                got, new_code, new_phase);
+    }
+  }
+
+ private:
+  PiBank &bank;
+  DramModel &dram;
+  bool last_update = false;
+  int old_code = 0;
+  int new_code = 0;
+  double strobe_ps = 0.0;
+
+  bool checked() const {
+    return strobes > 0 && old_code >= kSettleFirstChecked &&
+           new_code >= kSettleFirstChecked;
+  }
+};
+
+PMR_TEST(pi_settle_model) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  PiBank &bank = env.cal.bank;
+  bank.make_ideal(kSettlePi);
+  bank.set_offset(kSettlePi, 0.0);
+  DramLane &lane = env.dram.lane[kSettleLane];
+  lane.rd_center = 64;
+  lane.rd_width = 120;
+  env.dram.edge_jitter = 0.0;
+  SettleProbe probe(bank, env.dram);
+  bench.add_agent(&probe);
+  pmr_set_watchdog(200000);
+  env.reset_all();
+  env.hold_tone_reset();
+
+  bench.apb_write(PMR_START_CODE(0), static_cast<uint32_t>(kSettleTarget)
+                                         << PMR_START_CODE_SHIFT(kSettlePi));
+  for (int word = 1; word < 4; word++)
+    bench.apb_write(PMR_START_CODE(4 * word), 0);
+  if (bench.apb_read(PMR_SETTLE) != PMR_SETTLE_RESET)
+    bench.error("SETTLE is not at its reset value");
+  env.boot(0);
+  env.wait_done(kQuickBoot);
+
+  bench.info("%u strobes, %u looks and %u bursts inside the settle time, %u "
+             "looks and %u bursts after it",
+             probe.strobes, probe.looks_inside, probe.bursts_inside,
+             probe.looks_after, probe.bursts_after);
+  if (probe.strobes != kSettleTarget)
+    bench.error("%u strobes for a walk of %d codes", probe.strobes,
+                kSettleTarget);
+  if (probe.looks_inside < 20 || probe.looks_after < 20 ||
+      probe.bursts_inside < 20 || probe.bursts_after < 20)
+    bench.error("too few samples on either side of the settle time");
+  return static_cast<int>(bench.errors());
 }
 
 // Each walk starts from IDLE after rst_n, which keeps the codes, with the
@@ -2785,9 +2915,16 @@ PMR_TEST(regs_acc_in_window) {
 
   const unsigned values[] = {1, 8, 0, 12, 2};
   for (unsigned acc : values) {
+    // The write goes in at the start of a window, never at the end of one,
+    // and every window before it has been checked.
     env.run(1);
-    if (!bench.run_until([&]() { return env.watch.open(); },
-                         4 * cfg.interval)) {
+    for (unsigned cycle = 0; env.watch.open() && cycle < 4 * cfg.interval;
+         cycle++)
+      env.run(1);
+    for (unsigned cycle = 0; !env.watch.open() && cycle < 4 * cfg.interval;
+         cycle++)
+      env.run(1);
+    if (!env.watch.open()) {
       bench.error("no window opened for ACC %u", acc);
       break;
     }
@@ -2941,7 +3078,7 @@ PMR_TEST(regs_apb_after_reset) {
         bench.error("%s: completed at edge %d, expected edge %d", what.c_str(),
                     edge, expect_edge);
       if (error) bench.error("%s: pslverr", what.c_str());
-      uint32_t expect = write ? 7 : (controller ? 4 : 9);
+      uint32_t expect = write ? 7 : (controller ? 2 : 9);
       if (!write && data != expect)
         bench.error("%s: SETTLE read 0x%x, expected 0x%x", what.c_str(), data,
                     expect);
