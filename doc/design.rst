@@ -343,7 +343,8 @@ the cycle in which the current step's code change shows.
      - c + 3
    * - at landing
      - c
-     - SETTLE = 3, the code change seen in this cycle
+     - SETTLE = 3, the code change seen in this cycle, one or more codes
+       to go after it
      - c + 4
 
 The quiet rule also starts every walk. Requests are at least three cycles
@@ -437,11 +438,14 @@ Walk rate
 ~~~~~~~~~
 
 With the window open, a walk advances one code every SETTLE + 1 cycles, or
-every 3 cycles at SETTLE 0 to 2 (3 cycles at the reset value of 2). A walk
-of n codes that starts settled takes (n - 1) times that period plus
-SETTLE + 8 cycles from the acceptance of the move to ``mv_done``. The table
-gives the figures of the ``pace`` test of the stepper testbench
-(``make test``, ``unit:stepper``).
+every 3 cycles at SETTLE 0 to 2 (3 cycles at the reset value of 2). A raw
+move of n codes that starts settled takes (n - 1) times that period plus
+SETTLE + 8 cycles from its acceptance to ``mv_done``. A linear move adds
+its lookup, because its walk starts in the cycle after ``lk_ack`` as a raw
+move starts in the cycle after its acceptance. The table gives the figures
+of the ``pace`` test of the stepper testbench (``make test``,
+``unit:stepper``). SETTLE 0 and 1 are below the minimum of the interface
+note at 80 MHz and are listed for the shortest period.
 
 .. list-table::
    :header-rows: 1
@@ -607,15 +611,16 @@ path to the move requests.
 
 The cost of the slot is mostly walking. The sweep covers the whole circle at
 reset settings, so the swept interpolator is on average 32 codes from its
-last-good code, 192 cycles each way at one code every six cycles, and up to
-384 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
+last-good code, 96 cycles each way at one code every three cycles, and up
+to 192 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
 and windows of up to 2,500 cycles, and the tracked lanes fell behind their
 drift in them.
 
 The budget trades the length of a window with a slot against the time a
 retrain takes, because every extra slice adds a walk out and back. We ran
 the fault list at three settings, with eyes drifting one step per 20,000
-cycles. The window figures are from ``fault_isolation`` seed 1.
+cycles and walks of one code every six cycles. The table has not been run
+again at the reset value of ``SETTLE`` 2, which walks at three. The window figures are from ``fault_isolation`` seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1227,9 +1232,9 @@ Window length
 ~~~~~~~~~~~~~
 
 We derive the length from the rise of ``maint_ack`` to the fall of
-``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 3, ``TRK_READS`` 2,
+``maint_req`` at reset settings (``SETTLE`` 2, ``SPAN`` 3, ``TRK_READS`` 2,
 ``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
-working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
+working code, one code walked every 3 cycles, grants with
 probability 0.7 per cycle and read latencies spread evenly over 4 to 32
 cycles (the controller model). With the left edge at W - 20 the probe base
 is W - 20, so the read DQS walks 17 codes to its innermost point, 5 codes
@@ -1250,32 +1255,33 @@ waits for the write burst, 9 cycles after the write is taken.
    * - center check, write then read, and its drain
      - 26
    * - save, walk out 17 codes
-     - 110
+     - 59
    * - six read probes, one code between them
-     - 255
+     - 240
    * - walk back 22 codes, empty write return, close
-     - 145
+     - 79
    * - **window with a read edge**
-     - **540**
+     - **408**
    * - six write probes, one code between them
-     - 300
+     - 285
    * - write DQ walk back, 22 codes, close
-     - 145
+     - 79
    * - **window with a read and a write edge**
-     - **985**
+     - **772**
 
-``track_window_budget`` (seed 1, 24 windows) measures 564 cycles for its
-shortest window, a read edge with no move, and 1,003 (median) and 1,063
-(longest) for windows with both edges. It prints the commands of both, and
-the parts above follow from them to within about 20 cycles each.
+``track_window_budget`` (seed 1, 24 windows) measures 457 cycles for its
+shortest window, a read edge with no move, and 791 (median) and 858
+(longest) for windows with both edges. It prints the commands of both. The
+parts above follow from them to within about 20 cycles each, except the
+walks back, which take 30 to 40 cycles more than the table gives.
 
 The 300-cycle budget cannot be met with a 40-step eye. The walks of a read
-edge alone take 44 codes (264 cycles), and a window that also probes a
+edge alone take 44 codes (132 cycles), and a window that also probes a
 write edge needs 27 codes more, because its probes must wait for the read
 DQS to come home and its return cannot overlap anything. The rotation rules
 force a write edge into every second window. At ``SPAN`` 2 and
-``TRK_READS`` 1 the windows would be about 410 and 680 cycles, still above
-300, and that span can lose an edge (section Drift budget).
+``TRK_READS`` 1 the windows get shorter, but one with a write edge stays
+above 300 cycles, and that span can lose an edge (section Drift budget).
 
 The next window's preparation no longer runs inside a window.
 ``maint_req`` waits for it, so when a window with a write edge outlasts the

@@ -221,3 +221,54 @@ tracker and the error supervisor were built.
        MPR_EXIT and WL_EXIT, and the DRAM model fails any application
        command in MPR or leveling mode.
      - ``fault_resets``, ``maint_ack_drop``, ``unit:engines``
+
+Review of the settle time and walk rate
+---------------------------------------
+
+One reader checked the change that counts ``SETTLE`` from strobe to strobe
+against the interface and design notes, with a cycle model of the output
+stage and the launch rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - ``SETTLE`` 255, ``WDOG6`` at its reset value of 16,384 and a move of
+       64 codes: ``mv_done`` comes 16,391 cycles after acceptance, and a
+       linear move adds its lookup, so a healthy move is cut by the
+       watchdog.
+     - medium
+     - The budget rule of the interface note covers a lookup and the walk.
+       The reset value of ``WDOG6`` is 0x004200, which covers ``SETTLE`` 255
+       with a lookup of up to 500 cycles. The design note gives the walk
+       time of a raw move and adds the lookup for a linear one.
+     - ``regs_wdog_longest_move`` (13 linear moves of 64 codes at once at
+       ``SETTLE`` 255); ``unit:stepper`` (``pace``)
+   * - ``SETTLE`` 0 lets a move end, and the block sample, 12.5 ns after a
+       strobe, inside the 20 ns settle time.
+     - medium
+     - No change to the register. The minimum depends on the ``clk``
+       period, which the block does not know, and a fixed floor of 2 would
+       still be too low above 100 MHz. The register row and the interface
+       note state the minimum and that smaller values do not meet the
+       settle time, and the walk-rate table marks 0 and 1 as below it.
+     - ``pi_settle_model`` (reset value); the rule for other values is
+       software's and not tested
+   * - Figures of the design note at reset settings (Pause and resume,
+       Window length) still assume one code every six cycles.
+     - medium
+     - The walk figures are recomputed at three cycles a code and the
+       window lengths are measured again. The slice-budget table is marked
+       as run at six cycles a code and has not been run again.
+     - ``track_window_budget``, ``window_budget``
+   * - ``SETTLE`` 3 and a move of one code: read literally, the at-landing
+       rule launches a second step and overshoots the target.
+     - low
+     - The rule states one or more codes to go after the change, as the
+       stepper already did.
+     - ``unit:stepper`` (``pace``: walks of 1 and 2 codes at ``SETTLE`` 3
+       end on their target, timed to the cycle)

@@ -198,7 +198,10 @@ passes through every code in between.
 The cycle of the strobe itself is then the margin, one full cycle. At 80 MHz
 this gives the reset value of 2, which leaves the interpolator 37.5 ns from
 a strobe to the next strobe or the first sample, 17.5 ns more than it
-needs. A ``SETTLE`` of 1 would leave 5 ns, less than a cycle.
+needs. A ``SETTLE`` of 1 would leave 5 ns, less than a cycle, and 0 would
+let a sample come 12.5 ns after a strobe. The block does not raise smaller
+values, because the minimum depends on the ``clk`` period, which the block
+does not know. Software must keep the rule.
 
 The output stage is reset by ``por_n`` only. ``por_n`` sets every code to 0
 with no strobe pending, which matches an interpolator that ``por_n`` also
@@ -1021,8 +1024,11 @@ no slot. Apart from the withdrawal on an early drop of a window (section
 Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
-drained. The budget of watchdog 6 must cover the longest walk, 64 codes
-of ``SETTLE + 1`` cycles each (3 for ``SETTLE`` 0 to 2) and 7 cycles more.
+drained. The budget of watchdog 6 must cover the longest move, a table
+lookup followed by a walk of 64 codes of ``SETTLE + 1`` cycles each (3 for
+``SETTLE`` 0 to 2) and 7 cycles more. The reset budget covers ``SETTLE``
+255 with a lookup of up to 500 cycles, far more than the round robin of the
+table port lets a lookup wait.
 
 Retries
 ~~~~~~~
@@ -1461,7 +1467,9 @@ these bits and only writes and resets clear them, so a boot clears none.
      - SETTLE
      - RW
      - [7:0] cycles that pass between two strobes of one interpolator, at
-       least (2)
+       least (2). Every value is taken as written. Values below the rule of
+       section Interpolator interface, 2 at 80 MHz, do not meet the
+       interpolator's settle time
    * - 0x018
      - CAL_CFG
      - RW
@@ -1571,7 +1579,7 @@ these bits and only writes and resets clear them, so a boot clears none.
      - [23:0] cycle budget of watchdog n: 0 calibration sweep and build
        (0xFFFFFF), 1 tone check (0x040000), 2 write leveling (0x100000),
        3 eye trainer (0x100000), 4 tracker window (0x001000), 5 command
-       port (0x000400), 6 stepper move (0x004000)
+       port (0x000400), 6 stepper move (0x004200)
    * - 0x0BC
      - WDOG_STATUS
      - W1C

@@ -76,7 +76,7 @@
 #define PMR_RETRY_CFG_RESET   0x00048903u
 #define PMR_WDOG_RESET(n) \
   ((n) == 0u ? 0xFFFFFFu : (n) == 1u ? 0x040000u : (n) <= 3u ? 0x100000u : \
-   (n) == 4u ? 0x001000u : (n) == 5u ? 0x000400u : 0x004000u)
+   (n) == 4u ? 0x001000u : (n) == 5u ? 0x000400u : 0x004200u)
 
 /* CTRL */
 #define PMR_CTRL_BOOT         (1u << 0)

@@ -86,7 +86,7 @@ std::vector<RegSpec> register_map() {
       {"RECOV_STATUS", PMR_RECOV_STATUS, kRo, 0x00FF0337, 0, all, 0},
   };
   const uint32_t budgets[7] = {0xFFFFFF, 0x040000, 0x100000, 0x100000,
-                               0x001000, 0x000400, 0x004000};
+                               0x001000, 0x000400, 0x004200};
   for (int n = 0; n < 7; n++)
     map.push_back({"WDOG" + std::to_string(n), PMR_WDOG(n), kRw, 0xFFFFFF,
                    budgets[n], all, 0});
@@ -2348,6 +2348,53 @@ void settle_walk(RegEnv &env, WalkLog &log, const WalkCase &walk) {
                walk.settle, walk.settle_written, log.changes[0].size(),
                static_cast<unsigned long long>(log.changes[0].back() -
                                                log.changes[0].front()));
+}
+
+// LONGEST MOVE UNDER THE RESET WATCHDOG
+// Every interpolator makes a linear START move of 64 codes at SETTLE 255,
+// all 13 lookups at once, with WDOG6 at its reset value. By the interface
+// note the reset budget covers this move, so no watchdog expires and every
+// code ends on its target.
+PMR_TEST(regs_wdog_longest_move) {
+  const uint32_t kSettleMax = 255;
+  const int kFarCode = 64;
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  WalkLog log;
+  bench.add_agent(&log);
+  pmr_set_watchdog(400000);
+  env.reset_all();
+  env.hold_tone_reset();
+
+  uint32_t word = 0;
+  for (int n = 0; n < 4; n++)
+    word |= static_cast<uint32_t>(kFarCode) << PMR_START_CODE_SHIFT(n);
+  for (int pi = 0; pi < 13; pi += 4) bench.apb_write(PMR_START_CODE(pi), word);
+  if (bench.apb_read(PMR_WDOG(PMR_WDOG_STEP)) != 0x004200)
+    bench.error("WDOG6 is not at its reset value");
+  bench.apb_write(PMR_SETTLE, kSettleMax);
+  log.restart(bench);
+  env.boot(0);
+  env.wait_done(100000);
+
+  uint32_t sticky = env.sticky();
+  uint32_t dogs = bench.apb_read(PMR_WDOG_STATUS);
+  if ((sticky & PMR_STK_WDOG) || dogs != 0)
+    bench.error("watchdog expired in the longest move: STICKY 0x%04x, "
+                "WDOG_STATUS 0x%02x",
+                sticky, dogs);
+  for (int pi = 0; pi < 13; pi++) {
+    uint32_t code = bench.apb_read(PMR_CODE(pi));
+    if (PMR_CODE_RAW(code) != static_cast<uint32_t>(kFarCode) ||
+        log.strobes[pi].size() != static_cast<size_t>(kFarCode))
+      bench.error("pi %d on raw code %u after %zu strobes, expected %d", pi,
+                  PMR_CODE_RAW(code), log.strobes[pi].size(), kFarCode);
+  }
+  if (!log.strobes[0].empty())
+    bench.info("64 codes at SETTLE 255 from strobe %llu to %llu",
+               static_cast<unsigned long long>(log.strobes[0].front()),
+               static_cast<unsigned long long>(log.strobes[0].back()));
+  return static_cast<int>(bench.errors());
 }
 
 // INTERPOLATOR SETTLING

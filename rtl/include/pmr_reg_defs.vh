@@ -173,4 +173,4 @@ localparam WDOG_WL_RST = 24'h10_0000;
 localparam WDOG_EYE_RST = 24'h10_0000;
 localparam WDOG_WIN_RST = 24'h00_1000;
 localparam WDOG_PORT_RST = 24'h00_0400;
-localparam WDOG_STEP_RST = 24'h00_4000;
+localparam WDOG_STEP_RST = 24'h00_4200;

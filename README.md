@@ -49,7 +49,8 @@ lanes from faults. The RTL is Verilog-2005.
 - Code steppers that walk the shorter way through every raw code, one gray
   bit and one strobe per update, with a programmable settle time and updates
   only in permitted windows. Steps are pipelined, one code every settle
-  time plus two cycles, and a move can be aborted. The output stage is
+  time plus one cycle (3 cycles at the reset settle time), and a move can
+  be aborted. The output stage is
   reset by `por_n` alone, so a controller reset never cuts an update.
 - Training command port with up to four reads in flight, per-read arrival
   windows, and per-lane compare with the failing DQ bits.
@@ -113,14 +114,14 @@ The tools behind each target are listed in `tools/README.rst`.
 
 | figure | target | measured | target and test |
 | --- | --- | --- | --- |
-| calibration boot time | at most 2,300,000 tone cycles | 2,166,731 tone cycles (seed 1) | `make test`, `boot_cal_full` |
-| write leveling and both eyes | at most 300,000 cycles | 28,262 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
-| walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
+| calibration boot time | at most 2,300,000 tone cycles | 2,166,485 tone cycles (seed 1) | `make test`, `boot_cal_full` |
+| write leveling and both eyes | at most 300,000 cycles | 26,422 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
+| walk rate with the window open | one code every SETTLE + 1 cycles, 3 at SETTLE 0 to 2 | 3 cycles per code at the reset SETTLE of 2 (64 codes in 199 cycles); 5 at SETTLE 4, 9 at SETTLE 8 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 881 cycles; 457 cycles for a window with a read edge alone | `make test`, `window_budget`, `track_window_budget` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
-| recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
+| recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 29 to 32 windows, 16 and 49 in `fault_parity`; fallbacks 70 to 89 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
@@ -131,9 +132,9 @@ The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported apart.
 
 - The window length target is missed. At reset settings with a 40-step
-  eye the longest window lasts 1,120 cycles against 300 (`window_budget`).
-  The walks of one read edge alone take 44 codes, 264 cycles at one code
-  every six cycles, and the rotation puts a write edge into every second
+  eye the longest window lasts 881 cycles against 300 (`window_budget`).
+  The walks of one read edge alone take 44 codes, 132 cycles at one code
+  every three cycles, and the rotation puts a write edge into every second
   window. The design note (Drift tracking, Window length) derives the
   figure. Two schedules were tried; the second moved the preparation of a
   window ahead of its request.
@@ -146,23 +147,19 @@ The failing test runs are listed with their reasons in
   half-gap floor plus the budget of the design note (`drift_target`).
 - The fault recovery target is not met in every run. While another lane
   is retrained or falls back, tracked lanes on drifting eyes lag by up to
-  2.41 steps against one (`fault_isolation`), because windows with a
+  1.65 steps against one (`fault_isolation`), because windows with a
   retrain slot last longer: every slice walks the lane out to its points
   and back to its last-good codes. Slices are bounded at 900 cycles in
   mission. A shorter bound made a retrain so long that its own eye drifted
   away during the sweep (at 300 cycles a retrain took about 214 windows),
   and slices of eight points without a bound gave 1.14 steps but a longer
   slot. The design note, section Pause and resume, compares the settings.
-- In `fault_parity` seed 1 a retrain retried after a lookup parity error
-  takes 80 windows, and the lane comes back with its read DQS 3.51 steps
-  from its drifting eye center.
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
-  `wdog_gnt`). This happens to a write DQ whose eye center lies about
+  `wdog_bursts`). This happens to a write DQ whose eye center lies about
   half-way between two indices, where the hysteresis leaves a dead band of
-  1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
-  leaves the estimates unchanged. A wider dead band or more averaging of
+  1/16 step against 0.139 step of noise. A wider dead band or more averaging of
   the write edges would cost tracking lag; neither is built.
 - The recovery bound of the interface note grew from 130 to 1,026 windows
   at reset settings with the time-bounded slices.
@@ -171,6 +168,15 @@ The failing test runs are listed with their reasons in
   tracking reference model.
 - Two reads per write probe point read the same stored word, so they do
   not halve the write-edge noise.
+- In `drift_repeated_codes` seed 1 the calibration maps the two indices
+  that the model's repeated code should share to two codes, so the test's
+  precondition fails. The run fails the same way with the interpolator
+  model's settle time set to 0, so the cause is the changed random draws
+  of the run, not the settle time. Seeds 2 and 3, which no list runs, fail
+  too, and seed 2 failed the same way before the walk rate changed, so the
+  precondition is fragile at 1,024 samples per code. In seed 3 a table
+  fails its gap check and the boot retries calibration, which the test
+  does not expect. It is not analysed further.
 - The linearization target is missed on 190 of 208 models (`lin_target`).
   Each table reaches its model's floor, the largest distance from a grid
   point to the nearest raw phase, within 0.09 step, and most misses are
