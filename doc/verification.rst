@@ -798,6 +798,10 @@ recovery registers and the rules that came with them.
        the old and the new phase and never on the new one, and an MPR burst
        captured then is corrupted; after the settle time and before the
        next strobe the output has the new phase and a burst is clean
+   * - ``regs_wdog_longest_move``
+     - START moves of 64 codes of all 13 interpolators at ``SETTLE`` 255,
+       each with its lookup, under the reset budget of watchdog 6: no
+       watchdog expires and every code ends on its target
    * - ``regs_windows_mission``
      - window requests at a ``TRK_INTERVAL`` of 300 cycles, which the
        preparation outlasts, and of 900 cycles, at which every rise is due
