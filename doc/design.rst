@@ -476,8 +476,8 @@ constant through all three. The synchronizer puts four cycles between a
 launch and its change, which is more than a period, so a walk at SETTLE 3
 or less keeps its next request in flight before it sees the strobe, and
 relies on the drops of the stage when the window closes. What the
-synchronizer costs is latency. The first change of a walk shows five cycles
-after the move is accepted, and after a held strobe the next change comes
+synchronizer costs is latency. The first change of a raw move shows five
+cycles after its acceptance, and after a held strobe the next change comes
 at least four cycles after that strobe, because the stepper launches it
 only once it has seen the strobe.
 

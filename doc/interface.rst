@@ -190,9 +190,9 @@ after its move has ended. With the window open a walk advances one code
 every ``SETTLE + 1`` cycles. For ``SETTLE`` 0 to 2 it advances one code every
 3 cycles, the shortest period that the two stable times in the table allow.
 A walk that is running when ``SETTLE`` is written keeps the value it started
-with. A walk from raw code a to raw code b goes the shorter way
-round (up when ``(b - a) mod 128`` is 64 or less, otherwise down) and
-passes through every code in between.
+with. A walk from raw code a to raw code b goes the shorter way round (up
+when ``(b - a) mod 128`` is 64 or less, otherwise down) and passes through
+every code in between.
 
 ``SETTLE`` must be at least the settle time in ``clk`` cycles, rounded up.
 The cycle of the strobe itself is then the margin, one full cycle. At 80 MHz
@@ -1466,9 +1466,9 @@ these bits and only writes and resets clear them, so a boot clears none.
    * - 0x014
      - SETTLE
      - RW
-     - [7:0] cycles that pass between two strobes of one interpolator, at
-       least (2). Every value is taken as written. Values below the rule of
-       section Interpolator interface, 2 at 80 MHz, do not meet the
+     - [7:0] fewest cycles between two strobes of one interpolator (2).
+       Every value is taken as written, and values below the rule of
+       section Interpolator interface (2 at 80 MHz) do not meet the
        interpolator's settle time
    * - 0x018
      - CAL_CFG
