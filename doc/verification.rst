@@ -663,7 +663,9 @@ the target of the requirement, while write DQ is held to the budget only.
    * - ``drift_repeated_codes``
      - two or three repeated raw codes at the read and write centers and
        0.5, 1 and 1.5 steps off them, the centers drifting four steps up,
-       eight down and four up again
+       eight down and four up again; calibrated at 4,096 samples a code,
+       because at 1,024 the table misses the repeat or fails its gap check
+       on some seeds
    * - ``window_budget``
      - the longest window at reset settings with 40-step eyes against 300
        cycles, with the shortest length that the window content of the

@@ -1143,8 +1143,15 @@ PMR_TEST(drift_wrap) {
 // Raw codes repeated at and next to each eye center, with drift up and down
 // through them. The model clumps two or three codes a quarter step off the
 // grid, so that indices 64 and 65 hold one raw code.
+// The calibration runs 4,096 samples a code, because the code beyond the
+// gap lies only 0.15 step past the decision against the clump and the gap
+// is 0.2 step inside the three-step limit. At 1,024 samples the table
+// missed the repeat or failed the gap check on some seeds.
+const int kRepeatSampleLog2 = 12;
+
 PMR_TEST(drift_repeated_codes) {
   MissionConfig cfg = precise_config();
+  cfg.sample_log2 = kRepeatSampleLog2;
   MissionEnv env(args.seed, cfg);
   const double kNear[dram::kLanes] = {0.0, 1.0, -1.5, 0.5};
   const uint64_t kLeg = args.quick ? 40000 : 80000;

@@ -168,15 +168,6 @@ The failing test runs are listed with their reasons in
   tracking reference model.
 - Two reads per write probe point read the same stored word, so they do
   not halve the write-edge noise.
-- In `drift_repeated_codes` seed 1 the calibration maps the two indices
-  that the model's repeated code should share to two codes, so the test's
-  precondition fails. The run fails the same way with the interpolator
-  model's settle time set to 0, so the cause is the changed random draws
-  of the run, not the settle time. Seeds 2 and 3, which no list runs, fail
-  too, and seed 2 failed the same way before the walk rate changed, so the
-  precondition is fragile at 1,024 samples per code. In seed 3 a table
-  fails its gap check and the boot retries calibration, which the test
-  does not expect. It is not analysed further.
 - The linearization target is missed on 190 of 208 models (`lin_target`).
   Each table reaches its model's floor, the largest distance from a grid
   point to the nearest raw phase, within 0.09 step, and most misses are
