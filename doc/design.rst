@@ -314,12 +314,15 @@ shows as follows, with the window open.
      - sees pending fall
      - ``pi_update`` high
 
-A code change in cycle c after a strobe in cycle s needs c >= s + SETTLE + 1
-(SETTLE full cycles between them) and c >= s + 2, because the code must not
-change as the strobe falls. A walk can therefore advance one code every
-P = max(SETTLE, 1) + 2 cycles. The stepper keeps this pace by launching
-the next step before the strobe of the current one, under three rules. Let
-c be the cycle in which the current step's code change shows.
+The interpolator acts only at the strobe, so the settle time is counted
+from one strobe to the next: a strobe in cycle s allows the next strobe in
+s + SETTLE + 1. The code bus adds c >= s + 2 for a change in cycle c,
+because the code must not change as the strobe falls. With the window open
+the strobe follows its change by one cycle, so a change needs c >= s +
+SETTLE and c >= s + 2, and a walk can advance one code every
+P = max(SETTLE, 2) + 1 cycles. The stepper keeps this pace by launching the
+next step before the strobe of the current one, under three rules. Let c be
+the cycle in which the current step's code change shows.
 
 .. list-table::
    :header-rows: 1
@@ -329,18 +332,19 @@ c be the cycle in which the current step's code change shows.
      - condition
      - next change
    * - quiet
-     - s + SETTLE - 3 or later, after the strobe s; s itself when SETTLE
-       <= 3
+     - s + SETTLE - 4 or later, after the strobe s; s itself when SETTLE
+       <= 4
      - no request in flight, no strobe pending
-     - s + SETTLE + 1 or later
+     - s + SETTLE or later, s + 4 at the earliest
    * - in sync
      - c - 1
-     - SETTLE <= 1, the current step in the second flop, no strobe
+     - SETTLE <= 2, the current step in the second flop, no strobe
        pending, two or more codes to go
      - c + 3
    * - at landing
      - c
-     - SETTLE = 2, the code change seen in this cycle
+     - SETTLE = 3, the code change seen in this cycle, one or more codes
+       to go after it
      - c + 4
 
 The quiet rule also starts every walk. Requests are at least three cycles
@@ -368,13 +372,16 @@ the stage takes no request while pending or while the strobe is high, so a
 second change can never come before the strobe of the first.
 
 *Settle after a strobe.* A quiet launch is made after the strobe has been
-seen, so its change is at s + SETTLE + 1 or later. The other two rules
-launch before the strobe of the current step. If that strobe comes on time
-(s = c + 1), the in-sync step changes the code at c + 3 = s + 2 and the
-at-landing step at c + 4 = s + 3, which meets SETTLE 1 and 2. If the window
-holds the strobe back (s >= c + 2), the early request is dropped. If the
-current step is itself dropped, the early one lands alone, later than the
-rule needs.
+seen, so its change is at s + SETTLE or later and its own strobe at
+s + SETTLE + 1 or later. The other two rules launch before the strobe of
+the current step. If that strobe comes on time (s = c + 1), the in-sync
+step changes the code at c + 3 = s + 2 and the at-landing step at
+c + 4 = s + 3, which meets SETTLE 2 and 3. If the window holds the strobe
+back (s >= c + 2), the early request is dropped. If the current step is
+itself dropped, the early one lands alone, later than the rule needs. A
+strobe is never earlier than the cycle after its change, so every rule that
+keeps c >= s + SETTLE also keeps the next strobe at s + SETTLE + 1 or
+later, whatever the window does.
 
 * An in-sync request reaches the second flop in c + 2. The strobe is
   pending then if s > c + 2 and is high if s = c + 2.
@@ -402,7 +409,7 @@ request per held strobe and never an extra code change.
 leaves its code, pending flag, strobe and drop flags alone.
 
 * A request already in the synchronizer lands with the timing it was
-  launched with. With SETTLE <= 1 two requests can be on their way, one in
+  launched with. With SETTLE <= 2 two requests can be on their way, one in
   the second flop and one just launched, spaced as the rules above.
 * A ``step_req`` pulse cut by ``rst_n`` reaches the first flop only, which
   resolves to a step or to none. The code and pending both follow the
@@ -430,10 +437,15 @@ goes out once the window is open.
 Walk rate
 ~~~~~~~~~
 
-With the window open, a walk advances one code every SETTLE + 2 cycles, or
-every 3 cycles at SETTLE 0 (6 cycles at the reset value of 4). A walk of n
-codes that starts settled takes n times that period plus 6 cycles from the
-acceptance of the move to ``mv_done`` (plus 5 at SETTLE 0).
+With the window open, a walk advances one code every SETTLE + 1 cycles, or
+every 3 cycles at SETTLE 0 to 2 (3 cycles at the reset value of 2). A raw
+move of n codes that starts settled takes (n - 1) times that period plus
+SETTLE + 8 cycles from its acceptance to ``mv_done``. A linear move adds
+its lookup, because its walk starts in the cycle after ``lk_ack`` as a raw
+move starts in the cycle after its acceptance. The table gives the figures
+of the ``pace`` test of the stepper testbench (``make test``,
+``unit:stepper``). SETTLE 0 and 1 are below the minimum of the interface
+note at 80 MHz and are listed for the shortest period.
 
 .. list-table::
    :header-rows: 1
@@ -448,17 +460,31 @@ acceptance of the move to ``mv_done`` (plus 5 at SETTLE 0).
      - 3
      - 198
    * - 2
-     - 4
-     - 262
+     - 3
+     - 199
    * - 4
-     - 6
-     - 390
+     - 5
+     - 327
    * - 8
-     - 10
-     - 646
+     - 9
+     - 583
 
-At SETTLE 0 the walk rate is 3 cycles and not 2, because the interface note
-keeps the code constant until the strobe has fallen.
+Below SETTLE 2 the period is set by the code bus and not by the
+synchronizer. A change, its strobe one cycle later and the cycle in which
+the strobe falls take three cycles, and the interface note keeps the code
+constant through all three. The synchronizer puts four cycles between a
+launch and its change, which is more than a period, so a walk at SETTLE 3
+or less keeps its next request in flight before it sees the strobe, and
+relies on the drops of the stage when the window closes. What the
+synchronizer costs is latency. The first change of a raw move shows five
+cycles after its acceptance, and after a held strobe the next change comes
+at least four cycles after that strobe, because the stepper launches it
+only once it has seen the strobe.
+
+Counting SETTLE from strobe to strobe, rather than from a strobe to the
+next code change, saves one cycle per code. The interpolator takes the code
+at the strobe, so the cycle between a change and its strobe adds nothing to
+its settling.
 
 Abort
 ~~~~~
@@ -585,15 +611,16 @@ path to the move requests.
 
 The cost of the slot is mostly walking. The sweep covers the whole circle at
 reset settings, so the swept interpolator is on average 32 codes from its
-last-good code, 192 cycles each way at one code every six cycles, and up to
-384 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
+last-good code, 96 cycles each way at one code every three cycles, and up
+to 192 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
 and windows of up to 2,500 cycles, and the tracked lanes fell behind their
 drift in them.
 
 The budget trades the length of a window with a slot against the time a
 retrain takes, because every extra slice adds a walk out and back. We ran
 the fault list at three settings, with eyes drifting one step per 20,000
-cycles. The window figures are from ``fault_isolation`` seed 1.
+cycles and walks of one code every six cycles. The table has not been run
+again at the reset value of ``SETTLE`` 2, which walks at three. The window figures are from ``fault_isolation`` seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1205,9 +1232,9 @@ Window length
 ~~~~~~~~~~~~~
 
 We derive the length from the rise of ``maint_ack`` to the fall of
-``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 3, ``TRK_READS`` 2,
+``maint_req`` at reset settings (``SETTLE`` 2, ``SPAN`` 3, ``TRK_READS`` 2,
 ``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
-working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
+working code, one code walked every 3 cycles, grants with
 probability 0.7 per cycle and read latencies spread evenly over 4 to 32
 cycles (the controller model). With the left edge at W - 20 the probe base
 is W - 20, so the read DQS walks 17 codes to its innermost point, 5 codes
@@ -1228,32 +1255,33 @@ waits for the write burst, 9 cycles after the write is taken.
    * - center check, write then read, and its drain
      - 26
    * - save, walk out 17 codes
-     - 110
+     - 59
    * - six read probes, one code between them
-     - 255
+     - 240
    * - walk back 22 codes, empty write return, close
-     - 145
+     - 79
    * - **window with a read edge**
-     - **540**
+     - **408**
    * - six write probes, one code between them
-     - 300
+     - 285
    * - write DQ walk back, 22 codes, close
-     - 145
+     - 79
    * - **window with a read and a write edge**
-     - **985**
+     - **772**
 
-``track_window_budget`` (seed 1, 24 windows) measures 564 cycles for its
-shortest window, a read edge with no move, and 1,003 (median) and 1,063
-(longest) for windows with both edges. It prints the commands of both, and
-the parts above follow from them to within about 20 cycles each.
+``track_window_budget`` (seed 1, 24 windows) measures 457 cycles for its
+shortest window, a read edge with no move, and 791 (median) and 858
+(longest) for windows with both edges. It prints the commands of both. The
+parts above follow from them to within about 20 cycles each, except the
+walks back, which take 30 to 40 cycles more than the table gives.
 
 The 300-cycle budget cannot be met with a 40-step eye. The walks of a read
-edge alone take 44 codes (264 cycles), and a window that also probes a
+edge alone take 44 codes (132 cycles), and a window that also probes a
 write edge needs 27 codes more, because its probes must wait for the read
 DQS to come home and its return cannot overlap anything. The rotation rules
 force a write edge into every second window. At ``SPAN`` 2 and
-``TRK_READS`` 1 the windows would be about 410 and 680 cycles, still above
-300, and that span can lose an edge (section Drift budget).
+``TRK_READS`` 1 the windows get shorter, but one with a write edge stays
+above 300 cycles, and that span can lose an edge (section Drift budget).
 
 The next window's preparation no longer runs inside a window.
 ``maint_req`` waits for it, so when a window with a write edge outlasts the
