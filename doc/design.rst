@@ -1117,10 +1117,10 @@ holds, so no lookup waits on the result of another beyond the direction.
 The table grants a requester one lookup every three cycles, and the fetch
 raises its next request in the cycle after an acknowledge, so an entry
 costs three cycles and an item that a lane does not need one cycle. A lane
-needs at most 26 entries, 20 at reset settings in a window with a write
-edge. At reset the fetch takes about 280 cycles and the whole preparation
-about 360. At the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about
-415 cycles.
+needs at most 18 entries (the working entry and four neighbours of each
+interpolator, and the points of one edge), 12 at reset settings. At reset
+the fetch takes about 190 cycles and the whole preparation about 270. At
+the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about 290 cycles.
 
 A lane armed in this preparation re-centers its edge estimates on the
 working entry as it returns, so the lanes take their probe bases in the
@@ -1138,7 +1138,7 @@ interpolator in step 3.
 ``maint_req`` rises only once the preparation has finished. A window never
 waits for its lookups, so its length is its own content. When a window
 outlasts the gap to the next due rise, that rise is held until the
-preparation has finished, at most 360 cycles after the fall at reset
+preparation has finished, at most about 270 cycles after the fall at reset
 settings. A ``TBL_ENTRY`` read during the preparation delays it, because
 the debug port wins over lookups in the table's arbiter.
 
@@ -1159,24 +1159,36 @@ same cycle, so an early drop stops both at once. The results of a burst are
 summed per lane as they arrive (``tp_res_match``), with the reads whose
 burst arrived counted beside them, and an expired read
 (``tp_res_expired``) adds to neither. When the point's reads have retired,
-each lane turns its sum into the chance-corrected count, doubled when one
-of two reads expired, and adds one trapezoid to its running sum, two
-cycles later, so the window estimate of an edge is ready a few cycles after
-its last point. A point with no arrived read marks the window estimate of
-its edge invalid.
+each lane turns its sum into the chance-corrected count and adds one
+trapezoid to its running sum, so the window estimate of an edge is ready a
+few cycles after its last point. A point with no arrived read marks the
+window estimate of its edge invalid.
 
-We overlap the walks of the read DQS and the write DQ, and take each probe
-point on the way out. A write probe's read-back needs the read DQS on its
-working code, and read probes need the good pattern of the center check in
-the DRAM, so the write probes can only run once the read DQS is back. Both
-interpolators walk out together, the read probes follow, the read DQS walks
-back, then the write probes run and the write DQ walks back.
+A window probes one edge per lane. The walks out and back are the largest
+part of a window and cannot overlap the center check, because the center
+check needs both interpolators on their working codes. Two windows of
+probing in one, as the earlier schedule did, cost a second pair of walks
+or a wait for the read DQS to come home. The rotation gives six of every
+eight windows to the read edges, which set the drift target, and one each
+to the write edges.
 
-Rotation is fixed: every window probes one read edge, alternating left and
-right, and every second window one write edge, alternating too. This is the
-least probing that meets the rule of every read edge at least every second
-window and every write edge at least every fourth. Six edge probes are due
-in four windows, so half the windows must carry two edges.
+A point costs its walk of one code and the latency of its reads, and the
+R reads of a point are sent back to back and are in flight together. More
+reads on fewer points therefore buy more samples for almost no time: two
+points of four reads take about 76 cycles with the step between them,
+where four points of two reads take about 147. Moving on from a point as soon as its last burst has
+arrived, rather than when the port is idle, saves a few cycles a point.
+
+Write probes write their points to probe words of their own, one word per
+write, as the write DQ walks out. The read-back then runs with every
+interpolator home, so each word is read once at the working read DQS and
+the write DQ walks only once. Every read-back reads a word of its own, so
+the R' writes of a point are independent samples. A write point takes at
+most two words, because four words a point would add about 27 cycles of
+read-back and take the longest write window past 300.
+
+Rotation and window kind come from n mod 8, the history slot, so they need
+no counter of their own.
 
 Early drop, abort and init_done
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1205,73 +1217,91 @@ Window length
 ~~~~~~~~~~~~~
 
 We derive the length from the rise of ``maint_ack`` to the fall of
-``maint_req`` at reset settings (``SETTLE`` 4, ``SPAN`` 3, ``TRK_READS`` 2,
-``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of the
-working code, one code walked every ``SETTLE + 2`` = 6 cycles, grants with
-probability 0.7 per cycle and read latencies spread evenly over 4 to 32
-cycles (the controller model). With the left edge at W - 20 the probe base
-is W - 20, so the read DQS walks 17 codes to its innermost point, 5 codes
-between points and 22 codes back.
-
-Every batch of moves costs about 6 cycles on top of its walk, and every
-point of two reads about 30 cycles (hand-over, grant, the later of the two
-latencies and 4 cycles until the port is idle). A read that follows a write
-waits for the write burst, 9 cycles after the write is taken.
+``maint_req`` at reset settings (``SETTLE`` 2, ``SPAN`` 1, ``TRK_READS`` 4,
+``WR_LAT`` 8) with a 40-step eye whose edges lie 20 steps either side of
+the working code, grants with probability 0.7 per cycle and read latencies
+spread evenly over 4 to 32 cycles (the controller model). The walk takes
+one code every three cycles, and a walk of n codes takes 3n + 7 cycles
+from acceptance to ``mv_done`` (section Code stepper, Walk rate). With the
+left read edge at W - 20, the probe base is W - 20 and the points are
+W - 20 and W - 19, so the read DQS walks 19 codes out, one between the
+points and 20 back.
 
 .. list-table::
    :header-rows: 1
 
    * - part
-     - cycles, mean
+     - read window, mean
+     - read window, longest
+     - write window, mean
+     - write window, longest
    * - grant seen, step 1 with no move
      - 4
+     - 4
+     - 4
+     - 4
    * - center check, write then read, and its drain
+     - 33
+     - 47
+     - 33
+     - 47
+   * - save, walk out 19 codes
+     - 67
+     - 67
+     - 67
+     - 67
+   * - two points (four reads, or two writes each)
+     - 64
+     - 84
      - 26
-   * - save, walk out 17 codes
-     - 110
-   * - six read probes, one code between them
-     - 255
-   * - walk back 22 codes, empty write return, close
-     - 145
-   * - **window with a read edge**
-     - **540**
-   * - six write probes, one code between them
-     - 300
-   * - write DQ walk back, 22 codes, close
-     - 145
-   * - **window with a read and a write edge**
-     - **985**
+     - 28
+   * - one code between the points
+     - 12
+     - 12
+     - 12
+     - 12
+   * - return 20 codes, close
+     - 72
+     - 72
+     - 72
+     - 72
+   * - read-back of four words
+     - 0
+     - 0
+     - 35
+     - 43
+   * - **window**
+     - **252**
+     - **286**
+     - **249**
+     - **273**
 
-``track_window_budget`` (seed 1, 24 windows) measures 564 cycles for its
-shortest window, a read edge with no move, and 1,003 (median) and 1,063
-(longest) for windows with both edges. It prints the commands of both, and
-the parts above follow from them to within about 20 cycles each.
+The longest column takes every latency at 32 and every grant within two
+cycles. A model of these steps with random grants and latencies gives a
+mean of 253 and a longest of 283 cycles over 5,000 read windows, and 247
+and 276 for write windows, so the 300-cycle requirement holds with a
+margin of about 15 cycles. ``window_budget`` and ``track_window_budget``
+measure it on the design.
 
-The 300-cycle budget cannot be met with a 40-step eye. The walks of a read
-edge alone take 44 codes (264 cycles), and a window that also probes a
-write edge needs 27 codes more, because its probes must wait for the read
-DQS to come home and its return cannot overlap anything. The rotation rules
-force a write edge into every second window. At ``SPAN`` 2 and
-``TRK_READS`` 1 the windows would be about 410 and 680 cycles, still above
-300, and that span can lose an edge (section Drift budget).
+The margin depends on the walk rate. At SETTLE 4 (five cycles a code) the
+walks alone take 200 cycles and a read window about 330. At ``SPAN`` 2 the
+same model gives a mean of 320 and a longest of 369 cycles, and at
+``SPAN`` 3 a longest of 454, so the span can be widened for a retry but
+not at reset.
 
-The next window's preparation no longer runs inside a window.
-``maint_req`` waits for it, so when a window with a write edge outlasts the
-gap to the next due rise, that rise comes up to 360 cycles after the fall.
-With ``TRK_INTERVAL`` 1,000 and 40-step eyes the windows then come every
-1,180 cycles on average instead of 1,000, which raises the lag and the
-decision delay of the drift budget by about 0.02 step in total.
+A window now lasts at most about 290 cycles and its preparation about 270,
+so with ``TRK_INTERVAL`` 1,000 every window rises exactly 1,000 cycles
+after the one before.
 
 Drift budget
 ~~~~~~~~~~~~
 
 The target is a read DQS within one step of its eye center, for a drift of
 one step per 20,000 cycles with a window every 1,000 cycles (0.05 step per
-window) and an estimate lag of at most 0.1 step. The budget below is in
-steps above the half-gap floor, at reset settings (``SPAN`` 3,
-``TRK_READS`` 2, ``ACC`` 4, ``HYST`` 32), for eye edges with 1 step rms of
-jitter on every bit and 0.12 step rms of interpolator jitter on every burst,
-as in the DRAM model.
+window). The budget below is in steps above the half-gap floor, at reset
+settings (``SPAN`` 1, ``TRK_READS`` 4, ``ACC`` 4, ``HYST`` 32,
+``PERSIST`` 1), for eye edges with 1 step rms of jitter on every bit and
+0.12 step rms of interpolator jitter on every burst, as in the DRAM model.
 
 .. list-table::
    :header-rows: 1
@@ -1289,17 +1319,22 @@ as in the DRAM model.
      - 0.03
      - the code moves once the center lies (D + ``HYST``)/2 from it
    * - lag
-     - 0.075
-     - 0.1
-     - mean age of the estimates of the two edges, 1.5 windows for a read
-       center and up to 2 for a write center
+     - 0.125
+     - 0.33
+     - age of the estimates of the two edges, at most 2.5 windows for a
+       read center (after the two write windows) and 6.5 for a write
+       center (before its next write window)
    * - decision delay
      - 0.05
      - 0.05
      - a decision uses the estimates of the window before
+   * - persistence
+     - 0
+     - 0
+     - 0.05 (K - 1), the windows that must agree before a move
    * - estimate noise
-     - 0.28
-     - 0.56
+     - 0.35
+     - 0.50
      - four standard deviations of the center estimate, below
    * - uneven probe points
      - up to 0.3
@@ -1307,14 +1342,17 @@ as in the DRAM model.
      - raw gaps of up to three steps between probe points, 0 for an even
        interpolator
    * - **total above the floor**
-     - **0.44, up to 0.74**
-     - **0.74, up to 1.04**
+     - **0.56, up to 0.86**
+     - **0.91, up to 1.21**
      - even interpolator, raw gaps up to three steps
 
-An even interpolator therefore keeps its read DQS within 0.94 step of the
-center, and meets the target. Where the local raw gap exceeds about 1.1
-steps, floor and budget together pass one step, and the target is out of
-reach for that interpolator.
+On paper an even interpolator keeps its read DQS within 1.06 step of the
+center, which is above the target by the noise term. The noise term takes
+the worst window, after the two write windows, when each read edge holds a
+single probe. Over the other windows the center holds two probes of each
+edge and the term is 0.25, so the total is 0.96. The closed loop of the
+tracking rules measures the worst distance (``track_loop``), and
+``drift_target_ideal`` measures it on the design.
 
 Estimate noise
 ^^^^^^^^^^^^^^
@@ -1322,84 +1360,129 @@ Estimate noise
 A failing bit reads a random value, so it matches the pattern half the
 time. For a bit that passes with probability q, the chance-corrected count
 of a point gives the pass fraction ``g = G/(64R)`` with a variance of
-``(1 - q^2)/(64R)``, 1/64 per read far outside the eye. The trapezoid weighs
-the points by 0.5, 1, ..., 1, 0.5 step. With q from a Gaussian edge of 1
-step rms, six points a step apart give an edge estimate whose standard
-deviation is 0.196 step with one read per point and 0.142 with two, taken
-as rms over the position of the edge between grid points.
+``(1 - q^2)/(64R)``, 1/64 per read far outside the eye. The two points of
+a span of 1 straddle the estimate, and the term T of the window estimate
+stands for the tails beyond them. With q from a Gaussian edge of 1 step
+rms, the window estimate of an edge has a standard deviation of 0.125 step
+with four reads per point and 0.176 with two, taken as rms over the
+position of the edge between grid points, and a bias within 0.015 step.
+Four points of two reads (``SPAN`` 2) give 0.177, the same as two points of
+two reads, because the outer points far from the edge add noise and little
+else.
 
-The second read of a point halves the variance only for read edges. A write
-probe writes its pattern once, and both reads return the same stored word,
-so a write edge keeps 0.196.
+Every read-back reads its own probe word, so the R' = 2 words of a write
+point are independent samples and a write edge has 0.176.
 
-With ``ACC`` 4 an estimate is the mean of the slots of the last four
-windows, which hold two probes of a read edge and one of a write edge. The
-center is the mean of two edges, so its standard deviation is 0.071 step
-for a read DQS and 0.139 for a write DQ. A run of 800 windows makes 800
-decisions, and the largest error among them grows with the number of runs.
-We checked the budget against the rules of the interface note run in
-closed loop on exact tables at these settings (``track_loop``, 100 seeds of
-four lanes and two model sets, 800 windows each). The largest excess over
-the floor was 0.43 (read) and 0.66 (write) for even interpolators, and 0.70
-and 0.92 with raw gaps of up to three steps, all within the budget. The
-noise term is four standard deviations because 3.3, the usual largest of
-800 draws, was exceeded in these runs.
+With ``ACC`` 4 a read edge holds one or two probes, and the read center
+has a standard deviation of 0.063 to 0.088 step. A write edge holds one
+probe, its last, and the write center has 0.125. A run of 800 windows
+makes 800 decisions, and the largest error among them grows with the
+number of runs, so the budget takes four standard deviations as before.
 
-Two biases are left out of the table. The count ``G = max(0, 2M - 64R)``
-averages 3.2 per read at a fully failing point instead of 0, so such a point
-reads 0.035 (two reads) to 0.05 (one read) as passing. This moves both edges
-outward by up to 0.1 step and cancels in the center. The points of a span of
-3 reach at least two steps past the edge on either side, so the tails that
-the trapezoid leaves out move an edge by at most 0.01 step.
+The count ``G = max(0, 2M - 64R)`` averages 3.2 per read at a fully
+failing point instead of 0, which moves both edges outward by a few
+hundredths of a step and cancels in the center.
 
-With a sharp edge (no jitter) every point passes or fails outright. The
-estimate has no noise, but an edge is found only to the middle of the two
-points that straddle it, up to 0.5 step, and the center of an eye whose
-width is a whole number of steps settles half a step off.
+With a sharp edge (no jitter) every point passes or fails outright, and
+the estimate lies half a step either side of the edge, depending on which
+of the two points fail. The center of an eye whose width is a whole number
+of steps then settles half a step off.
+
+Hysteresis and still eyes
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A still eye must never move its lane's code. The hard case is a center
+half-way between two indices, where both indices are equally good and only
+the hysteresis holds the code. The move rule wants the move as soon as the
+noise of the center passes ``HYST``/2 in the direction of the neighbour,
+and the noise is 0.063 to 0.088 step for a read center and 0.125 for a
+write center. Over 2,000 windows on eight interpolators and three seeds
+the band must be about 4.5 standard deviations wide, so ``HYST`` would
+need about 0.8 step for the read DQS and 1.1 for the write DQ. That is more
+than the 255 units the field holds, and it adds ``HYST``/2 to the budget
+above, which already sits at the target.
+
+Persistence (``PERSIST``) asks for the same move in K windows in a row.
+Successive centers share most of their probes, so K windows cut the false
+moves by much less than the K-th power, and each window of K costs 0.05
+step of lag. A write center changes only every four windows, so the count
+of the write DQ mostly repeats one decision.
+
+The trade table below gives the choices. No setting holds a still
+half-way eye and meets the drift target at once, because both spend the
+same noise. We keep the drift target at reset settings, and the still-eye
+requirement is not met there (see the README, known issues).
+
+Trade table
+^^^^^^^^^^^
+
+Each row changes the reset settings as named. The longest window is
+derived as in section Window length, and measured on the design by
+``window_budget`` for the reset row. The worst read DQS and the still-eye
+moves come from the closed loop of the tracking rules with one run per
+row (``track_trade``): the worst read DQS of near-ideal interpolators under
+the drift of the requirement, and the moves of the eight tracked
+interpolators of lanes whose eyes stand still with their centers half-way
+between two indices, over 2,000 windows on three seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - longest window, derived
+     - worst read DQS
+     - still-eye moves
+   * - reset (``SPAN`` 1, ``TRK_READS`` 4, ``HYST`` 32, ``PERSIST`` 1)
+     - 286
+     - not yet measured
+     - not yet measured
+   * - ``SPAN`` 2, ``TRK_READS`` 2
+     - 369
+     - not yet measured
+     - not yet measured
+   * - ``HYST`` 128
+     - 286
+     - not yet measured
+     - not yet measured
+   * - ``PERSIST`` 4
+     - 286
+     - not yet measured
+     - not yet measured
+   * - ``HYST`` 240, ``PERSIST`` 4
+     - 286
+     - not yet measured
+     - not yet measured
 
 Reset settings
 ^^^^^^^^^^^^^^
 
-``SPAN`` must be at least 3. Every entry of a valid table lies within 1.5
-steps of its grid point, because raw gaps are at most three steps. With b =
-``E >> 9`` and a span of 3, the innermost point therefore lies at least half
-a step inside the estimate and the outermost at least half a step outside
-it. When the edge has left the probe range, all points fail or all pass and
-the window estimate moves by at least half a step toward it, so the edge is
-found again. With a span of 2, a raw gap of more than two steps beside the
-edge can place the innermost point on the estimate itself. The window
-estimate cannot move past that point, so the estimate stays there while the
-edge drifts away. The closed loop lost a read DQS by 8 steps in this way
-(``track_loop`` seed 22 at ``SPAN`` 2). Larger spans only add points that
-fail or pass outright, which adds noise and length.
+``SPAN`` 1 with the end term T keeps the edge in reach. With b =
+``E >> 9`` the two points are b and b + 1 on the grid. When the edge has
+left them, every point fails (or passes) and the window estimate lies one
+step beyond the innermost point (or outside the outermost), so the
+estimate moves toward the edge as long as that point lies less than one
+step from its grid point. This holds for raw gaps of up to two steps
+beside the edge. Where a table has a gap of up to three steps there, the
+estimate can stall until the edge drifts past the next point, and a wider
+``SPAN`` finds it again. The retry of a tracking step uses
+``RETRY_CFG.SPAN`` (4) for that reason.
 
-``TRK_READS`` 2 takes the worst read DQS of an even interpolator in the
-same closed loop from 0.99 to 0.95 step, and the 99th percentile of its
-excess over the floor from 0.46 to 0.39, which keeps a margin to the
-target. It costs about 7 cycles per read point and 40 per read edge, and
-gains nothing on write edges.
+``TRK_READS`` 4 fills the four reads that the command port keeps in
+flight, so a point costs one latency whatever R is. Write points take two
+words each, which keeps the read-back within the window budget.
 
-``ACC`` 4 keeps two probes of each read edge. The lag of a read center is
-0.025 (A' - 1) step, so 4 gives 0.075 and 5 reaches the limit of 0.1 for
-about 9 % less noise, which is no net gain. The lag of a write center is up
-to 0.1 at 4 and grows past the limit above it.
+``ACC`` 4 keeps one or two probes of each read edge. ``ACC`` 6 keeps two
+or three, lowers the worst noise term to 0.25 and raises the lag to 0.175
+step, which is no net gain. A write edge has one probe in any history of
+eight, so ``ACC`` does not change the write DQ.
+
+``HYST`` 32 and ``PERSIST`` 1 keep the drift target (section Hysteresis
+and still eyes).
 
 The estimator also assumes that a failing bit matches by chance. A burst
 that fails on one to three bits out of 64 counts as 95 % matching, and a
 window of such points reads as wholly passing, which walks the estimate
 outward. The tests run the DRAM model with random data in failing bursts.
-
-The hysteresis does not hold a lane whose eye center lies about half-way
-between two indices. The dead band around that point is ``HYST`` wide, 1/16
-step at reset, against 0.139 step of noise on a write center, so such a
-write DQ alternates between the two indices on noise alone while its eye
-stands still. ``wdog_gnt`` seed 1 shows this on lane 2, whose write eye
-spans indices 97 to 118. Its write DQ moves from 107 to 108 and back in the
-first windows of the mission, before the grant stall of the test, and again
-after it. The aborted window leaves the estimates as they were. A dead band
-wide enough for four standard deviations would take up most of the drift
-budget, so the requirement that a still lane never moves is not met by the
-move rule as it stands.
 
 Resources
 ~~~~~~~~~

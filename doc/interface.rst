@@ -94,7 +94,8 @@ Ports
    * - ``trn_cmd``
      - out
      - 8
-     - training command, ``[3:0]`` opcode, ``[7:4]`` pattern select
+     - training command, ``[3:0]`` opcode, ``[7:4]`` pattern select or
+       probe word
    * - ``trn_gnt``
      - in
      - 1
@@ -379,6 +380,13 @@ withdrawn when a maintenance window closes early (section Mission).
    * - 8
      - PAT_READ
      - one burst per lane, the pattern last written
+   * - 9
+     - PRB_WRITE
+     - write burst of the pattern of the selected probe word, leaving
+       ``WR_LAT`` cycles after the command is taken
+   * - 10
+     - PRB_READ
+     - one burst per lane, the selected probe word
 
 Pattern writes and reads address one DRAM location that the controller
 reserves for training and excludes from application traffic. The block
@@ -402,7 +410,12 @@ that location. The patterns are listed below, bit ``beat*8+dq``.
      - ``0x01FE02FD04FB08F7``
 
 A PAT_WRITE and the PAT_READs that follow it carry the same pattern
-select. Every other command carries 0 in ``trn_cmd[7:4]``.
+select. The controller also reserves 16 probe words beside the training
+location and excludes them from application traffic. PRB_WRITE and
+PRB_READ carry the word j (0 to 15) in ``trn_cmd[7:4]``, and word j holds
+pattern ``j mod 4``, so a PRB_READ of word j expects that pattern. The
+block reads a probe word back only after writing it in the same window.
+Every other command carries 0 in ``trn_cmd[7:4]``.
 
 Every read burst is expected with ``dqs_smp = 0x55``. A read passes on a
 lane when the lane's burst equals the expected pattern and DQS pattern. The
@@ -604,8 +617,8 @@ Window protocol
   strobe is pending, the command port is idle and no read is in flight.
   The two exceptions are an early drop of ``maint_ack`` and the fall of
   ``init_done``, below.
-* Mission probes and pattern writes use the reserved DRAM location of the
-  PAT_WRITE and PAT_READ commands.
+* Mission pattern commands use the reserved training location, and write
+  probes use the probe words (section Training commands).
 * The controller must not grant a command (``trn_gnt``) in a cycle in which
   ``maint_ack`` is low while ``init_done`` is high.
 * A window requested or granted runs to its end when ``TRACK_EN`` is
@@ -660,41 +673,56 @@ window has n = 0). A dropped or restore window leaves n unchanged, so the
 next tracking window repeats its number. A window cut short by the window
 watchdog (``WDOG4``) counts as dropped for n and for the estimates. It
 needs no restore window, because the block returns its interpolators to
-their working codes before it ends that window. Every command below
-carries 0 in ``trn_cmd[7:4]`` except pattern writes and reads, whose
-pattern select is given. A step ends only when every move of it has ended, every stepper is
-settled and the command port is idle. A tracking window runs these steps in
-order.
+their working codes before it ends that window.
+
+Window n is a read window when ``n mod 8`` is 0 to 5 and a write window
+when it is 6 or 7. A read window probes at most one read edge of each
+lane and a write window at most one write edge (section Edge estimates).
+With ``c = n mod 4``, a tracking window runs these steps in order.
 
 #. Moves. Every tracked interpolator whose decision (below) is a move gets
    a linear move to its new index (``MV_LIN``), all at once.
-#. Center check. One PAT_WRITE of pattern ``c = n mod 4`` and one PAT_READ
-   of pattern c. A lane passes its center check when that read passes (the
-   64 DQ bits and the DQS pattern match). Every lane is checked.
+#. Center check. One PAT_WRITE of pattern c and one PAT_READ of pattern c.
+   A lane passes its center check when that read passes (the 64 DQ bits
+   and the DQS pattern match). Every lane is checked.
 #. Saves. In every lane that passed, each interpolator that completed its
    move in step 1 has its working and last-good codes set to the new code.
    A lane that failed keeps its working codes, and its interpolators return
-   to them in steps 6 and 8.
-#. Out. Every read DQS that probes a read edge in this window moves to its
-   first read probe point and every write DQ that probes a write edge to its
-   first write probe point, all at once, by raw moves (``MV_RAW``) to the
-   raw codes of the table entries.
-#. Read probes. For k = 0, 1, ... up to the largest point count of the read
-   edges probed: read DQS interpolators with a point k move to it (raw move),
-   then ``TRK_READS`` PAT_READs of pattern c are sent.
-#. Read return. Every tracked read DQS moves to its working code
+   to them in step 6.
+#. Out. Every interpolator that probes an edge in this window moves to its
+   first probe point by a raw move (``MV_RAW``) to the raw code of the
+   table entry, all at once.
+#. Probes. For k = 0, 1, ... up to the largest point count of the edges
+   probed, the interpolators with a point k move to it (raw move), and the
+   commands of point k are then sent back to back. In a read window these
+   are R PAT_READs of pattern c. In a write window they are R' PRB_WRITEs,
+   to probe words ``k*R'`` to ``k*R' + R' - 1`` in that order.
+#. Return. Every tracked read DQS and write DQ moves to its working code
    (``MV_WORK``). One that is already there ends its move at once.
-#. Write probes. For k = 0, 1, ... up to the largest point count of the write
-   edges probed: write DQ interpolators with a point k move to it, then one
-   PAT_WRITE of pattern ``(c + 1 + k) mod 4`` and ``TRK_READS`` PAT_READs of
-   that pattern are sent.
-#. Write return. Every tracked write DQ moves to its working code.
+#. Read-back, in a write window only. One PRB_READ of each probe word
+   written in step 5, in the order of the words and back to back. The
+   read of word ``k*R' + j`` is read j of point k.
 
-Step 5 is skipped when no read edge is probed, and step 7 when no write
-edge is probed. The window then ends. When a lane has fewer points than
-another, its interpolator stays on its last point until its return. While an interpolator is on a probe point, its ``CODE`` register
-shows the probe's raw code as the index, with residue 0, because a raw move
-carries no index.
+A step ends when every move of it has ended, every stepper is settled and
+the command port is idle, with one exception. In step 5 the moves to point
+k + 1 start once every read of point k has retired (read window) or every
+write burst of point k has left (write window), which can be before the
+port is idle. Steps 5 and 7 are skipped when no edge is probed. The window
+then ends. When a lane has fewer points than another, its interpolator
+stays on its last point until the return. While an interpolator is on a
+probe point, its ``CODE`` register shows the probe's raw code as the
+index, with residue 0, because a raw move carries no index.
+
+Every command carries 0 in ``trn_cmd[7:4]`` except pattern and probe
+commands, whose select is given above. Probe commands are sent only in
+step 5 and step 7 of write windows, so neither boot nor a retrain slot
+touches a probe word.
+
+The requirement on the window length is 300 cycles at reset settings, from
+the rise of ``maint_ack`` to the fall of ``maint_req``, for a tracking
+window without a slot and eyes of 40 steps whose edges lie 20 steps from
+the working codes. The design note, section Drift tracking, Window length,
+derives what the steps above take.
 
 Settings
 ~~~~~~~~
@@ -711,13 +739,16 @@ The fields of ``TRK_CFG`` act with these limits. S is the span of a lane:
    * - ``SPAN``, ``RETRY_CFG.SPAN``
      - 0 acts as 1, values above 4 as 4
    * - ``TRK_READS`` (R)
-     - 0 acts as 1, values above 2 as 2
+     - 0 acts as 1, 3 as 2, values above 4 as 4. A write point takes
+       R' = min(R, 2) probe words, each read back once
    * - ``ACC``
      - 0 acts as 1, values above 8 as 8
    * - ``EDGE_SET``
      - an edge whose bit is clear is never probed and its estimate is kept
    * - ``HYST``
      - as written, in phase units
+   * - ``PERSIST`` (K)
+     - 0 acts as 1, values above 8 as 8
 
 Phase arithmetic
 ~~~~~~~~~~~~~~~~
@@ -746,21 +777,21 @@ error, arming takes ``E_left = (512*RD_LEFT - 256) mod 2^16`` and
 whenever tracking is disabled or the lane is not tracked when a tracking
 window is prepared.
 
-Windows probe the edges in a fixed rotation by n mod 4.
+Windows probe the edges in a fixed rotation by n mod 8.
 
 .. list-table::
    :header-rows: 1
 
-   * - n mod 4
-     - edges probed
-   * - 0
-     - read left, write left
-   * - 1
+   * - n mod 8
+     - edge probed
+   * - 0, 2, 4
+     - read left
+   * - 1, 3, 5
      - read right
-   * - 2
-     - read left, write right
-   * - 3
-     - read right
+   * - 6
+     - write left
+   * - 7
+     - write right
 
 An edge is probed in a window when the rotation names it, its bit is set in
 ``EDGE_SET``, its interpolator is tracked and no lookup of that interpolator
@@ -786,22 +817,28 @@ Window estimate
 For the point i in the order above (x_i its phase ``ph``), r_i is the
 number of its R reads whose burst arrived, and M_i the sum over those reads
 of the number of DQ bits of the lane's burst that equal the expected
-pattern. An expired read is left out of both, so it moves no estimate. Far
+pattern. The reads of a write edge's point are the read-backs of its probe
+words in step 7, and R stands for R' in what follows for a write edge. An expired read is left out of both, so it moves no estimate. Far
 outside the eye a bit matches by chance half the time, so the count is
 corrected for chance and scaled to R reads:
-``G_i = (R/r_i) * max(0, 2*M_i - 64*r_i)``, which runs from 0 to 64R (R/r_i
-is 1 or 2). When every read of one point has expired, the edge counts as
-not probed in that window. With d = +1 for a left edge and -1 for a right
-edge,
+``G_i = (max(0, 2*M_i - 64*r_i) * U(r_i) + 2^11) >> 12``, which runs from 0
+to 64R, with ``U(r) = 4096*R/r`` rounded to nearest (5,461 for R = 4 and
+r = 3, exact otherwise). When every read of one point has expired, the
+edge counts as not probed in that window. With d = +1 for a left edge and
+-1 for a right edge,
 
 * ``du_i = d * sd(x_{i+1} - x_i)`` for i = 0 to m - 2,
 * ``A = sum over i = 0 to m-2 of (G_i + G_{i+1}) * du_i``,
-* ``s = 6 + R`` (7 for one read, 8 for two),
-* ``W_e = (x_{m-1} - d * ((A + 2^(s-1)) >>> s)) mod 2^16``.
+* ``s = 7 + log2(R)`` (7, 8 and 9 for R = 1, 2 and 4),
+* ``T = 8 * (64*R - G_0 - G_{m-1}) / R``, an integer because R is 1, 2 or 4,
+* ``W_e = (x_{m-1} - d * ((A + 2^(s-1)) >>> s) + d * T) mod 2^16``.
 
 This is the innermost point less the trapezoidal integral of the pass
 fraction ``G/(64R)`` along the probe, the mean position of the fail-to-pass
-transition.
+transition. The term T extends the probe by two steps at both ends, to a
+pass fraction of 1 inside and 0 outside. When every point fails, ``W_e``
+therefore lies one step beyond the innermost point, and when every point
+passes, one step outside the outermost one.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -841,9 +878,19 @@ read is made meanwhile.
   lies more than ``HYST`` beyond P in direction s, that is
   ``s * sd(ph(V) - P) > HYST``, or ``W + 4s`` when none does.
   ``D = sd(ph(V) - P)``.
-* The interpolator moves to index ``W + s`` (one index, even when V lies
-  further) when ``|C - D| + HYST < |C|``, evaluated without wrap on
-  integers. Otherwise it stays.
+* The move is wanted when ``|C - D| + HYST < |C|``, evaluated without wrap
+  on integers.
+
+Each tracked interpolator keeps a wanted direction and a count, both
+cleared when its lane is armed. Every preparation decides every tracked
+interpolator. When it wants a move in direction s, the count is
+incremented if the wanted direction is s and set to 1 otherwise, and the
+wanted direction becomes s. When it wants no move, the count and the
+direction are cleared. The interpolator moves to index ``W + s`` (one
+index, even when V lies further) when the count reaches K, and the count
+and the direction are then cleared, also when a parity error in the
+preparation holds the lane. Otherwise it stays. With K = 1 every wanted
+move is made.
 
 Lookup parity errors
 ~~~~~~~~~~~~~~~~~~~~
@@ -865,7 +912,7 @@ in that window. A failed step changes no working code:
 * An error on the lookup of the new index fails that move, and the code
   stays where it is. No interpolator of the lane is saved in step 3, so a
   move of the other interpolator that completed is undone by its return in
-  step 6 or 8.
+  step 6.
 * The center check of the lane, the probes of its other interpolator and
   the other lanes run as usual.
 
@@ -1510,11 +1557,13 @@ these bits and only writes and resets clear them, so a boot clears none.
      - TRK_CFG
      - RW
      - [0] TRACK_EN (0); [1] RECOVER_EN, automatic retrain of a faulty
-       lane (1); [7:4] SPAN, probe points either side of an edge (3);
-       [11:8] TRK_READS, reads per probe point in a window (2), 0 acts as
+       lane (1); [7:4] SPAN, probe points either side of an edge (1);
+       [11:8] TRK_READS, reads per probe point in a window (4), 0 acts as
        1; [15:12] EDGE_SET, bit 0 read left, 1 read right, 2 write left,
        3 write right (0xF); [23:16] HYST in phase units (32, 1/16 step);
-       [27:24] ACC, accumulation depth of the pass fractions (4)
+       [27:24] ACC, accumulation depth of the pass fractions (4);
+       [31:28] PERSIST, decisions in a row that must want the same move
+       (1)
    * - 0x090
      - TRK_INTERVAL
      - RW

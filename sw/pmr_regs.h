@@ -162,11 +162,14 @@
 #define PMR_TRK_HYST_MASK     (0xFFu << 16)
 #define PMR_TRK_ACC_SHIFT     24u
 #define PMR_TRK_ACC_MASK      (0xFu << 24)
+#define PMR_TRK_PERSIST_SHIFT 28u
+#define PMR_TRK_PERSIST_MASK  (0xFu << 28)
 #define PMR_TRK_SPAN(v)       (((v) & 0xFu) << 4)
 #define PMR_TRK_READS(v)      (((v) & 0xFu) << 8)
 #define PMR_TRK_EDGE_SET(v)   (((v) & 0xFu) << 12)
 #define PMR_TRK_HYST(v)       (((v) & 0xFFu) << 16)
 #define PMR_TRK_ACC(v)        (((v) & 0xFu) << 24)
+#define PMR_TRK_PERSIST(v)    (((v) & 0xFu) << 28)
 
 /* edges of a lane, as bits of TRK_CFG.EDGE_SET */
 #define PMR_EDGE_RD_LEFT      0u

@@ -89,8 +89,9 @@ localparam TRK_READS_LSB = 8;           // [11:8]
 localparam TRK_EDGE_SET_LSB = 12;       // [15:12]
 localparam TRK_HYST_LSB = 16;           // [23:16]
 localparam TRK_ACC_LSB = 24;            // [27:24]
+localparam TRK_PERSIST_LSB = 28;        // [31:28]
 
-localparam TRK_FIELD_W = 4;             // SPAN, TRK_READS, EDGE_SET, ACC
+localparam TRK_FIELD_W = 4;             // SPAN, TRK_READS, EDGE_SET, ACC, PERSIST
 localparam TRK_HYST_W = 8;
 localparam TRK_INTERVAL_W = 16;
 
@@ -162,6 +163,7 @@ localparam TRK_READS_RST = 4'd2;
 localparam TRK_EDGE_SET_RST = 4'hF;
 localparam TRK_HYST_RST = 8'd32;        // 1/16 step in phase units
 localparam TRK_ACC_RST = 4'd4;
+localparam TRK_PERSIST_RST = 4'd1;
 localparam TRK_INTERVAL_RST = 16'd1000;
 localparam RETRY_MAX_RST = 2'd3;
 localparam RETRY_WL_VOTES_RST = 4'd9;

@@ -14,6 +14,8 @@ localparam OP_MPR_READ = 4'd5;
 localparam OP_MPR_EXIT = 4'd6;
 localparam OP_PAT_WRITE = 4'd7;
 localparam OP_PAT_READ = 4'd8;
+localparam OP_PRB_WRITE = 4'd9;
+localparam OP_PRB_READ = 4'd10;
 
 // BURSTS, bit beat*8+dq
 localparam BURST_W = 64;
