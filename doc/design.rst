@@ -1088,8 +1088,11 @@ Units
      - table lookups of the next window's plan on its own requester
        (``LK_TRACK``)
    * - ``pmr_track_lane`` (x4)
-     - edge estimates, probe points, window estimate, history and
-       accumulation, move decision, ``TRK_EDGE`` fields
+     - edge estimates, probe points, move decision
+   * - ``pmr_track_probe`` (x4)
+     - point results and window estimate of the probed edge
+   * - ``pmr_track_acc`` (x4)
+     - history flags and accumulation, ``TRK_EDGE`` fields
    * - ``pmr_track_moves``
      - move requests to the 13 steppers, per-owner ``mv_abort``
    * - ``pmr_track_ram`` (x4)

@@ -31,6 +31,8 @@ rtl/track/pmr_track_ram.v
 rtl/track/pmr_window_ctrl.v
 rtl/track/pmr_track_moves.v
 rtl/track/pmr_track_fetch.v
+rtl/track/pmr_track_probe.v
+rtl/track/pmr_track_acc.v
 rtl/track/pmr_track_lane.v
 rtl/track/pmr_track_seq.v
 rtl/track/pmr_drift_tracker.v

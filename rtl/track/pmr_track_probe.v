@@ -1,0 +1,241 @@
+// Point results and window estimate of the edge that one lane probes.
+
+module pmr_track_probe (
+    clk,
+    rst_n,
+    two_reads,
+    points,
+    visit,
+    rd_right,
+    wr_right,
+    rd_probe,
+    wr_probe,
+    rd_visit_index,
+    wr_visit_index,
+    rd_point_res,
+    wr_point_res,
+    plan_start,
+    point_clear,
+    collect,
+    tp_res_valid,
+    tp_res_match,
+    tp_res_expired,
+    tp_res_pass,
+    point_pass,
+    probe_begin,
+    probe_wr,
+    point_done,
+    probe_end,
+    rd_est,
+    wr_est,
+    rd_est_valid,
+    wr_est_valid
+);
+
+  `include "pmr_defs.vh"
+  `include "pmr_trk_defs.vh"
+
+  input clk;
+  input rst_n;
+  // PLAN OF THE WINDOW
+  input two_reads;
+  input [POINT_CNT_W-1:0] points;
+  input [POINT_W-1:0] visit;
+  input rd_right;
+  input wr_right;
+  input rd_probe;
+  input wr_probe;
+  input [CODE_W-1:0] rd_visit_index;
+  input [CODE_W-1:0] wr_visit_index;
+  input [RES_W-1:0] rd_point_res;
+  input [RES_W-1:0] wr_point_res;
+  input plan_start;  // pulse
+  // RESULTS
+  input point_clear;  // pulse, a burst of commands starts
+  input collect;  // level, results belong to the burst
+  input tp_res_valid;
+  input [MATCH_W-1:0] tp_res_match;
+  input tp_res_expired;
+  input tp_res_pass;
+  output point_pass;
+  input probe_begin;  // pulse
+  input probe_wr;  // with probe_begin, the write edge is probed
+  input point_done;  // pulse, the results of point visit are in
+  input probe_end;  // pulse
+  // WINDOW ESTIMATES
+  output [PHASE_W-1:0] rd_est;
+  output [PHASE_W-1:0] wr_est;
+  output rd_est_valid;
+  output wr_est_valid;
+
+  localparam signed [AREA_W-1:0] ROUND_ONE_READ = 30'sd64;
+  localparam signed [AREA_W-1:0] ROUND_TWO_READS = 30'sd128;
+  localparam [MSUM_W:0] BITS_ONE_READ = 9'd64;
+  localparam [MSUM_W:0] BITS_TWO_READS = 9'd128;
+
+  // PHASE OF AN ENTRY
+  function [PHASE_W-1:0] phase_of;
+    input [CODE_W-1:0] index;
+    input [RES_W-1:0] residue;
+    begin
+      phase_of = {index, {STEP_SHIFT{1'b0}}} +
+          {{(PHASE_W - RES_W - RES_SHIFT) {residue[RES_W-1]}}, residue, {RES_SHIFT{1'b0}}};
+    end
+  endfunction
+
+  // POINT RESULTS
+  // An expired read is left out of the pass fraction, so only the reads
+  // whose burst arrived are counted.
+  reg [MSUM_W-1:0] msum_q;
+  reg [TRK_READS_W-1:0] arrived_q;
+  reg pass_q;
+  reg got_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msum_q <= {MSUM_W{1'b0}};
+      arrived_q <= {TRK_READS_W{1'b0}};
+      pass_q <= 1'b0;
+      got_q <= 1'b0;
+    end else if (point_clear) begin
+      msum_q <= {MSUM_W{1'b0}};
+      arrived_q <= {TRK_READS_W{1'b0}};
+      pass_q <= 1'b1;
+      got_q <= 1'b0;
+    end else if (collect && tp_res_valid) begin
+      pass_q <= pass_q && tp_res_pass;
+      got_q  <= 1'b1;
+      if (!tp_res_expired) begin
+        msum_q <= msum_q + {{(MSUM_W - MATCH_W) {1'b0}}, tp_res_match};
+        arrived_q <= arrived_q + 1'b1;
+      end
+    end
+  end
+
+  assign point_pass = pass_q && got_q;
+
+  // WINDOW ESTIMATE
+  // Each point after the first adds the trapezoid between it and the point
+  // visited before it, the sum of their chance-corrected counts times the
+  // inward distance between them.
+  reg probe_wr_q;
+  reg probe_on_q;
+  reg [PHASE_W-1:0] x_first_q;
+  reg [PHASE_W-1:0] x_prev_q;
+  reg [GAIN_W-1:0] gain_prev_q;
+  reg [GAIN_W:0] gain_sum_q;
+  reg signed [PHASE_W:0] delta_q;
+  reg product_en_q;
+  reg signed [AREA_W-1:0] area_q;
+  reg [1:0] end_q;
+  reg [PHASE_W-1:0] rd_est_q;
+  reg [PHASE_W-1:0] wr_est_q;
+  reg rd_est_valid_q;
+  reg wr_est_valid_q;
+  reg lost_q;  // a point of the probe had every read expired
+  wire probe_right;
+  wire [CODE_W-1:0] x_index;
+  wire [RES_W-1:0] x_residue;
+  wire [PHASE_W-1:0] x_now;
+  wire [PHASE_W-1:0] x_step;
+  wire signed [PHASE_W:0] x_step_signed;
+  wire [MSUM_W:0] bits_all;
+  wire [MSUM_W:0] msum_twice;
+  // The corrected count is at most 128, and phases are kept modulo 2^16.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MSUM_W:0] gain_wide;
+  wire signed [AREA_W-1:0] area_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GAIN_W-1:0] gain;
+  wire point_take;
+  wire point_lost;
+  wire signed [AREA_W-1:0] product;
+  wire signed [AREA_W-1:0] area_round;
+  wire [PHASE_W-1:0] area_units;
+  wire [PHASE_W-1:0] est_new;
+
+  assign probe_right = probe_wr_q ? wr_right : rd_right;
+  assign x_index = probe_wr_q ? wr_visit_index : rd_visit_index;
+  assign x_residue = probe_wr_q ? wr_point_res : rd_point_res;
+  assign x_now = phase_of(x_index, x_residue);
+  assign x_step = x_prev_q - x_now;
+  assign x_step_signed = $signed({x_step[PHASE_W-1], x_step});
+  // A point with one of its two reads expired counts in the scale of two
+  // reads, so its single-read count is doubled.
+  assign bits_all = (arrived_q == 2'd2) ? BITS_TWO_READS :
+      (arrived_q == 2'd1) ? BITS_ONE_READ : {(MSUM_W + 1) {1'b0}};
+  assign msum_twice = {msum_q, 1'b0};
+  assign gain_wide = (msum_twice > bits_all) ? msum_twice - bits_all : {(MSUM_W + 1) {1'b0}};
+  assign gain = (two_reads && arrived_q == 2'd1) ? {gain_wide[GAIN_W-2:0], 1'b0} :
+      gain_wide[GAIN_W-1:0];
+  assign point_lost = arrived_q == {TRK_READS_W{1'b0}};
+  assign point_take = point_done && probe_on_q && ({1'b0, visit} < points);
+  assign product = $signed({1'b0, gain_sum_q}) * delta_q;
+  assign area_round = area_q + (two_reads ? ROUND_TWO_READS : ROUND_ONE_READ);
+  assign area_shifted = two_reads ? (area_round >>> (SHIFT_ONE_READ + 1)) :
+      (area_round >>> SHIFT_ONE_READ);
+  assign area_units = area_shifted[PHASE_W-1:0];
+  assign est_new = probe_right ? x_first_q + area_units : x_first_q - area_units;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_wr_q <= 1'b0;
+      probe_on_q <= 1'b0;
+      lost_q <= 1'b0;
+      x_first_q <= {PHASE_W{1'b0}};
+      x_prev_q <= {PHASE_W{1'b0}};
+      gain_prev_q <= {GAIN_W{1'b0}};
+      gain_sum_q <= {(GAIN_W + 1) {1'b0}};
+      delta_q <= {(PHASE_W + 1) {1'b0}};
+      product_en_q <= 1'b0;
+      area_q <= {AREA_W{1'b0}};
+      end_q <= 2'b00;
+      rd_est_q <= {PHASE_W{1'b0}};
+      wr_est_q <= {PHASE_W{1'b0}};
+      rd_est_valid_q <= 1'b0;
+      wr_est_valid_q <= 1'b0;
+    end else begin
+      product_en_q <= point_take && (visit != {POINT_W{1'b0}});
+      end_q <= {end_q[0], probe_end};
+      if (probe_begin) begin
+        probe_wr_q <= probe_wr;
+        probe_on_q <= probe_wr ? wr_probe : rd_probe;
+        area_q <= {AREA_W{1'b0}};
+        lost_q <= 1'b0;
+      end else begin
+        if (product_en_q) begin
+          area_q <= area_q + product;
+        end
+        if (point_take && point_lost) begin
+          lost_q <= 1'b1;
+        end
+      end
+      if (point_take) begin
+        x_prev_q <= x_now;
+        gain_prev_q <= gain;
+        gain_sum_q <= {1'b0, gain_prev_q} + {1'b0, gain};
+        delta_q <= probe_right ? -x_step_signed : x_step_signed;
+        if (visit == {POINT_W{1'b0}}) begin
+          x_first_q <= x_now;
+        end
+      end
+      if (plan_start) begin
+        rd_est_valid_q <= 1'b0;
+        wr_est_valid_q <= 1'b0;
+      end else if (end_q[1] && probe_wr_q) begin
+        wr_est_q <= est_new;
+        wr_est_valid_q <= probe_on_q && !lost_q;
+      end else if (end_q[1]) begin
+        rd_est_q <= est_new;
+        rd_est_valid_q <= probe_on_q && !lost_q;
+      end
+    end
+  end
+
+
+  assign rd_est = rd_est_q;
+  assign wr_est = wr_est_q;
+  assign rd_est_valid = rd_est_valid_q;
+  assign wr_est_valid = wr_est_valid_q;
+
+endmodule
