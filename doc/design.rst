@@ -1422,11 +1422,12 @@ Trade table
 Each row changes the reset settings as named. The longest window is
 derived as in section Window length, and measured on the design by
 ``window_budget`` for the reset row. The worst read DQS and the still-eye
-moves come from the closed loop of the tracking rules with one run per
-row (``track_trade``): the worst read DQS of near-ideal interpolators under
-the drift of the requirement, and the moves of the eight tracked
-interpolators of lanes whose eyes stand still with their centers half-way
-between two indices, over 2,000 windows on three seeds.
+moves come from the closed loop of the tracking rules (``make track-loop``
+with the row's settings as ``LOOP_SET``, seeds 1, 2 and 3): the worst read
+DQS of near-ideal interpolators under the drift of the requirement, and
+the windows in which a working index moved, out of 800, with every eye
+still and its center half-way between two indices (``drift=0
+halfway=1``). ``still_eyes`` runs the still case on the design.
 
 .. list-table::
    :header-rows: 1
