@@ -1201,8 +1201,11 @@ A point costs its walk of one code and the latency of its reads, and the
 R reads of a point are sent back to back and are in flight together. More
 reads on fewer points therefore buy more samples for almost no time: two
 points of four reads take about 76 cycles with the step between them,
-where four points of two reads take about 147. Moving on from a point as soon as its last burst has
-arrived, rather than when the port is idle, saves a few cycles a point.
+where four points of two reads take about 147. We weighed moving on from a point as soon as its last
+burst has arrived rather than when the port is idle. The port is idle one
+or two cycles later, and a window has one step between points at reset,
+so the gain is a few cycles and the results would still be in flight
+during the move. Points end when the port is idle.
 
 Write probes write their points to probe words of their own, one word per
 write, as the write DQ walks out. The read-back then runs with every

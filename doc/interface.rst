@@ -730,15 +730,13 @@ With ``c = n mod 4``, a tracking window runs these steps in order.
    to probe words ``k*R'`` to ``k*R' + R' - 1`` in that order.
 #. Return. Every tracked read DQS and write DQ moves to its working code
    (``MV_WORK``). One that is already there ends its move at once.
-#. Read-back, in a write window only. One PRB_READ of each probe word
-   written in step 5, in the order of the words and back to back. The
-   read of word ``k*R' + j`` is read j of point k.
+#. Read-back, in a write window only. For k = 0, 1, ... the PRB_READs of
+   words ``k*R'`` to ``k*R' + R' - 1``, back to back. The read of word
+   ``k*R' + j`` is read j of point k.
 
-A step ends when every move of it has ended, every stepper is settled and
-the command port is idle, with one exception. In step 5 the moves to point
-k + 1 start once every read of point k has retired (read window) or every
-write burst of point k has left (write window), which can be before the
-port is idle. Steps 5 and 7 are skipped when no edge is probed. The window
+A step, and each point of steps 5 and 7, ends when every move of it has
+ended, every stepper is settled and the command port is idle. Steps 5 and
+7 are skipped when no edge is probed. The window
 then ends. When a lane has fewer points than another, its interpolator
 stays on its last point until the return. While an interpolator is on a
 probe point, its ``CODE`` register shows the probe's raw code as the
