@@ -16,12 +16,14 @@ int pi_code_of(Vpmr_top *top, int pi) {
 const char *op_name(int op) {
   static const char *names[] = {"NONE",     "WL_ENTER",  "WL_PULSE",
                                 "WL_EXIT",  "MPR_ENTER", "MPR_READ",
-                                "MPR_EXIT", "PAT_WRITE", "PAT_READ"};
-  return op >= 0 && op <= 8 ? names[op] : "UNKNOWN";
+                                "MPR_EXIT", "PAT_WRITE", "PAT_READ",
+                                "PRB_WRITE", "PRB_READ"};
+  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
 }
 
 bool is_read(int op) {
-  return op == ctrl::kWlPulse || op == ctrl::kMprRead || op == ctrl::kPatRead;
+  return op == ctrl::kWlPulse || op == ctrl::kMprRead || op == ctrl::kPatRead ||
+         op == ctrl::kPrbRead;
 }
 
 }  // namespace
@@ -135,6 +137,8 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
       legal = mode == dram::MODE_NONE && select < 4;
       break;
     case ctrl::kPatRead:
+    case ctrl::kPrbWrite:
+    case ctrl::kPrbRead:
       legal = mode == dram::MODE_NONE;
       break;
     default:
@@ -151,15 +155,19 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   }
 
   // write burst leaves after the write latency
-  if (op == ctrl::kPatWrite) {
+  if (op == ctrl::kPatWrite || op == ctrl::kPrbWrite) {
+    bool probe = op == ctrl::kPrbWrite;
     write_phase = true;
-    last_select = select;
-    write_selects.push_back(select);
+    if (!probe) {
+      last_select = select;
+      write_selects.push_back(select);
+    }
     uint64_t out = edge + cfg.wr_lat;
     for (int l = 0; l < dram::kLanes; l++) {
       Pending p;
       p.transfer = dram.begin(l);
       p.select = select;
+      p.probe = probe;
       writes.insert({out * dram::kLanes + l, p});
     }
     last_write_out = out;
@@ -173,7 +181,7 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
            (unsigned long long)edge);
   ReadRecord record;
   record.opcode = op;
-  record.select = last_select;
+  record.select = op == ctrl::kPrbRead ? select : last_select;
   record.taken = edge;
   for (int pi = 0; pi < PiBank::kPiNum; pi++) record.codes[pi] = codes[pi];
   reads.push_back(record);
@@ -213,7 +221,8 @@ void CtrlModel::schedule(int read, int lane, uint64_t edge) {
       cfg.lat_fixed ? cfg.lat_value : cfg.lat_min + unsigned(rng() % span);
   uint64_t t = edge + latency;
   t = std::max(t, last_burst[lane] + 1);
-  if (reads[read].opcode == ctrl::kPatRead) t = std::max(t, last_write_out + 1);
+  if (reads[read].opcode == ctrl::kPatRead || reads[read].opcode == ctrl::kPrbRead)
+    t = std::max(t, last_write_out + 1);
   Pending p;
   p.read = read;
   p.transfer = dram.begin(lane);
@@ -296,7 +305,10 @@ void CtrlModel::clk_before_edge(Bench &b) {
   for (int l = 0; l < dram::kLanes; l++) {
     auto it = writes.find(edge * dram::kLanes + l);
     if (it == writes.end()) continue;
-    dram.pat_write(it->second.transfer, it->second.select);
+    if (it->second.probe)
+      dram.prb_write(it->second.transfer, it->second.select);
+    else
+      dram.pat_write(it->second.transfer, it->second.select);
     writes.erase(it);
   }
 
@@ -314,6 +326,8 @@ void CtrlModel::clk_before_edge(Bench &b) {
         burst = dram.wl_burst(p.transfer);
       else if (op == ctrl::kMprRead)
         burst = dram.mpr_burst(p.transfer);
+      else if (op == ctrl::kPrbRead)
+        burst = dram.prb_read(p.transfer, reads[p.read].select);
       else
         burst = dram.pat_read(p.transfer);
       bursts[l].erase(it);

@@ -22,6 +22,8 @@ const int kMprRead = 5;
 const int kMprExit = 6;
 const int kPatWrite = 7;
 const int kPatRead = 8;
+const int kPrbWrite = 9;
+const int kPrbRead = 10;
 }  // namespace ctrl
 
 struct CtrlConfig {
@@ -66,7 +68,7 @@ struct Fault {
 // arrival-window rule of the interface note.
 struct ReadRecord {
   int opcode = 0;
-  int select = 0;  // pattern expected by a PAT_READ
+  int select = 0;  // pattern expected by a PAT_READ, word of a PRB_READ
   uint64_t taken = 0;
   bool retired[dram::kLanes] = {};
   bool matched[dram::kLanes] = {};
@@ -167,7 +169,8 @@ class CtrlModel : public Agent {
  private:
   struct Pending {
     int read = -1;   // index into reads, -1 for a write
-    int select = 0;  // pattern of a write
+    int select = 0;  // pattern of a write, word of a probe write
+    bool probe = false;
     Transfer transfer;
     bool stray = false;
   };

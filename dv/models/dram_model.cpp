@@ -18,6 +18,7 @@ DramModel::DramModel(Bench &bench, PiBank &bank, uint64_t seed)
     : bench(bench), bank(bank), rng(seed ^ 0x6472616dull) {
   for (int l = 0; l < dram::kLanes; l++) {
     train_word[l] = 0;
+    for (int w = 0; w < dram::kProbeWords; w++) probe_word[l][w] = 0;
     train_select[l] = 0;
     read_fail_bits[l] = 0;
     app[l].resize(dram::kAppWords);
@@ -231,6 +232,33 @@ Burst DramModel::pat_read(const Transfer &t) {
   if (moved || errors == ~0ull) b.dqs ^= uint8_t(rng() & 0x3);
   sample(l, b);
   record_read(l, b, dram::kPatterns[train_select[l]]);
+  return b;
+}
+
+void DramModel::prb_write(const Transfer &t, int word) {
+  int l = t.lane;
+  uint64_t pattern = dram::kPatterns[word & 3];
+  double phase = jittered(dram::pi_wdq(l));
+  uint64_t errors = lane[l].wr_vanished
+                        ? ~0ull
+                        : eye_errors(phase, wr_center_at(l, bench.clk_cycles),
+                                     lane[l].wr_width);
+  bool moved = disturbed(t, dram::pi_wdq(l)) || disturbed(t, dram::pi_wdqs(l));
+  probe_word[l][word & (dram::kProbeWords - 1)] =
+      moved ? corrupt(pattern) : pattern ^ (errors & rng());
+}
+
+Burst DramModel::prb_read(const Transfer &t, int word) {
+  int l = t.lane;
+  uint64_t errors = read_errors(l);
+  bool moved = disturbed(t, dram::pi_rdqs(l));
+  uint64_t stored = probe_word[l][word & (dram::kProbeWords - 1)];
+  Burst b;
+  b.dq = moved ? corrupt(stored) : stored ^ (errors & rng());
+  b.dqs = dram::kDqsExpect;
+  if (moved || errors == ~0ull) b.dqs ^= uint8_t(rng() & 0x3);
+  sample(l, b);
+  record_read(l, b, dram::kPatterns[word & 3]);
   return b;
 }
 

@@ -17,6 +17,7 @@ const uint64_t kPatterns[4] = {0xAA55AA5555AA55AAull, 0x0F0FF0F0C3C33C3Cull,
                                0xFE01FD02FB04F708ull, 0x01FE02FD04FB08F7ull};
 const uint8_t kDqsExpect = 0x55;
 const int kAppWords = 64;
+const int kProbeWords = 16;  // probe words beside the training location
 
 inline int pi_wdqs(int lane) { return 3 * lane; }
 inline int pi_wdq(int lane) { return 3 * lane + 1; }
@@ -105,6 +106,9 @@ class DramModel : public Agent {
   Burst mpr_burst(const Transfer &t);
   void pat_write(const Transfer &t, int select);
   Burst pat_read(const Transfer &t);
+  // probe words, word j holding pattern j mod 4
+  void prb_write(const Transfer &t, int word);
+  Burst prb_read(const Transfer &t, int word);
 
   // DQ bits that differ from the expected pattern in the read bursts of a
   // lane since the last clear, as LANE_FAIL should show them
@@ -131,6 +135,7 @@ class DramModel : public Agent {
   std::mt19937_64 rng;
   std::normal_distribution<double> gauss{0.0, 1.0};
   uint64_t train_word[dram::kLanes];
+  uint64_t probe_word[dram::kLanes][dram::kProbeWords];
   int train_select[dram::kLanes];
   uint8_t read_fail_bits[dram::kLanes];
   std::vector<uint64_t> app[dram::kLanes];

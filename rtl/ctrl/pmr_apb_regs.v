@@ -43,6 +43,7 @@ module pmr_apb_regs (
     cfg_edge_set,
     cfg_hyst,
     cfg_acc,
+    cfg_persist,
     cfg_interval,
     cfg_retry_max,
     cfg_retry_votes,
@@ -195,6 +196,7 @@ module pmr_apb_regs (
   output [TRK_EDGE_NUM-1:0] cfg_edge_set;
   output [TRK_HYST_W-1:0] cfg_hyst;
   output [TRK_FIELD_W-1:0] cfg_acc;
+  output [TRK_FIELD_W-1:0] cfg_persist;
   output [TRK_INTERVAL_W-1:0] cfg_interval;
   output [RETRY_MAX_W-1:0] cfg_retry_max;
   output [RETRY_FIELD_W-1:0] cfg_retry_votes;
@@ -369,6 +371,7 @@ module pmr_apb_regs (
       .cfg_edge_set      (cfg_edge_set),
       .cfg_hyst          (cfg_hyst),
       .cfg_acc           (cfg_acc),
+      .cfg_persist       (cfg_persist),
       .cfg_interval      (cfg_interval),
       .cfg_retry_max     (cfg_retry_max),
       .cfg_retry_votes   (cfg_retry_votes),

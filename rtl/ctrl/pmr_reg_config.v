@@ -40,6 +40,7 @@ module pmr_reg_config (
     cfg_edge_set,
     cfg_hyst,
     cfg_acc,
+    cfg_persist,
     cfg_interval,
     cfg_retry_max,
     cfg_retry_votes,
@@ -132,6 +133,7 @@ module pmr_reg_config (
   output [TRK_EDGE_NUM-1:0] cfg_edge_set;
   output [TRK_HYST_W-1:0] cfg_hyst;
   output [TRK_FIELD_W-1:0] cfg_acc;
+  output [TRK_FIELD_W-1:0] cfg_persist;
   output [TRK_INTERVAL_W-1:0] cfg_interval;
   output [RETRY_MAX_W-1:0] cfg_retry_max;
   output [RETRY_FIELD_W-1:0] cfg_retry_votes;
@@ -171,6 +173,7 @@ module pmr_reg_config (
   reg  [   TRK_EDGE_NUM-1:0] edge_set_q;
   reg  [     TRK_HYST_W-1:0] hyst_q;
   reg  [    TRK_FIELD_W-1:0] acc_q;
+  reg  [    TRK_FIELD_W-1:0] persist_q;
   reg  [ TRK_INTERVAL_W-1:0] interval_q;
   reg  [    RETRY_MAX_W-1:0] retry_max_q;
   reg  [  RETRY_FIELD_W-1:0] retry_votes_q;
@@ -302,6 +305,7 @@ module pmr_reg_config (
       edge_set_q    <= TRK_EDGE_SET_RST;
       hyst_q        <= TRK_HYST_RST;
       acc_q         <= TRK_ACC_RST;
+      persist_q     <= TRK_PERSIST_RST;
       interval_q    <= TRK_INTERVAL_RST;
       retry_max_q   <= RETRY_MAX_RST;
       retry_votes_q <= RETRY_WL_VOTES_RST;
@@ -317,6 +321,7 @@ module pmr_reg_config (
           edge_set_q   <= pwdata[TRK_EDGE_SET_LSB+:TRK_EDGE_NUM];
           hyst_q       <= pwdata[TRK_HYST_LSB+:TRK_HYST_W];
           acc_q        <= pwdata[TRK_ACC_LSB+:TRK_FIELD_W];
+          persist_q    <= pwdata[TRK_PERSIST_LSB+:TRK_FIELD_W];
         end
         REG_TRK_INTERVAL: interval_q <= pwdata[TRK_INTERVAL_W-1:0];
         REG_RETRY_CFG: begin
@@ -453,6 +458,7 @@ module pmr_reg_config (
   assign cfg_edge_set = edge_set_q;
   assign cfg_hyst = hyst_q;
   assign cfg_acc = acc_q;
+  assign cfg_persist = persist_q;
   assign cfg_interval = interval_q;
   assign cfg_retry_max = retry_max_q;
   assign cfg_retry_votes = retry_votes_q;
@@ -513,6 +519,7 @@ module pmr_reg_config (
         rd_value[TRK_EDGE_SET_LSB+:TRK_EDGE_NUM] = edge_set_q;
         rd_value[TRK_HYST_LSB+:TRK_HYST_W] = hyst_q;
         rd_value[TRK_ACC_LSB+:TRK_FIELD_W] = acc_q;
+        rd_value[TRK_PERSIST_LSB+:TRK_FIELD_W] = persist_q;
       end
       REG_TRK_INTERVAL: rd_value[TRK_INTERVAL_W-1:0] = interval_q;
       REG_RETRY_CFG: begin

@@ -3,7 +3,10 @@
 // SETTINGS AS THEY ACT
 localparam SPAN_W = 3;              // span 1 to 4
 localparam SPAN_MAX = 3'd4;
-localparam TRK_READS_W = 2;         // reads per point 1 or 2
+localparam TRK_READS_W = 3;         // reads per point 1, 2 or 4
+localparam READS_LOG_W = 2;         // log2 of the reads per point
+localparam PERSIST_W = 4;           // persistence 1 to 8
+localparam PERSIST_MAX = 4'd8;
 localparam ACC_W = 4;               // accumulation depth 1 to 8
 localparam ACC_MAX = 4'd8;
 localparam HYST_W = 8;
@@ -16,13 +19,15 @@ localparam POINT_CNT_W = 4;         // point count 2 to 8
 
 // MATCH COUNTS
 localparam MATCH_W = 7;             // matching bits of one burst, 0 to 64
-localparam MSUM_W = 8;              // sum over the reads of a point
-localparam GAIN_W = 8;              // chance-corrected count, 0 to 128
+localparam MSUM_W = 9;              // sum over the reads of a point
+localparam GAIN_W = 9;              // chance-corrected count, 0 to 256
 localparam BURST_BITS = 64;
 
 // ESTIMATOR
 localparam AREA_W = 30;             // trapezoid sum, signed
 localparam SHIFT_ONE_READ = 7;      // 64 bits times two for the trapezoid
+localparam GAIN_THIRD = 13'd5461;   // 4096*4/3 rounded, three reads of four
+localparam GAIN_THIRD_SHIFT = 12;
 localparam HIST_NUM = 8;            // history slots per edge
 localparam HIST_W = 3;
 localparam EDGE_W = 2;              // edge number, as EDGE_* of pmr_defs.vh

@@ -360,6 +360,7 @@ module pmr_top (
   wire [TRK_EDGE_NUM-1:0] cfg_edge_set;
   wire [TRK_HYST_W-1:0] cfg_hyst;
   wire [TRK_FIELD_W-1:0] cfg_acc;
+  wire [TRK_FIELD_W-1:0] cfg_persist;
   wire [TRK_INTERVAL_W-1:0] cfg_interval;
   wire [RETRY_MAX_W-1:0] cfg_retry_max;
   wire [RETRY_FIELD_W-1:0] cfg_retry_votes;
@@ -435,6 +436,7 @@ module pmr_top (
       .cfg_edge_set    (cfg_edge_set),
       .cfg_hyst        (cfg_hyst),
       .cfg_acc         (cfg_acc),
+      .cfg_persist     (cfg_persist),
       .cfg_interval    (cfg_interval),
       .cfg_retry_span  (cfg_retry_span),
       .init_done       (init_done),
@@ -1123,6 +1125,7 @@ module pmr_top (
       .cfg_edge_set      (cfg_edge_set),
       .cfg_hyst          (cfg_hyst),
       .cfg_acc           (cfg_acc),
+      .cfg_persist       (cfg_persist),
       .cfg_interval      (cfg_interval),
       .cfg_retry_max     (cfg_retry_max),
       .cfg_retry_votes   (cfg_retry_votes),

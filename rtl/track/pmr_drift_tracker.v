@@ -9,6 +9,7 @@ module pmr_drift_tracker (
     cfg_edge_set,
     cfg_hyst,
     cfg_acc,
+    cfg_persist,
     cfg_interval,
     cfg_retry_span,
     init_done,
@@ -86,6 +87,7 @@ module pmr_drift_tracker (
   input [TRK_EDGE_NUM-1:0] cfg_edge_set;
   input [HYST_W-1:0] cfg_hyst;
   input [FIELD_W-1:0] cfg_acc;
+  input [FIELD_W-1:0] cfg_persist;
   input [INTERVAL_W-1:0] cfg_interval;
   input [FIELD_W-1:0] cfg_retry_span;
   // WINDOW
@@ -162,11 +164,13 @@ module pmr_drift_tracker (
   wire [SPAN_W-1:0] span_wide;
   wire [TRK_READS_W-1:0] reads;
   wire [ACC_W-1:0] acc;
+  wire [PERSIST_W-1:0] persist;
 
   assign span_normal = (cfg_span == 4'd0) ? 3'd1 : (cfg_span > 4'd4) ? SPAN_MAX : cfg_span[SPAN_W-1:0];
   assign span_wide = (cfg_retry_span == 4'd0) ? 3'd1 :
       (cfg_retry_span > 4'd4) ? SPAN_MAX : cfg_retry_span[SPAN_W-1:0];
-  assign reads = (cfg_trk_reads > 4'd1) ? 2'd2 : 2'd1;
+  assign reads = (cfg_trk_reads > 4'd3) ? 3'd4 : (cfg_trk_reads > 4'd1) ? 3'd2 : 3'd1;
+  assign persist = (cfg_persist == 4'd0) ? 4'd1 : (cfg_persist > PERSIST_MAX) ? PERSIST_MAX : cfg_persist;
   assign acc = (cfg_acc == 4'd0) ? 4'd1 : (cfg_acc > ACC_MAX) ? ACC_MAX : cfg_acc;
 
   // SETTINGS OF THE NEXT WINDOW
@@ -176,22 +180,28 @@ module pmr_drift_tracker (
   reg [SPAN_W-1:0] span_normal_q;
   reg [SPAN_W-1:0] span_wide_q;
   reg [TRK_READS_W-1:0] reads_q;
+  reg [READS_LOG_W-1:0] reads_log_q;
   reg [TRK_EDGE_NUM-1:0] edge_set_q;
   reg [HYST_W-1:0] hyst_q;
+  reg [PERSIST_W-1:0] persist_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_normal_q <= SPAN_MAX;
       span_wide_q <= SPAN_MAX;
-      reads_q <= 2'd1;
+      reads_q <= 3'd1;
+      reads_log_q <= 2'd0;
       edge_set_q <= {TRK_EDGE_NUM{1'b0}};
       hyst_q <= {HYST_W{1'b0}};
+      persist_q <= 4'd1;
     end else if (prep_start) begin
       span_normal_q <= span_normal;
       span_wide_q <= span_wide;
       reads_q <= reads;
+      reads_log_q <= {reads[2], reads[1]};
       edge_set_q <= cfg_edge_set;
       hyst_q <= cfg_hyst;
+      persist_q <= persist;
     end
   end
 
@@ -417,7 +427,8 @@ module pmr_drift_tracker (
           .clk           (clk),
           .rst_n         (rst_n),
           .cfg_span      (rc_wide_lanes[lane] ? span_wide_q : span_normal_q),
-          .cfg_two_reads (reads_q[1]),
+          .cfg_reads_log (reads_log_q),
+          .cfg_persist   (persist_q),
           .cfg_acc       (acc),
           .cfg_hyst      (hyst_q),
           .arm           (arm[lane]),

@@ -4,7 +4,8 @@ module pmr_track_lane (
     clk,
     rst_n,
     cfg_span,
-    cfg_two_reads,
+    cfg_reads_log,
+    cfg_persist,
     cfg_acc,
     cfg_hyst,
     arm,
@@ -70,7 +71,8 @@ module pmr_track_lane (
   input rst_n;
   // SETTINGS, as they act
   input [SPAN_W-1:0] cfg_span;
-  input cfg_two_reads;
+  input [READS_LOG_W-1:0] cfg_reads_log;
+  input [PERSIST_W-1:0] cfg_persist;
   input [ACC_W-1:0] cfg_acc;
   input [HYST_W-1:0] cfg_hyst;
   // ARMING
@@ -171,7 +173,7 @@ module pmr_track_lane (
 
   // PLAN
   reg [SPAN_W-1:0] span_q;
-  reg two_reads_q;
+  reg [READS_LOG_W-1:0] reads_log_q;
   reg [CODE_W-1:0] work_rd_q;
   reg [CODE_W-1:0] work_wr_q;
   reg rd_right_q;
@@ -389,6 +391,8 @@ module pmr_track_lane (
   reg [PHASE_W:0] wr_reach_q;
   wire rd_better;
   wire wr_better;
+  wire rd_reach;
+  wire wr_reach;
   wire lane_err;
 
   always @(posedge clk or negedge rst_n) begin
@@ -413,7 +417,7 @@ module pmr_track_lane (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_q <= SPAN_MAX;
-      two_reads_q <= 1'b0;
+      reads_log_q <= {READS_LOG_W{1'b0}};
       work_rd_q <= {CODE_W{1'b0}};
       work_wr_q <= {CODE_W{1'b0}};
       rd_right_q <= 1'b0;
@@ -440,7 +444,7 @@ module pmr_track_lane (
       wr_move_q <= 1'b0;
     end else if (plan_start) begin
       span_q <= cfg_span;
-      two_reads_q <= cfg_two_reads;
+      reads_log_q <= cfg_reads_log;
       work_rd_q <= work_rd;
       work_wr_q <= work_wr;
       rd_right_q <= plan_rd_right;
@@ -488,8 +492,51 @@ module pmr_track_lane (
       rd_up_q <= !rd_center_rel[PHASE_W-1];
       wr_up_q <= !wr_center_rel[PHASE_W-1];
     end else if (decide) begin
-      rd_move_q <= rd_tracked && !lane_err && rd_better;
-      wr_move_q <= wr_tracked && !lane_err && wr_better;
+      rd_move_q <= rd_reach && !lane_err;
+      wr_move_q <= wr_reach && !lane_err;
+    end
+  end
+
+  // PERSISTENCE
+  // A move is made once the same move has been wanted in cfg_persist
+  // decisions in a row. The count restarts after every move, and also when
+  // a parity error holds the lane at that point.
+  reg [PERSIST_W-1:0] rd_count_q;
+  reg [PERSIST_W-1:0] wr_count_q;
+  reg rd_dir_q;
+  reg wr_dir_q;
+  wire rd_want;
+  wire wr_want;
+  wire [PERSIST_W-1:0] rd_count_next;
+  wire [PERSIST_W-1:0] wr_count_next;
+
+  assign rd_want = rd_tracked && rd_better;
+  assign wr_want = wr_tracked && wr_better;
+  assign rd_count_next = !rd_want ? {PERSIST_W{1'b0}} :
+      (rd_count_q != {PERSIST_W{1'b0}} && rd_dir_q == rd_up_q) ? rd_count_q + 1'b1 :
+      {{(PERSIST_W - 1) {1'b0}}, 1'b1};
+  assign wr_count_next = !wr_want ? {PERSIST_W{1'b0}} :
+      (wr_count_q != {PERSIST_W{1'b0}} && wr_dir_q == wr_up_q) ? wr_count_q + 1'b1 :
+      {{(PERSIST_W - 1) {1'b0}}, 1'b1};
+  assign rd_reach = rd_want && rd_count_next >= cfg_persist;
+  assign wr_reach = wr_want && wr_count_next >= cfg_persist;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_count_q <= {PERSIST_W{1'b0}};
+      wr_count_q <= {PERSIST_W{1'b0}};
+      rd_dir_q   <= 1'b0;
+      wr_dir_q   <= 1'b0;
+    end else if (arm) begin
+      rd_count_q <= {PERSIST_W{1'b0}};
+      wr_count_q <= {PERSIST_W{1'b0}};
+      rd_dir_q   <= 1'b0;
+      wr_dir_q   <= 1'b0;
+    end else if (decide) begin
+      rd_count_q <= rd_reach ? {PERSIST_W{1'b0}} : rd_count_next;
+      wr_count_q <= wr_reach ? {PERSIST_W{1'b0}} : wr_count_next;
+      rd_dir_q   <= rd_up_q;
+      wr_dir_q   <= wr_up_q;
     end
   end
 
@@ -514,7 +561,7 @@ module pmr_track_lane (
   pmr_track_probe u_probe (
       .clk           (clk),
       .rst_n         (rst_n),
-      .two_reads     (two_reads_q),
+      .reads_log     (reads_log_q),
       .points        (points),
       .visit         (visit),
       .rd_right      (rd_right_q),

@@ -3,7 +3,7 @@
 module pmr_track_probe (
     clk,
     rst_n,
-    two_reads,
+    reads_log,
     points,
     visit,
     rd_right,
@@ -38,7 +38,7 @@ module pmr_track_probe (
   input clk;
   input rst_n;
   // PLAN OF THE WINDOW
-  input two_reads;
+  input [READS_LOG_W-1:0] reads_log;  // reads per read point, 1, 2 or 4
   input [POINT_CNT_W-1:0] points;
   input [POINT_W-1:0] visit;
   input rd_right;
@@ -68,10 +68,13 @@ module pmr_track_probe (
   output rd_est_valid;
   output wr_est_valid;
 
+  localparam [READS_LOG_W-1:0] LOG_ONE = 2'd0;
+  localparam [READS_LOG_W-1:0] LOG_TWO = 2'd1;
+  localparam [READS_LOG_W-1:0] LOG_FOUR = 2'd2;
   localparam signed [AREA_W-1:0] ROUND_ONE_READ = 30'sd64;
-  localparam signed [AREA_W-1:0] ROUND_TWO_READS = 30'sd128;
-  localparam [MSUM_W:0] BITS_ONE_READ = 9'd64;
-  localparam [MSUM_W:0] BITS_TWO_READS = 9'd128;
+  localparam END_W = GAIN_W + 3;  // end term before its scale, signed
+  localparam [END_W-1:0] FULL_FOUR = 12'd256;  // 64 bits times four reads
+  localparam [MSUM_W+GAIN_THIRD_SHIFT+1:0] THIRD_ROUND = 23'd2048;
 
   // PHASE OF AN ENTRY
   function [PHASE_W-1:0] phase_of;
@@ -114,20 +117,68 @@ module pmr_track_probe (
 
   assign point_pass = pass_q && got_q;
 
+  // CHANCE-CORRECTED COUNT
+  // The count is scaled to the reads of the point when some of them
+  // expired. It is registered, because the third of four reads takes a
+  // constant multiply, so a point is taken one cycle after point_done.
+  reg probe_wr_q;
+  reg [READS_LOG_W-1:0] log_q;  // reads of the probed edge
+  reg [GAIN_W-1:0] gain_q;
+  wire [MSUM_W:0] bits_all;
+  wire [MSUM_W:0] msum_twice;
+  wire [MSUM_W:0] gain_wide;
+  // A scaled count is at most 256, and the count of three reads at most
+  // 192, so the top bits are never set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MSUM_W+GAIN_THIRD_SHIFT+1:0] gain_third;
+  reg [MSUM_W:0] gain_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign bits_all   = {1'b0, arrived_q, 6'd0};
+  assign msum_twice = {msum_q, 1'b0};
+  assign gain_wide  = (msum_twice > bits_all) ? msum_twice - bits_all : {(MSUM_W + 1) {1'b0}};
+  assign gain_third = gain_wide * GAIN_THIRD + THIRD_ROUND;
+
+  always @(*) begin
+    gain_scaled = gain_wide;
+    if (log_q == LOG_TWO && arrived_q == 3'd1) begin
+      gain_scaled = {gain_wide[MSUM_W-1:0], 1'b0};
+    end else if (log_q == LOG_FOUR && arrived_q == 3'd1) begin
+      gain_scaled = {gain_wide[MSUM_W-2:0], 2'b00};
+    end else if (log_q == LOG_FOUR && arrived_q == 3'd2) begin
+      gain_scaled = {gain_wide[MSUM_W-1:0], 1'b0};
+    end else if (log_q == LOG_FOUR && arrived_q == 3'd3) begin
+      gain_scaled = gain_third[GAIN_THIRD_SHIFT+:MSUM_W+1];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_q <= {GAIN_W{1'b0}};
+    end else begin
+      gain_q <= gain_scaled[GAIN_W-1:0];
+    end
+  end
+
   // WINDOW ESTIMATE
   // Each point after the first adds the trapezoid between it and the point
   // visited before it, the sum of their chance-corrected counts times the
-  // inward distance between them.
-  reg probe_wr_q;
+  // inward distance between them. The end term stands for the tails beyond
+  // the innermost and the outermost point.
   reg probe_on_q;
   reg [PHASE_W-1:0] x_first_q;
   reg [PHASE_W-1:0] x_prev_q;
+  reg [GAIN_W-1:0] gain_first_q;
   reg [GAIN_W-1:0] gain_prev_q;
   reg [GAIN_W:0] gain_sum_q;
   reg signed [PHASE_W:0] delta_q;
   reg product_en_q;
   reg signed [AREA_W-1:0] area_q;
-  reg [1:0] end_q;
+  reg [2:0] end_q;
+  reg take_q;
+  reg take_first_q;
+  reg take_lost_q;
+  reg [PHASE_W-1:0] x_take_q;
   reg [PHASE_W-1:0] rd_est_q;
   reg [PHASE_W-1:0] wr_est_q;
   reg rd_est_valid_q;
@@ -139,99 +190,111 @@ module pmr_track_probe (
   wire [PHASE_W-1:0] x_now;
   wire [PHASE_W-1:0] x_step;
   wire signed [PHASE_W:0] x_step_signed;
-  wire [MSUM_W:0] bits_all;
-  wire [MSUM_W:0] msum_twice;
-  // The corrected count is at most 128, and phases are kept modulo 2^16.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MSUM_W:0] gain_wide;
-  wire signed [AREA_W-1:0] area_shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GAIN_W-1:0] gain;
+  wire [READS_LOG_W-1:0] log_edge;
   wire point_take;
   wire point_lost;
   wire signed [AREA_W-1:0] product;
   wire signed [AREA_W-1:0] area_round;
+  // Phases are kept modulo 2^16.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [AREA_W-1:0] area_shifted;
+  wire signed [END_W+3:0] end_units;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [END_W-1:0] end_count;
   wire [PHASE_W-1:0] area_units;
+  wire [PHASE_W-1:0] end_term;
   wire [PHASE_W-1:0] est_new;
 
   assign probe_right = probe_wr_q ? wr_right : rd_right;
   assign x_index = probe_wr_q ? wr_visit_index : rd_visit_index;
   assign x_residue = probe_wr_q ? wr_point_res : rd_point_res;
   assign x_now = phase_of(x_index, x_residue);
-  assign x_step = x_prev_q - x_now;
+  assign x_step = x_prev_q - x_take_q;
   assign x_step_signed = $signed({x_step[PHASE_W-1], x_step});
-  // A point with one of its two reads expired counts in the scale of two
-  // reads, so its single-read count is doubled.
-  assign bits_all = (arrived_q == 2'd2) ? BITS_TWO_READS :
-      (arrived_q == 2'd1) ? BITS_ONE_READ : {(MSUM_W + 1) {1'b0}};
-  assign msum_twice = {msum_q, 1'b0};
-  assign gain_wide = (msum_twice > bits_all) ? msum_twice - bits_all : {(MSUM_W + 1) {1'b0}};
-  assign gain = (two_reads && arrived_q == 2'd1) ? {gain_wide[GAIN_W-2:0], 1'b0} :
-      gain_wide[GAIN_W-1:0];
+  assign log_edge = (probe_wr && reads_log != LOG_ONE) ? LOG_TWO : reads_log;
   assign point_lost = arrived_q == {TRK_READS_W{1'b0}};
   assign point_take = point_done && probe_on_q && ({1'b0, visit} < points);
   assign product = $signed({1'b0, gain_sum_q}) * delta_q;
-  assign area_round = area_q + (two_reads ? ROUND_TWO_READS : ROUND_ONE_READ);
-  assign area_shifted = two_reads ? (area_round >>> (SHIFT_ONE_READ + 1)) :
-      (area_round >>> SHIFT_ONE_READ);
+  assign area_round = area_q + (ROUND_ONE_READ <<< log_q);
+  assign area_shifted = area_round >>> (SHIFT_ONE_READ + {{(AREA_W - READS_LOG_W) {1'b0}}, log_q});
   assign area_units = area_shifted[PHASE_W-1:0];
-  assign est_new = probe_right ? x_first_q + area_units : x_first_q - area_units;
+  assign end_count = $signed(
+      FULL_FOUR >> (LOG_FOUR - log_q)
+  ) - $signed(
+      {3'b000, gain_first_q}
+  ) - $signed(
+      {3'b000, gain_prev_q}
+  );
+  assign end_units = {{4{end_count[END_W-1]}}, end_count} <<< (3 - {{(END_W + 2 - READS_LOG_W) {1'b0}}, log_q});
+  assign end_term = end_units[PHASE_W-1:0];
+  assign est_new = probe_right ? x_first_q + area_units - end_term : x_first_q - area_units + end_term;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_wr_q <= 1'b0;
       probe_on_q <= 1'b0;
+      log_q <= LOG_ONE;
       lost_q <= 1'b0;
       x_first_q <= {PHASE_W{1'b0}};
       x_prev_q <= {PHASE_W{1'b0}};
+      gain_first_q <= {GAIN_W{1'b0}};
       gain_prev_q <= {GAIN_W{1'b0}};
       gain_sum_q <= {(GAIN_W + 1) {1'b0}};
       delta_q <= {(PHASE_W + 1) {1'b0}};
       product_en_q <= 1'b0;
       area_q <= {AREA_W{1'b0}};
-      end_q <= 2'b00;
+      end_q <= 3'b000;
+      take_q <= 1'b0;
+      take_first_q <= 1'b0;
+      take_lost_q <= 1'b0;
+      x_take_q <= {PHASE_W{1'b0}};
       rd_est_q <= {PHASE_W{1'b0}};
       wr_est_q <= {PHASE_W{1'b0}};
       rd_est_valid_q <= 1'b0;
       wr_est_valid_q <= 1'b0;
     end else begin
-      product_en_q <= point_take && (visit != {POINT_W{1'b0}});
-      end_q <= {end_q[0], probe_end};
+      take_q <= point_take;
+      take_first_q <= visit == {POINT_W{1'b0}};
+      take_lost_q <= point_lost;
+      x_take_q <= x_now;
+      product_en_q <= take_q && !take_first_q;
+      end_q <= {end_q[1:0], probe_end};
       if (probe_begin) begin
         probe_wr_q <= probe_wr;
         probe_on_q <= probe_wr ? wr_probe : rd_probe;
+        log_q <= log_edge;
         area_q <= {AREA_W{1'b0}};
         lost_q <= 1'b0;
       end else begin
         if (product_en_q) begin
           area_q <= area_q + product;
         end
-        if (point_take && point_lost) begin
+        if (take_q && take_lost_q) begin
           lost_q <= 1'b1;
         end
       end
-      if (point_take) begin
-        x_prev_q <= x_now;
-        gain_prev_q <= gain;
-        gain_sum_q <= {1'b0, gain_prev_q} + {1'b0, gain};
+      if (take_q) begin
+        x_prev_q <= x_take_q;
+        gain_prev_q <= gain_q;
+        gain_sum_q <= {1'b0, gain_prev_q} + {1'b0, gain_q};
         delta_q <= probe_right ? -x_step_signed : x_step_signed;
-        if (visit == {POINT_W{1'b0}}) begin
-          x_first_q <= x_now;
+        if (take_first_q) begin
+          x_first_q <= x_take_q;
+          gain_first_q <= gain_q;
         end
       end
       if (plan_start) begin
         rd_est_valid_q <= 1'b0;
         wr_est_valid_q <= 1'b0;
-      end else if (end_q[1] && probe_wr_q) begin
+      end else if (end_q[2] && probe_wr_q) begin
         wr_est_q <= est_new;
         wr_est_valid_q <= probe_on_q && !lost_q;
-      end else if (end_q[1]) begin
+      end else if (end_q[2]) begin
         rd_est_q <= est_new;
         rd_est_valid_q <= probe_on_q && !lost_q;
       end
     end
   end
-
 
   assign rd_est = rd_est_q;
   assign wr_est = wr_est_q;

@@ -183,22 +183,24 @@ module pmr_track_seq (
   localparam ST_CDRAIN = 5'd8;
   localparam ST_SAVE = 5'd9;  // step 3
   localparam ST_OUT = 5'd10;  // step 4
-  localparam ST_RCMD = 5'd11;  // step 5
+  localparam ST_RCMD = 5'd11;  // step 5, read window
   localparam ST_RDRAIN = 5'd12;
   localparam ST_RNEXT = 5'd13;
   localparam ST_RSTEP = 5'd14;
-  localparam ST_RRET = 5'd15;  // step 6
-  localparam ST_WCMD = 5'd16;  // step 7
+  localparam ST_RRET = 5'd15;  // step 6, read DQS
+  localparam ST_WCMD = 5'd16;  // step 5, write window
   localparam ST_WDRAIN = 5'd17;
   localparam ST_WNEXT = 5'd18;
   localparam ST_WSTEP = 5'd19;
-  localparam ST_WRET = 5'd20;  // step 8
-  localparam ST_SLOT = 5'd21;  // error supervisor's slot
-  localparam ST_CLOSE = 5'd22;
-  localparam ST_DROP = 5'd23;  // wait for the restore window
-  localparam ST_REXIT = 5'd24;  // restore, mode exits
-  localparam ST_RWORK = 5'd25;  // back to working codes
-  localparam ST_ABORT = 5'd26;  // watchdog abort, drain
+  localparam ST_WRET = 5'd20;  // step 6, write DQ
+  localparam ST_BCMD = 5'd21;  // step 7
+  localparam ST_BDRAIN = 5'd22;
+  localparam ST_SLOT = 5'd23;  // error supervisor's slot
+  localparam ST_CLOSE = 5'd24;
+  localparam ST_DROP = 5'd25;  // wait for the restore window
+  localparam ST_REXIT = 5'd26;  // restore, mode exits
+  localparam ST_RWORK = 5'd27;  // back to working codes
+  localparam ST_ABORT = 5'd28;  // watchdog abort, drain
 
   // MOVE BATCHES
   localparam BATCH_W = 3;
@@ -211,7 +213,7 @@ module pmr_track_seq (
   localparam BATCH_WRET = 3'd6;
   localparam BATCH_ALL = 3'd7;
 
-  localparam ISSUE_W = 2;  // commands of a burst, up to three
+  localparam ISSUE_W = 3;  // commands of a burst, up to four
   localparam PAT_SEL_W = 2;
 
   reg [STATE_W-1:0] state_q;
@@ -228,6 +230,7 @@ module pmr_track_seq (
 
   // STEP CONDITIONS
   wire step_end;
+  wire write_window;  // n mod 8 is 6 or 7
   wire window_state;
   wire closing_state;  // restore, abort and close steps run to their end
   wire any_rd_probe;
@@ -239,6 +242,7 @@ module pmr_track_seq (
   integer lane_index;
 
   assign step_end = !moves_busy && all_settled && tp_idle;
+  assign write_window = number_q[2:1] == 2'b11;
   assign window_state = (state_q >= ST_MOVE) && (state_q <= ST_SLOT);
   assign closing_state = (state_q == ST_CLOSE) || (state_q >= ST_REXIT);
   assign any_rd_probe = |rd_probe;
@@ -265,19 +269,22 @@ module pmr_track_seq (
   wire [ISSUE_W-1:0] reads_issue;
   reg [ISSUE_W-1:0] cmd_total;
   reg [TRN_OP_W-1:0] cmd_op;
-  reg [PAT_SEL_W-1:0] cmd_sel;
+  reg [TRN_PAT_W-1:0] cmd_sel;
   wire cmd_exit_left;
   wire cmd_valid;
   wire cmd_fire;
   wire burst_last;
-  wire [PAT_SEL_W-1:0] center_sel;
-  wire [PAT_SEL_W-1:0] write_sel;
+  wire [ISSUE_W-1:0] words_issue;
+  wire [TRN_PAT_W-1:0] center_sel;
+  wire [TRN_PAT_W-1:0] word_sel;
 
   assign cmd_state = (state_q == ST_CENTER) || (state_q == ST_RCMD) || (state_q == ST_WCMD) ||
-      (state_q == ST_REXIT);
+      (state_q == ST_BCMD) || (state_q == ST_REXIT);
   assign reads_issue = {{(ISSUE_W - TRK_READS_W) {1'b0}}, reads_q};
-  assign center_sel = number_q[PAT_SEL_W-1:0];
-  assign write_sel = center_sel + 1'b1 + visit_q[PAT_SEL_W-1:0];
+  assign words_issue = (reads_q > 3'd2) ? 3'd2 : reads_issue;
+  assign center_sel = {{(TRN_PAT_W - PAT_SEL_W) {1'b0}}, number_q[PAT_SEL_W-1:0]};
+  // Probe word visit*R' + issued, with R' of 1 or 2
+  assign word_sel = (words_issue == 3'd2) ? {visit_q, issued_q[0]} : {1'b0, visit_q};
   assign cmd_exit_left = want_mpr_q || want_wl_q;
 
   always @(*) begin
@@ -286,17 +293,22 @@ module pmr_track_seq (
     cmd_sel = center_sel;
     case (state_q)
       ST_CENTER: begin
-        cmd_total = 2'd2;
+        cmd_total = 3'd2;
         cmd_op = (issued_q == {ISSUE_W{1'b0}}) ? OP_PAT_WRITE : OP_PAT_READ;
       end
       ST_WCMD: begin
-        cmd_total = reads_issue + 1'b1;
-        cmd_op = (issued_q == {ISSUE_W{1'b0}}) ? OP_PAT_WRITE : OP_PAT_READ;
-        cmd_sel = write_sel;
+        cmd_total = words_issue;
+        cmd_op = OP_PRB_WRITE;
+        cmd_sel = word_sel;
+      end
+      ST_BCMD: begin
+        cmd_total = words_issue;
+        cmd_op = OP_PRB_READ;
+        cmd_sel = word_sel;
       end
       ST_REXIT: begin
         cmd_op  = want_mpr_q ? OP_MPR_EXIT : OP_WL_EXIT;
-        cmd_sel = {PAT_SEL_W{1'b0}};
+        cmd_sel = {TRN_PAT_W{1'b0}};
       end
       default: begin
       end
@@ -434,7 +446,6 @@ module pmr_track_seq (
       ST_RRET: begin
         if (step_end) begin
           if (any_wr_probe) begin
-            begin_pulse = 1'b1;
             clear_pulse = 1'b1;
             state_d = ST_WCMD;
           end else begin
@@ -450,12 +461,10 @@ module pmr_track_seq (
       end
       ST_WDRAIN: begin
         if (tp_idle) begin
-          done_pulse = 1'b1;
           if (wr_more) begin
             state_d = ST_WNEXT;
           end else begin
-            end_pulse = 1'b1;
-            batch = BATCH_WRET;
+            batch   = BATCH_WRET;
             state_d = ST_WRET;
           end
         end
@@ -472,8 +481,32 @@ module pmr_track_seq (
       end
       ST_WRET: begin
         if (step_end) begin
-          slot_pulse = win_slot_req;
-          state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
+          if (any_wr_probe) begin
+            begin_pulse = 1'b1;
+            clear_pulse = 1'b1;
+            state_d = ST_BCMD;
+          end else begin
+            slot_pulse = win_slot_req;
+            state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
+          end
+        end
+      end
+      ST_BCMD: begin
+        if (burst_last) begin
+          state_d = ST_BDRAIN;
+        end
+      end
+      ST_BDRAIN: begin
+        if (tp_idle) begin
+          done_pulse  = 1'b1;
+          clear_pulse = 1'b1;
+          if (wr_more) begin
+            state_d = ST_BCMD;
+          end else begin
+            end_pulse = 1'b1;
+            slot_pulse = win_slot_req;
+            state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
+          end
         end
       end
       ST_SLOT: begin
@@ -567,12 +600,15 @@ module pmr_track_seq (
       if (state_d == ST_DROP || state_d == ST_ABORT || state_d == ST_OFF ||
           (state_d == ST_MOVE && state_q != ST_MOVE)) begin
         completed_q <= 1'b0;
-      end else if (state_q == ST_WRET && (state_d == ST_SLOT || state_d == ST_CLOSE)) begin
+      end else if ((state_q == ST_WRET || state_q == ST_BDRAIN) &&
+                   (state_d == ST_SLOT || state_d == ST_CLOSE)) begin
         completed_q <= 1'b1;
       end
-      if (plan_pulse || (state_q == ST_RRET && state_d != ST_RRET)) begin
+      if (plan_pulse || (state_q == ST_RRET && state_d != ST_RRET) ||
+          (state_q == ST_WRET && state_d == ST_BCMD)) begin
         visit_q <= {POINT_W{1'b0}};
-      end else if (state_d == ST_RNEXT || state_d == ST_WNEXT) begin
+      end else if (state_d == ST_RNEXT || state_d == ST_WNEXT ||
+                   (state_q == ST_BDRAIN && state_d == ST_BCMD)) begin
         visit_q <= visit_q + 1'b1;
       end
       if (clear_pulse) begin
@@ -717,16 +753,16 @@ module pmr_track_seq (
       arm_pulse ? (track_on ? armed & ~rc_track_lanes : {LANE_NUM{1'b1}}) : {LANE_NUM{1'b0}};
   assign plan_start = plan_pulse;
   assign plan_rd_right = number_q[0];
-  assign plan_rd_want = cfg_edge_set[number_q[0]?EDGE_RD_RIGHT : EDGE_RD_LEFT];
-  assign plan_wr_right = number_q[1];
-  assign plan_wr_want = !number_q[0] && cfg_edge_set[number_q[1]?EDGE_WR_RIGHT : EDGE_WR_LEFT];
+  assign plan_rd_want = !write_window && cfg_edge_set[number_q[0]?EDGE_RD_RIGHT : EDGE_RD_LEFT];
+  assign plan_wr_right = number_q[0];
+  assign plan_wr_want = write_window && cfg_edge_set[number_q[0]?EDGE_WR_RIGHT : EDGE_WR_LEFT];
   assign fetch_start = plan_pulse;
   assign visit = visit_q;
   assign point_clear = clear_pulse;
   assign collect = (state_q == ST_CENTER) || (state_q == ST_CDRAIN) || (state_q == ST_RCMD) ||
-      (state_q == ST_RDRAIN) || (state_q == ST_WCMD) || (state_q == ST_WDRAIN);
+      (state_q == ST_RDRAIN) || (state_q == ST_BCMD) || (state_q == ST_BDRAIN);
   assign probe_begin = begin_pulse;
-  assign probe_wr = state_q == ST_RRET;
+  assign probe_wr = state_q == ST_WRET;
   assign point_done = done_pulse && win_live;
   assign probe_end = end_pulse;
   assign acc_start = acc_pulse;
@@ -738,8 +774,8 @@ module pmr_track_seq (
   assign moves_abort = abort_pulse;
   assign tp_cmd_valid = cmd_valid;
   assign tp_cmd_op = cmd_op;
-  assign tp_cmd_pat = {{(TRN_PAT_W - PAT_SEL_W) {1'b0}}, cmd_sel} &
-      {TRN_PAT_W{(cmd_op == OP_PAT_WRITE) || (cmd_op == OP_PAT_READ)}};
+  assign tp_cmd_pat = cmd_sel & {TRN_PAT_W{(cmd_op == OP_PAT_WRITE) || (cmd_op == OP_PAT_READ) ||
+      (cmd_op == OP_PRB_WRITE) || (cmd_op == OP_PRB_READ)}};
   assign tp_abort = !cmd_state;
   assign save_work = save_q;
   assign save_good = save_q;

@@ -87,9 +87,11 @@ module pmr_train_port (
 
   assign cmd_op = cmd_q[TRN_OP_W-1:0];
   assign cmd_sel = cmd_q[TRN_OP_W+:SEL_W];
-  assign cmd_is_read = (cmd_op == OP_WL_PULSE) || (cmd_op == OP_MPR_READ) || (cmd_op == OP_PAT_READ);
+  assign cmd_is_read = (cmd_op == OP_WL_PULSE) || (cmd_op == OP_MPR_READ) || (cmd_op == OP_PAT_READ) ||
+      (cmd_op == OP_PRB_READ);
   assign cmd_taken = cmd_req_q && trn_gnt;
-  assign cmd_kind = (cmd_op == OP_MPR_READ) ? KIND_MPR : (cmd_op == OP_PAT_READ) ? KIND_PAT : KIND_PULSE;
+  assign cmd_kind = (cmd_op == OP_MPR_READ) ? KIND_MPR :
+      (cmd_op == OP_PAT_READ || cmd_op == OP_PRB_READ) ? KIND_PAT : KIND_PULSE;
 
   // QUEUE STATE
   reg [RD_FLIGHT-1:0] slot_valid_q;
@@ -160,7 +162,7 @@ module pmr_train_port (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_left_q <= {LAT_W{1'b0}};
-    end else if (cmd_taken && (cmd_op == OP_PAT_WRITE)) begin
+    end else if (cmd_taken && (cmd_op == OP_PAT_WRITE || cmd_op == OP_PRB_WRITE)) begin
       write_left_q <= cfg_wr_lat;
     end else if (write_left_q != {LAT_W{1'b0}}) begin
       write_left_q <= write_left_q - 1'b1;

@@ -83,6 +83,8 @@ struct LaneModel {
 
   // plan of the window
   int span = 1;
+  int count[2] = {0, 0};  // decisions in a row that wanted the same move
+  int dir[2] = {0, 0};
   int work[2] = {0, 0};  // read, write
   bool right[2] = {false, false};
   int base[2] = {0, 0};
@@ -110,7 +112,7 @@ struct Lookup {
 };
 
 // Decision of one interpolator, and the lookups it makes.
-static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hyst,
+static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hyst, int persist,
                          std::vector<Lookup> &phase_b, bool &err, unsigned &skipped) {
   int w = m.work[side];
   int p = t.phase(pi, w);
@@ -136,13 +138,18 @@ static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hys
   }
   int d = sd16(t.phase(pi, v) - p);
   int64_t lhs = int64_t(std::abs(c - d)) + hyst;
-  m.move[side] = m.tracked[side] && !err && lhs < int64_t(std::abs(c));
+  bool want = m.tracked[side] && lhs < int64_t(std::abs(c));
+  int next = !want ? 0 : (m.count[side] != 0 && m.dir[side] == s) ? m.count[side] + 1 : 1;
+  bool reach = want && next >= persist;
+  m.count[side] = reach ? 0 : next;
+  m.dir[side] = s;
+  m.move[side] = reach && !err;
   m.target[side] = wrap128(w + s);
 }
 
-static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, bool two_reads) {
+static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, int reads) {
   int n = m.points();
-  int reads = two_reads ? 2 : 1;
+  int log2r = reads == 4 ? 2 : reads == 2 ? 1 : 0;
   int d = m.right[side] ? -1 : 1;
   // outside to inside: point i is visit n - 1 - i
   std::vector<int> x(n), g(n);
@@ -150,14 +157,16 @@ static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, 
     int v = n - 1 - i;
     int arrived = m.arrived[side][v];
     x[i] = t.phase(pi, m.visit_index(side, v));
-    int corrected = arrived ? (reads / arrived) * (2 * m.msum[side][v] - 64 * arrived) : 0;
-    g[i] = corrected > 0 ? corrected : 0;
+    int corrected = std::max(0, 2 * m.msum[side][v] - 64 * arrived);
+    int scale = arrived ? int((4096.0 * reads / arrived) + 0.5) : 0;
+    g[i] = int((int64_t(corrected) * scale + 2048) >> 12);
   }
   int64_t area = 0;
   for (int i = 0; i + 1 < n; i++) area += int64_t(g[i] + g[i + 1]) * d * sd16(x[i + 1] - x[i]);
-  int s = 6 + reads;
+  int s = 7 + log2r;
   int64_t q = asr(area + (int64_t(1) << (s - 1)), s);
-  return int((x[n - 1] - d * q) & 0xFFFF);
+  int end = 8 * (64 * reads - g[0] - g[n - 1]) / reads;
+  return int((x[n - 1] - d * q + d * end) & 0xFFFF);
 }
 
 static void model_accumulate(LaneModel &m, int slot, int depth) {
@@ -339,21 +348,26 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
 
   // SETTINGS
   static int span[kLanes] = {2, 2, 2, 2};
-  static bool two_reads = false;
+  static int reads_log = 0;
+  static int persist = 1;
   static int depth = 4;
   static int hyst = 32;
   static double expire_rate = 0.0;
   if (reconfigure) {
     expire_rate = rng.chance(0.5) ? 0.0 : 0.15;
     for (int l = 0; l < kLanes; l++) span[l] = rng.chance(0.5) ? 2 : rng.range(1, 4);
-    two_reads = rng.chance(0.4);
+    reads_log = rng.range(0, 2);
+    persist = rng.chance(0.5) ? 1 : rng.range(1, 8);
     depth = rng.chance(0.5) ? 4 : rng.range(1, 8);
     hyst = rng.chance(0.6) ? 32 : rng.range(0, 255);
   }
   uint32_t span_word = 0;
   for (int l = 0; l < kLanes; l++) set_field(span_word, l, 3, span[l]);
   top->cfg_span = span_word;
-  top->cfg_two_reads = two_reads;
+  top->cfg_reads_log = reads_log;
+  top->cfg_persist = persist;
+  int read_reads = 1 << reads_log;
+  int write_reads = std::min(read_reads, 2);
   top->cfg_acc = depth;
   top->cfg_hyst = hyst;
 
@@ -385,6 +399,8 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       m.est[2] = (512 * wrap128(wcenter - half) - 256) & 0xFFFF;
       m.est[3] = (512 * wrap128(wcenter + half) + 256) & 0xFFFF;
       memset(m.hist_ok, 0, sizeof m.hist_ok);
+      m.count[0] = m.count[1] = 0;
+      m.dir[0] = m.dir[1] = 0;
       set_field(wkr, l, 7, center);
       set_field(wkw, l, 7, wcenter);
     } else if (m.armed && !track) {
@@ -413,11 +429,12 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
   top->wr_ok = wr_ok;
 
   // PLAN
+  bool write_window = (number & 6) == 6;
   bool rd_right = number & 1;
-  bool wr_right = (number >> 1) & 1;
+  bool wr_right = number & 1;
   int edge_set = rng.chance(0.85) ? 0xF : rng.range(0, 15);
-  bool rd_want = (edge_set >> (rd_right ? 1 : 0)) & 1;
-  bool wr_want = !(number & 1) && ((edge_set >> (wr_right ? 3 : 2)) & 1);
+  bool rd_want = !write_window && ((edge_set >> (rd_right ? 1 : 0)) & 1);
+  bool wr_want = write_window && ((edge_set >> (wr_right ? 3 : 2)) & 1);
   top->plan_rd_right = rd_right;
   top->plan_wr_right = wr_right;
   top->plan_rd_want = rd_want;
@@ -462,8 +479,9 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
     for (int side = 0; side < 2; side++) {
       int pi = 3 * l + (side == 0 ? 2 : 1);
       m.move[side] = false;
+      if (!m.tracked[side]) m.count[side] = 0;
       if (m.tracked[side]) {
-        model_decide(m, side, pi, t, hyst, lane_b[side], err[side], st.skipped);
+        model_decide(m, side, pi, t, hyst, persist, lane_b[side], err[side], st.skipped);
         if (t.perr[pi][m.work[side]]) expect_parity++;
         for (auto &lk : lane_b[side]) expect_parity += t.perr[lk.pi][lk.index];
       }
@@ -567,7 +585,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       top->point_clear = 1;
       b.pulse_step();
       top->collect = 1;
-      int reads = two_reads ? 2 : 1;
+      int reads = side == 0 ? read_reads : write_reads;
       for (int l = 0; l < kLanes; l++) lanes[l].msum[side][v] = lanes[l].arrived[side][v] = 0;
       for (int r = 0; r < reads; r++) {
         // lanes answer in a random order over a few cycles
@@ -614,7 +632,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       bool lost = false;
       for (int v = 0; v < m.points(); v++) lost = lost || m.arrived[side][v] == 0;
       m.est_ok[side] = !lost;
-      m.est_new[side] = model_estimate(m, side, t, pi, two_reads);
+      m.est_new[side] = model_estimate(m, side, t, pi, side == 0 ? read_reads : write_reads);
       st.probes++;
       st.lost += lost;
     }

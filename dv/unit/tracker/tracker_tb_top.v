@@ -4,7 +4,8 @@ module tracker_tb_top (
     clk,
     rst_n,
     cfg_span,
-    cfg_two_reads,
+    cfg_reads_log,
+    cfg_persist,
     cfg_acc,
     cfg_hyst,
     arm,
@@ -98,7 +99,8 @@ module tracker_tb_top (
   input clk;
   input rst_n;
   input [LANE_NUM*SPAN_W-1:0] cfg_span;
-  input cfg_two_reads;
+  input [READS_LOG_W-1:0] cfg_reads_log;
+  input [PERSIST_W-1:0] cfg_persist;
   input [ACC_W-1:0] cfg_acc;
   input [HYST_W-1:0] cfg_hyst;
   input [LANE_NUM-1:0] arm;
@@ -223,7 +225,8 @@ module tracker_tb_top (
           .clk           (clk),
           .rst_n         (rst_n),
           .cfg_span      (cfg_span[lane*SPAN_W+:SPAN_W]),
-          .cfg_two_reads (cfg_two_reads),
+          .cfg_reads_log (cfg_reads_log),
+          .cfg_persist   (cfg_persist),
           .cfg_acc       (cfg_acc),
           .cfg_hyst      (cfg_hyst),
           .arm           (arm[lane]),
@@ -353,7 +356,7 @@ module tracker_tb_top (
       .init_done       (seq_init_done),
       .track_on        (seq_track_on),
       .cfg_edge_set    ({TRK_EDGE_NUM{1'b1}}),
-      .cfg_reads       (2'd1),
+      .cfg_reads       (3'd1),
       .maint_req       (seq_maint_req),
       .win_open        (seq_win_open),
       .win_live        (seq_win_live),
