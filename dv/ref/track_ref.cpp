@@ -63,7 +63,7 @@ int Settings::span_used(bool widened) const {
 }
 
 int Settings::reads_used() const {
-  return int(std::min(2u, std::max(1u, reads)));
+  return reads >= 4 ? 4 : reads >= 2 ? 2 : 1;
 }
 
 int Settings::acc_used() const { return int(std::min(8u, std::max(1u, acc))); }
@@ -71,7 +71,7 @@ int Settings::acc_used() const { return int(std::min(8u, std::max(1u, acc))); }
 uint32_t Settings::trk_cfg(bool track_en, bool recover_en) const {
   return (track_en ? 1u : 0u) | (recover_en ? 2u : 0u) | (span & 0xFu) << 4 |
          (reads & 0xFu) << 8 | (edge_set & 0xFu) << 12 | (hyst & 0xFFu) << 16 |
-         (acc & 0xFu) << 24;
+         (acc & 0xFu) << 24 | (persist & 0xFu) << 28;
 }
 
 // PHASE ARITHMETIC

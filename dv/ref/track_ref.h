@@ -28,12 +28,13 @@ inline int edge_pi(int lane, int edge) {
 
 // TRK_CFG fields and RETRY_CFG.SPAN as written
 struct Settings {
-  unsigned span = 3;
+  unsigned span = 1;
   unsigned retry_span = 4;
-  unsigned reads = 2;
+  unsigned reads = 4;
   unsigned edge_set = 0xF;
   unsigned hyst = 32;
   unsigned acc = 4;
+  unsigned persist = 1;
 
   int span_used(bool widened) const;
   int reads_used() const;
