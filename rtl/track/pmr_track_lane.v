@@ -198,14 +198,15 @@ module pmr_track_lane (
   // PROBE INDICES
   // Step v visits b + S - v on a left edge and b - S + 1 + v on a right
   // edge, the innermost point first.
-  wire [CODE_W-1:0] span_index;
-  wire [CODE_W-1:0] visit_index;
-  reg  [CODE_W-1:0] item_visit_index;
-  wire [CODE_W-1:0] rd_visit_index;
-  wire [CODE_W-1:0] wr_visit_index;
+  wire [ CODE_W-1:0] span_index;
+  wire [ CODE_W-1:0] visit_index;
+  wire [POINT_W-1:0] est_visit;  // point of the window estimate
+  reg  [ CODE_W-1:0] item_visit_index;
+  wire [ CODE_W-1:0] rd_visit_index;
+  wire [ CODE_W-1:0] wr_visit_index;
 
   assign span_index = {{(CODE_W - SPAN_W) {1'b0}}, span_q};
-  assign visit_index = {{(CODE_W - POINT_W) {1'b0}}, visit};
+  assign visit_index = {{(CODE_W - POINT_W) {1'b0}}, est_visit};
   assign rd_visit_index = rd_right_q ? rd_base_q - span_index + 1'b1 + visit_index :
       rd_base_q + span_index - visit_index;
   assign wr_visit_index = wr_right_q ? wr_base_q - span_index + 1'b1 + visit_index :
@@ -570,8 +571,8 @@ module pmr_track_lane (
       .wr_probe      (wr_probe_q),
       .rd_visit_index(rd_visit_index),
       .wr_visit_index(wr_visit_index),
-      .rd_point_res  (rd_res_q[visit]),
-      .wr_point_res  (wr_res_q[visit]),
+      .rd_point_res  (rd_res_q[est_visit]),
+      .wr_point_res  (wr_res_q[est_visit]),
       .plan_start    (plan_start),
       .point_clear   (point_clear),
       .collect       (collect),
@@ -587,7 +588,8 @@ module pmr_track_lane (
       .rd_est        (rd_est),
       .wr_est        (wr_est),
       .rd_est_valid  (rd_est_valid),
-      .wr_est_valid  (wr_est_valid)
+      .wr_est_valid  (wr_est_valid),
+      .est_visit     (est_visit)
   );
 
   // ACCUMULATION

@@ -29,7 +29,8 @@ module pmr_track_probe (
     rd_est,
     wr_est,
     rd_est_valid,
-    wr_est_valid
+    wr_est_valid,
+    est_visit
 );
 
   `include "pmr_defs.vh"
@@ -67,6 +68,7 @@ module pmr_track_probe (
   output [PHASE_W-1:0] wr_est;
   output rd_est_valid;
   output wr_est_valid;
+  output [POINT_W-1:0] est_visit;
 
   localparam [READS_LOG_W-1:0] LOG_ONE = 2'd0;
   localparam [READS_LOG_W-1:0] LOG_TWO = 2'd1;
@@ -88,11 +90,30 @@ module pmr_track_probe (
 
   // POINT RESULTS
   // An expired read is left out of the pass fraction, so only the reads
-  // whose burst arrived are counted.
+  // whose burst arrived are counted. The read-back of a write window comes
+  // back to back, so there the lane closes a point itself after R' results
+  // and keeps its sums apart for the count.
   reg [MSUM_W-1:0] msum_q;
   reg [TRK_READS_W-1:0] arrived_q;
   reg pass_q;
   reg got_q;
+  reg probe_wr_q;
+  reg [READS_LOG_W-1:0] log_q;  // reads of the probed edge
+  reg [MSUM_W-1:0] back_msum_q;
+  reg [TRK_READS_W-1:0] back_arrived_q;
+  reg back_count_q;  // results of the point so far, R' is 1 or 2
+  reg back_take_q;
+  reg back_on_q;  // from the start of a write probe to its end
+  reg [POINT_W-1:0] back_visit_q;
+  wire res_take;
+  wire back_last;
+  wire [MSUM_W-1:0] msum_next;
+  wire [TRK_READS_W-1:0] arrived_next;
+
+  assign res_take = collect && tp_res_valid;
+  assign back_last = back_on_q && (back_count_q || log_q == LOG_ONE);
+  assign msum_next = tp_res_expired ? msum_q : msum_q + {{(MSUM_W - MATCH_W) {1'b0}}, tp_res_match};
+  assign arrived_next = tp_res_expired ? arrived_q : arrived_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,17 +121,38 @@ module pmr_track_probe (
       arrived_q <= {TRK_READS_W{1'b0}};
       pass_q <= 1'b0;
       got_q <= 1'b0;
-    end else if (point_clear) begin
-      msum_q <= {MSUM_W{1'b0}};
-      arrived_q <= {TRK_READS_W{1'b0}};
-      pass_q <= 1'b1;
-      got_q <= 1'b0;
-    end else if (collect && tp_res_valid) begin
-      pass_q <= pass_q && tp_res_pass;
-      got_q  <= 1'b1;
-      if (!tp_res_expired) begin
-        msum_q <= msum_q + {{(MSUM_W - MATCH_W) {1'b0}}, tp_res_match};
-        arrived_q <= arrived_q + 1'b1;
+      back_msum_q <= {MSUM_W{1'b0}};
+      back_arrived_q <= {TRK_READS_W{1'b0}};
+      back_count_q <= 1'b0;
+      back_take_q <= 1'b0;
+      back_on_q <= 1'b0;
+    end else begin
+      back_take_q <= res_take && back_last;
+      if (probe_begin) begin
+        back_on_q <= probe_wr;
+      end else if (probe_end) begin
+        back_on_q <= 1'b0;
+      end
+      if (point_clear) begin
+        msum_q <= {MSUM_W{1'b0}};
+        arrived_q <= {TRK_READS_W{1'b0}};
+        pass_q <= 1'b1;
+        got_q <= 1'b0;
+        back_count_q <= 1'b0;
+      end else if (res_take) begin
+        pass_q <= pass_q && tp_res_pass;
+        got_q  <= 1'b1;
+        if (back_last) begin
+          back_msum_q <= msum_next;
+          back_arrived_q <= arrived_next;
+          msum_q <= {MSUM_W{1'b0}};
+          arrived_q <= {TRK_READS_W{1'b0}};
+          back_count_q <= 1'b0;
+        end else begin
+          msum_q <= msum_next;
+          arrived_q <= arrived_next;
+          back_count_q <= back_on_q;
+        end
       end
     end
   end
@@ -121,9 +163,9 @@ module pmr_track_probe (
   // The count is scaled to the reads of the point when some of them
   // expired. It is registered, because the third of four reads takes a
   // constant multiply, so a point is taken one cycle after point_done.
-  reg probe_wr_q;
-  reg [READS_LOG_W-1:0] log_q;  // reads of the probed edge
   reg [GAIN_W-1:0] gain_q;
+  wire [MSUM_W-1:0] point_msum;
+  wire [TRK_READS_W-1:0] point_arrived;
   wire [MSUM_W:0] bits_all;
   wire [MSUM_W:0] msum_twice;
   wire [MSUM_W:0] gain_wide;
@@ -134,20 +176,22 @@ module pmr_track_probe (
   reg [MSUM_W:0] gain_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign bits_all   = {1'b0, arrived_q, 6'd0};
-  assign msum_twice = {msum_q, 1'b0};
-  assign gain_wide  = (msum_twice > bits_all) ? msum_twice - bits_all : {(MSUM_W + 1) {1'b0}};
+  assign point_msum = probe_wr_q ? back_msum_q : msum_q;
+  assign point_arrived = probe_wr_q ? back_arrived_q : arrived_q;
+  assign bits_all = {1'b0, point_arrived, 6'd0};
+  assign msum_twice = {point_msum, 1'b0};
+  assign gain_wide = (msum_twice > bits_all) ? msum_twice - bits_all : {(MSUM_W + 1) {1'b0}};
   assign gain_third = gain_wide * GAIN_THIRD + THIRD_ROUND;
 
   always @(*) begin
     gain_scaled = gain_wide;
-    if (log_q == LOG_TWO && arrived_q == 3'd1) begin
+    if (log_q == LOG_TWO && point_arrived == 3'd1) begin
       gain_scaled = {gain_wide[MSUM_W-1:0], 1'b0};
-    end else if (log_q == LOG_FOUR && arrived_q == 3'd1) begin
+    end else if (log_q == LOG_FOUR && point_arrived == 3'd1) begin
       gain_scaled = {gain_wide[MSUM_W-2:0], 2'b00};
-    end else if (log_q == LOG_FOUR && arrived_q == 3'd2) begin
+    end else if (log_q == LOG_FOUR && point_arrived == 3'd2) begin
       gain_scaled = {gain_wide[MSUM_W-1:0], 1'b0};
-    end else if (log_q == LOG_FOUR && arrived_q == 3'd3) begin
+    end else if (log_q == LOG_FOUR && point_arrived == 3'd3) begin
       gain_scaled = gain_third[GAIN_THIRD_SHIFT+:MSUM_W+1];
     end
   end
@@ -191,6 +235,7 @@ module pmr_track_probe (
   wire [PHASE_W-1:0] x_step;
   wire signed [PHASE_W:0] x_step_signed;
   wire [READS_LOG_W-1:0] log_edge;
+  wire [POINT_W-1:0] visit_used;
   wire point_take;
   wire point_lost;
   wire signed [AREA_W-1:0] product;
@@ -212,8 +257,10 @@ module pmr_track_probe (
   assign x_step = x_prev_q - x_take_q;
   assign x_step_signed = $signed({x_step[PHASE_W-1], x_step});
   assign log_edge = (probe_wr && reads_log != LOG_ONE) ? LOG_TWO : reads_log;
-  assign point_lost = arrived_q == {TRK_READS_W{1'b0}};
-  assign point_take = point_done && probe_on_q && ({1'b0, visit} < points);
+  assign point_lost = point_arrived == {TRK_READS_W{1'b0}};
+  assign visit_used = probe_wr_q ? back_visit_q : visit;
+  assign point_take = (back_on_q ? back_take_q : point_done) && probe_on_q &&
+      ({1'b0, visit_used} < points);
   assign product = $signed({1'b0, gain_sum_q}) * delta_q;
   assign area_round = area_q + (ROUND_ONE_READ <<< log_q);
   assign area_shifted = area_round >>> (SHIFT_ONE_READ + {{(AREA_W - READS_LOG_W) {1'b0}}, log_q});
@@ -234,6 +281,7 @@ module pmr_track_probe (
       probe_wr_q <= 1'b0;
       probe_on_q <= 1'b0;
       log_q <= LOG_ONE;
+      back_visit_q <= {POINT_W{1'b0}};
       lost_q <= 1'b0;
       x_first_q <= {PHASE_W{1'b0}};
       x_prev_q <= {PHASE_W{1'b0}};
@@ -254,7 +302,7 @@ module pmr_track_probe (
       wr_est_valid_q <= 1'b0;
     end else begin
       take_q <= point_take;
-      take_first_q <= visit == {POINT_W{1'b0}};
+      take_first_q <= visit_used == {POINT_W{1'b0}};
       take_lost_q <= point_lost;
       x_take_q <= x_now;
       product_en_q <= take_q && !take_first_q;
@@ -263,6 +311,7 @@ module pmr_track_probe (
         probe_wr_q <= probe_wr;
         probe_on_q <= probe_wr ? wr_probe : rd_probe;
         log_q <= log_edge;
+        back_visit_q <= {POINT_W{1'b0}};
         area_q <= {AREA_W{1'b0}};
         lost_q <= 1'b0;
       end else begin
@@ -272,6 +321,9 @@ module pmr_track_probe (
         if (take_q && take_lost_q) begin
           lost_q <= 1'b1;
         end
+      end
+      if (point_take && probe_wr_q) begin
+        back_visit_q <= back_visit_q + 1'b1;
       end
       if (take_q) begin
         x_prev_q <= x_take_q;
@@ -300,5 +352,6 @@ module pmr_track_probe (
   assign wr_est = wr_est_q;
   assign rd_est_valid = rd_est_valid_q;
   assign wr_est_valid = wr_est_valid_q;
+  assign est_visit = visit_used;
 
 endmodule

@@ -213,7 +213,7 @@ module pmr_track_seq (
   localparam BATCH_WRET = 3'd6;
   localparam BATCH_ALL = 3'd7;
 
-  localparam ISSUE_W = 3;  // commands of a burst, up to four
+  localparam ISSUE_W = 5;  // commands of a burst, up to sixteen read-backs
   localparam PAT_SEL_W = 2;
 
   reg [STATE_W-1:0] state_q;
@@ -275,16 +275,19 @@ module pmr_track_seq (
   wire cmd_fire;
   wire burst_last;
   wire [ISSUE_W-1:0] words_issue;
+  wire [ISSUE_W-1:0] words_total;  // read-backs of a write window
   wire [TRN_PAT_W-1:0] center_sel;
   wire [TRN_PAT_W-1:0] word_sel;
 
   assign cmd_state = (state_q == ST_CENTER) || (state_q == ST_RCMD) || (state_q == ST_WCMD) ||
       (state_q == ST_BCMD) || (state_q == ST_REXIT);
   assign reads_issue = {{(ISSUE_W - TRK_READS_W) {1'b0}}, reads_q};
-  assign words_issue = (reads_q > 3'd2) ? 3'd2 : reads_issue;
+  assign words_issue = (reads_q > 3'd2) ? 5'd2 : reads_issue;
+  assign words_total = (words_issue == 5'd2) ? {wr_count_max, 1'b0} : {1'b0, wr_count_max};
   assign center_sel = {{(TRN_PAT_W - PAT_SEL_W) {1'b0}}, number_q[PAT_SEL_W-1:0]};
   // Probe word visit*R' + issued, with R' of 1 or 2
-  assign word_sel = (words_issue == 3'd2) ? {visit_q, issued_q[0]} : {1'b0, visit_q};
+  assign word_sel = (state_q == ST_BCMD) ? issued_q[TRN_PAT_W-1:0] :
+      (words_issue == 5'd2) ? {visit_q, issued_q[0]} : {1'b0, visit_q};
   assign cmd_exit_left = want_mpr_q || want_wl_q;
 
   always @(*) begin
@@ -293,7 +296,7 @@ module pmr_track_seq (
     cmd_sel = center_sel;
     case (state_q)
       ST_CENTER: begin
-        cmd_total = 3'd2;
+        cmd_total = 5'd2;
         cmd_op = (issued_q == {ISSUE_W{1'b0}}) ? OP_PAT_WRITE : OP_PAT_READ;
       end
       ST_WCMD: begin
@@ -302,7 +305,7 @@ module pmr_track_seq (
         cmd_sel = word_sel;
       end
       ST_BCMD: begin
-        cmd_total = words_issue;
+        cmd_total = words_total;
         cmd_op = OP_PRB_READ;
         cmd_sel = word_sel;
       end
@@ -496,17 +499,13 @@ module pmr_track_seq (
           state_d = ST_BDRAIN;
         end
       end
+      // The lanes take the points of the read-back by counting their own
+      // results, so the reads of all points go out back to back.
       ST_BDRAIN: begin
         if (tp_idle) begin
-          done_pulse  = 1'b1;
-          clear_pulse = 1'b1;
-          if (wr_more) begin
-            state_d = ST_BCMD;
-          end else begin
-            end_pulse = 1'b1;
-            slot_pulse = win_slot_req;
-            state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
-          end
+          end_pulse = 1'b1;
+          slot_pulse = win_slot_req;
+          state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
         end
       end
       ST_SLOT: begin
@@ -607,8 +606,7 @@ module pmr_track_seq (
       if (plan_pulse || (state_q == ST_RRET && state_d != ST_RRET) ||
           (state_q == ST_WRET && state_d == ST_BCMD)) begin
         visit_q <= {POINT_W{1'b0}};
-      end else if (state_d == ST_RNEXT || state_d == ST_WNEXT ||
-                   (state_q == ST_BDRAIN && state_d == ST_BCMD)) begin
+      end else if (state_d == ST_RNEXT || state_d == ST_WNEXT) begin
         visit_q <= visit_q + 1'b1;
       end
       if (clear_pulse) begin
