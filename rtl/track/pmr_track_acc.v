@@ -24,6 +24,8 @@ module pmr_track_acc (
     est_we,
     est_edge,
     est_value,
+    slot_rd,
+    slot_wr,
     trk_edge
 );
 
@@ -56,6 +58,8 @@ module pmr_track_acc (
   output est_we;  // pulse
   output [EDGE_W-1:0] est_edge;
   output [PHASE_W-1:0] est_value;
+  output slot_rd;  // pulse, a valid slot of a read DQS edge
+  output slot_wr;  // pulse, a valid slot of a write DQ edge
   output [TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
 
   localparam signed [EDGE_REG_W+1:0] FIELD_MAX = 10'sd127;
@@ -270,6 +274,10 @@ module pmr_track_acc (
   assign est_we = acc_state_q == ACC_ADD && acc_count_q != {ACC_W{1'b0}};
   assign est_edge = acc_edge_q;
   assign est_value = edge_est + mean_units;
+  assign slot_rd = !arm && !hist_hold && acc_state_q == ACC_WRITE && edge_tracked && new_valid &&
+      !edge_wr;
+  assign slot_wr = !arm && !hist_hold && acc_state_q == ACC_WRITE && edge_tracked && new_valid &&
+      edge_wr;
   assign trk_edge = field_q;
 
 endmodule

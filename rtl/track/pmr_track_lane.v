@@ -499,9 +499,15 @@ module pmr_track_lane (
   end
 
   // PERSISTENCE
-  // A move is made once the same move has been wanted in cfg_persist
-  // decisions in a row. The count restarts after every move, and also when
-  // a parity error holds the lane at that point.
+  // An interpolator is decided only once after each window that gave one
+  // of its edges a new slot, so a count of K stands for K estimates. A move
+  // is made once the same move has been wanted in cfg_persist decisions in
+  // a row. The count restarts after every move, and also when a parity
+  // error holds the lane at that point.
+  reg rd_new_q;
+  reg wr_new_q;
+  wire slot_rd;
+  wire slot_wr;
   reg [PERSIST_W-1:0] rd_count_q;
   reg [PERSIST_W-1:0] wr_count_q;
   reg rd_dir_q;
@@ -511,8 +517,8 @@ module pmr_track_lane (
   wire [PERSIST_W-1:0] rd_count_next;
   wire [PERSIST_W-1:0] wr_count_next;
 
-  assign rd_want = rd_tracked && rd_better;
-  assign wr_want = wr_tracked && wr_better;
+  assign rd_want = rd_tracked && rd_better && rd_new_q;
+  assign wr_want = wr_tracked && wr_better && wr_new_q;
   assign rd_count_next = !rd_want ? {PERSIST_W{1'b0}} :
       (rd_count_q != {PERSIST_W{1'b0}} && rd_dir_q == rd_up_q) ? rd_count_q + 1'b1 :
       {{(PERSIST_W - 1) {1'b0}}, 1'b1};
@@ -534,10 +540,27 @@ module pmr_track_lane (
       rd_dir_q   <= 1'b0;
       wr_dir_q   <= 1'b0;
     end else if (decide) begin
-      rd_count_q <= rd_reach ? {PERSIST_W{1'b0}} : rd_count_next;
-      wr_count_q <= wr_reach ? {PERSIST_W{1'b0}} : wr_count_next;
-      rd_dir_q   <= rd_up_q;
-      wr_dir_q   <= wr_up_q;
+      if (rd_new_q || !rd_tracked) begin
+        rd_count_q <= rd_reach ? {PERSIST_W{1'b0}} : rd_count_next;
+        rd_dir_q   <= rd_up_q;
+      end
+      if (wr_new_q || !wr_tracked) begin
+        wr_count_q <= wr_reach ? {PERSIST_W{1'b0}} : wr_count_next;
+        wr_dir_q   <= wr_up_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_new_q <= 1'b0;
+      wr_new_q <= 1'b0;
+    end else if (arm || decide) begin
+      rd_new_q <= 1'b0;
+      wr_new_q <= 1'b0;
+    end else begin
+      rd_new_q <= rd_new_q || slot_rd;
+      wr_new_q <= wr_new_q || slot_wr;
     end
   end
 
@@ -623,6 +646,8 @@ module pmr_track_lane (
       .est_we      (est_we),
       .est_edge    (est_edge),
       .est_value   (est_value),
+      .slot_rd     (slot_rd),
+      .slot_wr     (slot_wr),
       .trk_edge    (trk_edge)
   );
 

@@ -76,6 +76,9 @@ module pmr_track_probe (
   localparam signed [AREA_W-1:0] ROUND_ONE_READ = 30'sd64;
   localparam END_W = GAIN_W + 3;  // end term before its scale, signed
   localparam [END_W-1:0] FULL_FOUR = 12'd256;  // 64 bits times four reads
+  localparam [END_W-1:0] FAIL_EIGHTH = 12'd8;  // an eighth of the bits of one read
+  localparam [END_W-1:0] PASS_EIGHTHS = 12'd56;
+  localparam [PHASE_W-1:0] HALF_STEP = 16'd256;
   localparam [MSUM_W+GAIN_THIRD_SHIFT+1:0] THIRD_ROUND = 23'd2048;
 
   // PHASE OF AN ENTRY
@@ -218,7 +221,11 @@ module pmr_track_probe (
   reg signed [PHASE_W:0] delta_q;
   reg product_en_q;
   reg signed [AREA_W-1:0] area_q;
-  reg [2:0] end_q;
+  reg [3:0] end_q;
+  reg [CODE_W-1:0] idx_take_q;
+  reg [CODE_W-1:0] idx_first_q;  // innermost point
+  reg [CODE_W-1:0] idx_prev_q;  // outermost point once the probe ends
+  reg [PHASE_W-1:0] est_raw_q;
   reg take_q;
   reg take_first_q;
   reg take_lost_q;
@@ -249,6 +256,13 @@ module pmr_track_probe (
   wire [PHASE_W-1:0] area_units;
   wire [PHASE_W-1:0] end_term;
   wire [PHASE_W-1:0] est_new;
+  wire [PHASE_W-1:0] inner_bound;
+  wire [PHASE_W-1:0] outer_bound;
+  wire [PHASE_W-1:0] inner_gap;
+  wire [PHASE_W-1:0] outer_gap;
+  wire inner_fails;
+  wire outer_passes;
+  wire [PHASE_W-1:0] est_held;
 
   assign probe_right = probe_wr_q ? wr_right : rd_right;
   assign x_index = probe_wr_q ? wr_visit_index : rd_visit_index;
@@ -276,6 +290,24 @@ module pmr_track_probe (
   assign end_term = end_units[PHASE_W-1:0];
   assign est_new = probe_right ? x_first_q + area_units - end_term : x_first_q - area_units + end_term;
 
+  // END POINTS ON THE GRID
+  // A failing innermost point holds the estimate at least half a step past
+  // its grid point, and a passing outermost point at most half a step
+  // inside it. Without this a point whose raw code lies far from its grid
+  // point, as in a run of repeated codes, can keep the probe base still
+  // while the edge drifts away.
+  assign inner_bound = probe_right ? {idx_first_q, {STEP_SHIFT{1'b0}}} - HALF_STEP :
+      {idx_first_q, {STEP_SHIFT{1'b0}}} + HALF_STEP;
+  assign outer_bound = probe_right ? {idx_prev_q, {STEP_SHIFT{1'b0}}} + HALF_STEP :
+      {idx_prev_q, {STEP_SHIFT{1'b0}}} - HALF_STEP;
+  assign inner_gap = est_raw_q - inner_bound;
+  assign outer_gap = est_raw_q - outer_bound;
+  assign inner_fails = {3'b000, gain_first_q} < (FAIL_EIGHTH << log_q);
+  assign outer_passes = {3'b000, gain_prev_q} > (PASS_EIGHTHS << log_q);
+  assign est_held = (inner_fails && (inner_gap[PHASE_W-1] != probe_right) && (inner_gap != 16'd0)) ?
+      inner_bound : (!inner_fails && outer_passes && (outer_gap[PHASE_W-1] == probe_right) &&
+      (outer_gap != 16'd0)) ? outer_bound : est_raw_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_wr_q <= 1'b0;
@@ -291,7 +323,11 @@ module pmr_track_probe (
       delta_q <= {(PHASE_W + 1) {1'b0}};
       product_en_q <= 1'b0;
       area_q <= {AREA_W{1'b0}};
-      end_q <= 3'b000;
+      end_q <= 4'b0000;
+      idx_take_q <= {CODE_W{1'b0}};
+      idx_first_q <= {CODE_W{1'b0}};
+      idx_prev_q <= {CODE_W{1'b0}};
+      est_raw_q <= {PHASE_W{1'b0}};
       take_q <= 1'b0;
       take_first_q <= 1'b0;
       take_lost_q <= 1'b0;
@@ -305,8 +341,12 @@ module pmr_track_probe (
       take_first_q <= visit_used == {POINT_W{1'b0}};
       take_lost_q <= point_lost;
       x_take_q <= x_now;
+      idx_take_q <= x_index;
       product_en_q <= take_q && !take_first_q;
-      end_q <= {end_q[1:0], probe_end};
+      end_q <= {end_q[2:0], probe_end};
+      if (end_q[2]) begin
+        est_raw_q <= est_new;
+      end
       if (probe_begin) begin
         probe_wr_q <= probe_wr;
         probe_on_q <= probe_wr ? wr_probe : rd_probe;
@@ -327,22 +367,24 @@ module pmr_track_probe (
       end
       if (take_q) begin
         x_prev_q <= x_take_q;
+        idx_prev_q <= idx_take_q;
         gain_prev_q <= gain_q;
         gain_sum_q <= {1'b0, gain_prev_q} + {1'b0, gain_q};
         delta_q <= probe_right ? -x_step_signed : x_step_signed;
         if (take_first_q) begin
           x_first_q <= x_take_q;
+          idx_first_q <= idx_take_q;
           gain_first_q <= gain_q;
         end
       end
       if (plan_start) begin
         rd_est_valid_q <= 1'b0;
         wr_est_valid_q <= 1'b0;
-      end else if (end_q[2] && probe_wr_q) begin
-        wr_est_q <= est_new;
+      end else if (end_q[3] && probe_wr_q) begin
+        wr_est_q <= est_held;
         wr_est_valid_q <= probe_on_q && !lost_q;
-      end else if (end_q[2]) begin
-        rd_est_q <= est_new;
+      end else if (end_q[3]) begin
+        rd_est_q <= est_held;
         rd_est_valid_q <= probe_on_q && !lost_q;
       end
     end

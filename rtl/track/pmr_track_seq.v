@@ -230,7 +230,8 @@ module pmr_track_seq (
 
   // STEP CONDITIONS
   wire step_end;
-  wire write_window;  // n mod 8 is 6 or 7
+  wire write_window;  // n mod 8 is 3 or 7
+  wire read_right;
   wire window_state;
   wire closing_state;  // restore, abort and close steps run to their end
   wire any_rd_probe;
@@ -242,7 +243,10 @@ module pmr_track_seq (
   integer lane_index;
 
   assign step_end = !moves_busy && all_settled && tp_idle;
-  assign write_window = number_q[2:1] == 2'b11;
+  // Rotation: read left in 0, 2 and 5, read right in 1, 4 and 6, write
+  // left in 3 and write right in 7.
+  assign write_window = number_q[1:0] == 2'b11;
+  assign read_right = (number_q == 3'd1) || (number_q == 3'd4) || (number_q == 3'd6);
   assign window_state = (state_q >= ST_MOVE) && (state_q <= ST_SLOT);
   assign closing_state = (state_q == ST_CLOSE) || (state_q >= ST_REXIT);
   assign any_rd_probe = |rd_probe;
@@ -750,10 +754,10 @@ module pmr_track_seq (
   assign disarm = (state_q == ST_OFF) ? {LANE_NUM{1'b1}} :
       arm_pulse ? (track_on ? armed & ~rc_track_lanes : {LANE_NUM{1'b1}}) : {LANE_NUM{1'b0}};
   assign plan_start = plan_pulse;
-  assign plan_rd_right = number_q[0];
-  assign plan_rd_want = !write_window && cfg_edge_set[number_q[0]?EDGE_RD_RIGHT : EDGE_RD_LEFT];
-  assign plan_wr_right = number_q[0];
-  assign plan_wr_want = write_window && cfg_edge_set[number_q[0]?EDGE_WR_RIGHT : EDGE_WR_LEFT];
+  assign plan_rd_right = read_right;
+  assign plan_rd_want = !write_window && cfg_edge_set[read_right?EDGE_RD_RIGHT : EDGE_RD_LEFT];
+  assign plan_wr_right = number_q[2];
+  assign plan_wr_want = write_window && cfg_edge_set[number_q[2]?EDGE_WR_RIGHT : EDGE_WR_LEFT];
   assign fetch_start = plan_pulse;
   assign visit = visit_q;
   assign point_clear = clear_pulse;

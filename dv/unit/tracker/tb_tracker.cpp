@@ -84,6 +84,7 @@ struct LaneModel {
   // plan of the window
   int span = 1;
   int count[2] = {0, 0};  // decisions in a row that wanted the same move
+  bool fresh_slot[2] = {false, false};  // a valid slot since the last decision
   int dir[2] = {0, 0};
   int work[2] = {0, 0};  // read, write
   bool right[2] = {false, false};
@@ -138,11 +139,14 @@ static void model_decide(LaneModel &m, int side, int pi, const Table &t, int hys
   }
   int d = sd16(t.phase(pi, v) - p);
   int64_t lhs = int64_t(std::abs(c - d)) + hyst;
-  bool want = m.tracked[side] && lhs < int64_t(std::abs(c));
+  bool fresh = m.fresh_slot[side];
+  bool want = m.tracked[side] && fresh && lhs < int64_t(std::abs(c));
   int next = !want ? 0 : (m.count[side] != 0 && m.dir[side] == s) ? m.count[side] + 1 : 1;
   bool reach = want && next >= persist;
-  m.count[side] = reach ? 0 : next;
-  m.dir[side] = s;
+  if (fresh) {
+    m.count[side] = reach ? 0 : next;
+    m.dir[side] = s;
+  }
   m.move[side] = reach && !err;
   m.target[side] = wrap128(w + s);
 }
@@ -166,7 +170,16 @@ static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, 
   int s = 7 + log2r;
   int64_t q = asr(area + (int64_t(1) << (s - 1)), s);
   int end = 8 * (64 * reads - g[0] - g[n - 1]) / reads;
-  return int((x[n - 1] - d * q + d * end) & 0xFFFF);
+  int we = int((x[n - 1] - d * q + d * end) & 0xFFFF);
+  // end points held against their grid points
+  int inner = (512 * m.visit_index(side, 0) + d * 256) & 0xFFFF;
+  int outer = (512 * m.visit_index(side, n - 1) - d * 256) & 0xFFFF;
+  if (g[n - 1] < 8 * reads) {
+    if (d * sd16(we - inner) < 0) we = inner;
+  } else if (g[0] > 56 * reads) {
+    if (d * sd16(we - outer) > 0) we = outer;
+  }
+  return we;
 }
 
 static void model_accumulate(LaneModel &m, int slot, int depth) {
@@ -175,6 +188,7 @@ static void model_accumulate(LaneModel &m, int slot, int depth) {
     if (m.tracked[side]) {
       bool mine = m.est_ok[side] && (m.right[side] == (e % 2 == 1));
       m.hist_ok[e][slot] = mine;
+      if (mine) m.fresh_slot[side] = true;
       if (mine) m.hist[e][slot] = m.est_new[side];
       int64_t sum = 0;
       int cnt = 0;
@@ -401,6 +415,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
       memset(m.hist_ok, 0, sizeof m.hist_ok);
       m.count[0] = m.count[1] = 0;
       m.dir[0] = m.dir[1] = 0;
+      m.fresh_slot[0] = m.fresh_slot[1] = false;
       set_field(wkr, l, 7, center);
       set_field(wkw, l, 7, wcenter);
     } else if (m.armed && !track) {
@@ -429,9 +444,10 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
   top->wr_ok = wr_ok;
 
   // PLAN
-  bool write_window = (number & 6) == 6;
-  bool rd_right = number & 1;
-  bool wr_right = number & 1;
+  int phase = number & 7;
+  bool write_window = (phase & 3) == 3;
+  bool rd_right = phase == 1 || phase == 4 || phase == 6;
+  bool wr_right = phase == 7;
   int edge_set = rng.chance(0.85) ? 0xF : rng.range(0, 15);
   bool rd_want = !write_window && ((edge_set >> (rd_right ? 1 : 0)) & 1);
   bool wr_want = write_window && ((edge_set >> (wr_right ? 3 : 2)) & 1);
@@ -485,6 +501,7 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
         if (t.perr[pi][m.work[side]]) expect_parity++;
         for (auto &lk : lane_b[side]) expect_parity += t.perr[lk.pi][lk.index];
       }
+      m.fresh_slot[side] = false;
       if (err[side]) m.probe[side] = false;
       if (m.probe[side]) {
         for (int v = 0; v < m.points(); v++) {
