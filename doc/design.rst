@@ -1145,7 +1145,8 @@ costs three cycles and an item that a lane does not need one cycle. A lane
 needs at most 18 entries (the working entry and four neighbours of each
 interpolator, and the points of one edge), 12 at reset settings. At reset
 the fetch takes about 190 cycles and the whole preparation about 270. At
-the largest settings (``SPAN`` 4, ``ACC`` 8) it takes about 290 cycles.
+the largest settings (``SPAN`` 4, ``ACC`` 8) the fetch takes about 240
+cycles and the accumulation 92, so the preparation takes about 350.
 
 A lane armed in this preparation re-centers its edge estimates on the
 working entry as it returns, so the lanes take their probe bases in the
@@ -1195,7 +1196,9 @@ check needs both interpolators on their working codes. Two windows of
 probing in one, as the earlier schedule did, cost a second pair of walks
 or a wait for the read DQS to come home. The rotation gives six of every
 eight windows to the read edges, which set the drift target, and one each
-to the write edges.
+to the write edges. The two write windows are four windows apart, so no
+history of four windows holds both, and every read decision has at least
+one probe of each read edge within its last three windows.
 
 A point costs its walk of one code and the latency of its reads, and the
 R reads of a point are sent back to back and are in flight together. More
@@ -1211,12 +1214,21 @@ Write probes write their points to probe words of their own, one word per
 write, as the write DQ walks out. The read-back then runs with every
 interpolator home, so each word is read once at the working read DQS and
 the write DQ walks only once. Every read-back reads a word of its own, so
-the R' writes of a point are independent samples. A write point takes at
-most two words, because four words a point would add about 27 cycles of
-read-back and take the longest write window past 300.
+the R' writes of a point are independent samples. The read-backs of all
+points go out back to back, four in flight, and each lane closes a point
+after its own R' results, because results come back in command order. A
+write point takes at most two words, because four words a point would add
+about 27 cycles of read-back and take the longest write window past 300.
 
 Rotation and window kind come from n mod 8, the history slot, so they need
 no counter of their own.
+
+Each lane notes which of its interpolators got a valid slot in the last
+accumulation and decides only those in the next preparation. The
+persistence count then advances once per new estimate. Counting every
+preparation would let one estimate of a write edge, which is kept through
+the seven windows that do not probe it, fill a count of K on its own, and
+a dropped window would count its estimate twice.
 
 Early drop, abort and init_done
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

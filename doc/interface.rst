@@ -706,8 +706,8 @@ watchdog (``WDOG4``) counts as dropped for n and for the estimates. It
 needs no restore window, because the block returns its interpolators to
 their working codes before it ends that window.
 
-Window n is a read window when ``n mod 8`` is 0 to 5 and a write window
-when it is 6 or 7. A read window probes at most one read edge of each
+Window n is a write window when ``n mod 8`` is 3 or 7 and a read window
+otherwise. A read window probes at most one read edge of each
 lane and a write window at most one write edge (section Edge estimates).
 With ``c = n mod 4``, a tracking window runs these steps in order.
 
@@ -730,13 +730,13 @@ With ``c = n mod 4``, a tracking window runs these steps in order.
    to probe words ``k*R'`` to ``k*R' + R' - 1`` in that order.
 #. Return. Every tracked read DQS and write DQ moves to its working code
    (``MV_WORK``). One that is already there ends its move at once.
-#. Read-back, in a write window only. For k = 0, 1, ... the PRB_READs of
-   words ``k*R'`` to ``k*R' + R' - 1``, back to back. The read of word
-   ``k*R' + j`` is read j of point k.
+#. Read-back, in a write window only. One PRB_READ of each probe word
+   written in step 5, in the order of the words and back to back. The
+   read of word ``k*R' + j`` is read j of point k.
 
-A step, and each point of steps 5 and 7, ends when every move of it has
-ended, every stepper is settled and the command port is idle. Steps 5 and
-7 are skipped when no edge is probed. The window
+A step, and each point of step 5, ends when every move of it has ended,
+every stepper is settled and the command port is idle. Steps 5 and 7 are
+skipped when no edge is probed. The window
 then ends. When a lane has fewer points than another, its interpolator
 stays on its last point until the return. While an interpolator is on a
 probe point, its ``CODE`` register shows the probe's raw code as the
@@ -750,8 +750,10 @@ touches a probe word.
 The requirement on the window length is 300 cycles at reset settings, from
 the rise of ``maint_ack`` to the fall of ``maint_req``, for a tracking
 window without a slot and eyes of 40 steps whose edges lie 20 steps from
-the working codes. The design note, section Drift tracking, Window length,
-derives what the steps above take.
+the working codes. It applies to windows at ``TRK_CFG.SPAN``. A retry
+window probes its lane at ``RETRY_CFG.SPAN`` and is longer (about 610
+cycles at reset settings). The design note, section Drift tracking, Window
+length, derives what the steps above take.
 
 Settings
 ~~~~~~~~
@@ -813,11 +815,11 @@ Windows probe the edges in a fixed rotation by n mod 8.
 
    * - n mod 8
      - edge probed
-   * - 0, 2, 4
+   * - 0, 2, 5
      - read left
-   * - 1, 3, 5
+   * - 1, 4, 6
      - read right
-   * - 6
+   * - 3
      - write left
    * - 7
      - write right
@@ -869,6 +871,19 @@ pass fraction of 1 inside and 0 outside. When every point fails, ``W_e``
 therefore lies one step beyond the innermost point, and when every point
 passes, one step outside the outermost one.
 
+The end points are then held against their grid points. With i_in and
+i_out the indices of the innermost and the outermost point,
+
+* when ``G_{m-1} < 8R``, ``W_e`` becomes ``(512*i_in + 256*d) mod 2^16``
+  if ``d * sd(W_e - (512*i_in + 256*d)) < 0``;
+* otherwise, when ``G_0 > 56R``, ``W_e`` becomes
+  ``(512*i_out - 256*d) mod 2^16`` if
+  ``d * sd(W_e - (512*i_out - 256*d)) > 0``.
+
+A point whose raw code lies far behind its grid point (a run of repeated
+codes) would otherwise hold the estimate, and with it the probe base,
+while the edge drifts past.
+
 Accumulation
 ~~~~~~~~~~~~
 
@@ -911,15 +926,18 @@ read is made meanwhile.
   on integers.
 
 Each tracked interpolator keeps a wanted direction and a count, both
-cleared when its lane is armed. Every preparation decides every tracked
-interpolator. When it wants a move in direction s, the count is
-incremented if the wanted direction is s and set to 1 otherwise, and the
-wanted direction becomes s. When it wants no move, the count and the
-direction are cleared. The interpolator moves to index ``W + s`` (one
-index, even when V lies further) when the count reaches K, and the count
-and the direction are then cleared, also when a parity error in the
-preparation holds the lane. Otherwise it stays. With K = 1 every wanted
-move is made.
+cleared when its lane is armed, and the count also in every preparation
+in which the interpolator is not tracked. An interpolator is decided in a preparation
+only when an accumulation since its previous preparation gave one of its
+edges a valid slot. Otherwise it stays, and its count and direction are
+kept. When a decided interpolator wants a move in direction s, the count
+is incremented if the wanted direction is s and set to 1 otherwise, and
+the wanted direction becomes s. When it wants no move, the count is
+cleared. The interpolator moves to index ``W + s`` (one index, even when V
+lies further) when the count is K or more, and the count is then cleared,
+also when a parity error in the preparation holds the lane. Otherwise it
+stays. A move that is later dropped or fails its center check is not
+counted again, so the next move needs K decisions.
 
 Lookup parity errors
 ~~~~~~~~~~~~~~~~~~~~

@@ -187,12 +187,11 @@ module pmr_track_seq (
   localparam ST_RDRAIN = 5'd12;
   localparam ST_RNEXT = 5'd13;
   localparam ST_RSTEP = 5'd14;
-  localparam ST_RRET = 5'd15;  // step 6, read DQS
   localparam ST_WCMD = 5'd16;  // step 5, write window
   localparam ST_WDRAIN = 5'd17;
   localparam ST_WNEXT = 5'd18;
   localparam ST_WSTEP = 5'd19;
-  localparam ST_WRET = 5'd20;  // step 6, write DQ
+  localparam ST_WRET = 5'd20;  // step 6
   localparam ST_BCMD = 5'd21;  // step 7
   localparam ST_BDRAIN = 5'd22;
   localparam ST_SLOT = 5'd23;  // error supervisor's slot
@@ -208,9 +207,8 @@ module pmr_track_seq (
   localparam BATCH_MOVE = 3'd1;
   localparam BATCH_OUT = 3'd2;
   localparam BATCH_RSTEP = 3'd3;
-  localparam BATCH_RRET = 3'd4;
+  localparam BATCH_RET = 3'd4;
   localparam BATCH_WSTEP = 3'd5;
-  localparam BATCH_WRET = 3'd6;
   localparam BATCH_ALL = 3'd7;
 
   localparam ISSUE_W = 5;  // commands of a burst, up to sixteen read-backs
@@ -417,9 +415,12 @@ module pmr_track_seq (
             begin_pulse = 1'b1;
             clear_pulse = 1'b1;
             state_d = ST_RCMD;
+          end else if (any_wr_probe) begin
+            clear_pulse = 1'b1;
+            state_d = ST_WCMD;
           end else begin
-            batch   = BATCH_RRET;
-            state_d = ST_RRET;
+            batch   = BATCH_RET;
+            state_d = ST_WRET;
           end
         end
       end
@@ -435,8 +436,8 @@ module pmr_track_seq (
             state_d = ST_RNEXT;
           end else begin
             end_pulse = 1'b1;
-            batch = BATCH_RRET;
-            state_d = ST_RRET;
+            batch = BATCH_RET;
+            state_d = ST_WRET;
           end
         end
       end
@@ -450,17 +451,6 @@ module pmr_track_seq (
           state_d = ST_RCMD;
         end
       end
-      ST_RRET: begin
-        if (step_end) begin
-          if (any_wr_probe) begin
-            clear_pulse = 1'b1;
-            state_d = ST_WCMD;
-          end else begin
-            batch   = BATCH_WRET;
-            state_d = ST_WRET;
-          end
-        end
-      end
       ST_WCMD: begin
         if (burst_last) begin
           state_d = ST_WDRAIN;
@@ -471,7 +461,7 @@ module pmr_track_seq (
           if (wr_more) begin
             state_d = ST_WNEXT;
           end else begin
-            batch   = BATCH_WRET;
+            batch   = BATCH_RET;
             state_d = ST_WRET;
           end
         end
@@ -607,7 +597,7 @@ module pmr_track_seq (
                    (state_d == ST_SLOT || state_d == ST_CLOSE)) begin
         completed_q <= 1'b1;
       end
-      if (plan_pulse || (state_q == ST_RRET && state_d != ST_RRET) ||
+      if (plan_pulse || (state_q == ST_OUT && state_d == ST_WCMD) ||
           (state_q == ST_WRET && state_d == ST_BCMD)) begin
         visit_q <= {POINT_W{1'b0}};
       end else if (state_d == ST_RNEXT || state_d == ST_WNEXT) begin
@@ -662,11 +652,9 @@ module pmr_track_seq (
           target[(PI_PER_LANE*lane+PI_OFS_RDQS)*CODE_W+:CODE_W] = rd_point_code[lane*CODE_W+:CODE_W];
           target[(PI_PER_LANE*lane+PI_OFS_WDQ)*CODE_W+:CODE_W] = wr_point_code[lane*CODE_W+:CODE_W];
         end
-        BATCH_RRET: begin
+        BATCH_RET: begin
           mask[PI_PER_LANE*lane+PI_OFS_RDQS] = rd_tracked[lane];
-        end
-        BATCH_WRET: begin
-          mask[PI_PER_LANE*lane+PI_OFS_WDQ] = wr_tracked[lane];
+          mask[PI_PER_LANE*lane+PI_OFS_WDQ]  = wr_tracked[lane];
         end
         default: begin
         end
