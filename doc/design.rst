@@ -1262,10 +1262,13 @@ We derive the length from the rise of ``maint_ack`` to the fall of
 the working code, grants with probability 0.7 per cycle and read latencies
 spread evenly over 4 to 32 cycles (the controller model). The walk takes
 one code every three cycles, and a walk of n codes takes 3n + 7 cycles
-from acceptance to ``mv_done`` (section Code stepper, Walk rate). With the
-left read edge at W - 20, the probe base is W - 20 and the points are
-W - 20 and W - 19, so the read DQS walks 19 codes out, one between the
-points and 20 back.
+from acceptance to ``mv_done`` (section Code stepper, Walk rate).
+
+The longest case puts the probe base one index outward (an edge estimate
+just below a grid point, or the first window after arming) and has a
+move in step 1. The read DQS then walks 20 codes out, one between the
+points and 21 back. The longest column takes every latency at 32 and every
+grant within two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1275,21 +1278,21 @@ points and 20 back.
      - read window, longest
      - write window, mean
      - write window, longest
-   * - grant seen, step 1 with no move
+   * - grant seen, step 1
      - 4
+     - 14
      - 4
-     - 4
-     - 4
+     - 14
    * - center check, write then read, and its drain
      - 33
      - 47
      - 33
      - 47
-   * - save, walk out 19 codes
+   * - save, walk out
      - 67
+     - 70
      - 67
-     - 67
-     - 67
+     - 70
    * - two points (four reads, or two writes each)
      - 64
      - 84
@@ -1300,38 +1303,46 @@ points and 20 back.
      - 12
      - 12
      - 12
-   * - return 20 codes, close
+   * - return, close
      - 72
+     - 75
      - 72
-     - 72
-     - 72
-   * - read-back of four words
+     - 75
+   * - read-back of four words, back to back
      - 0
      - 0
      - 35
      - 43
    * - **window**
      - **252**
-     - **286**
+     - **302**
      - **249**
-     - **273**
+     - **289**
 
-The longest column takes every latency at 32 and every grant within two
-cycles. A model of these steps with random grants and latencies gives a
-mean of 253 and a longest of 283 cycles over 5,000 read windows, and 247
-and 276 for write windows, so the 300-cycle requirement holds with a
-margin of about 15 cycles. ``window_budget`` and ``track_window_budget``
-measure it on the design.
+The read window has no margin in its longest case, and the write window
+about 10 cycles. ``window_budget`` measures the longest window over three
+seeds of about 40 windows each (299, 300 and 297 cycles), and
+``track_window_budget`` 290 cycles over 24 windows, with every window
+rising exactly one interval after the one before.
 
-The margin depends on the walk rate. At SETTLE 4 (five cycles a code) the
-walks alone take 200 cycles and a read window about 330. At ``SPAN`` 2 the
-same model gives a mean of 320 and a longest of 369 cycles, and at
-``SPAN`` 3 a longest of 454, so the span can be widened for a retry but
-not at reset.
+Three changes of the schedule bought the last cycles: the read-backs of a
+write window go out back to back rather than point by point (about 30
+cycles), both interpolators of a lane return in one step, and a write
+window goes from the walk out straight to its probes (about 4 cycles
+each). We weighed two more. Sending the center-check write while the
+read DQS makes its step-1 move saves a write grant only, because the read
+burst still follows the write burst. Making the decided move in step 6
+and confirming it by the next center check removes the step-1 walk, but
+changes the save rule of every step and was not taken.
 
-A window now lasts at most about 290 cycles and its preparation about 270,
-so with ``TRK_INTERVAL`` 1,000 every window rises exactly 1,000 cycles
-after the one before.
+The length depends on the walk rate and the span. At SETTLE 4 (five cycles
+a code) a read window takes about 330 cycles. At ``SPAN`` 2 the same
+derivation gives a longest window of about 370 cycles, and a retry window
+at ``RETRY_CFG.SPAN`` 4 about 610 (eight points of four reads), so the
+requirement holds for windows at ``TRK_CFG.SPAN`` only, as the interface
+note states. The preparation takes about 270 cycles, so with
+``TRK_INTERVAL`` 1,000 the tracker leaves about 430 cycles of every
+interval to a retrain slot before a rise would be held.
 
 Drift budget
 ~~~~~~~~~~~~
@@ -1359,11 +1370,10 @@ settings (``SPAN`` 1, ``TRK_READS`` 4, ``ACC`` 4, ``HYST`` 32,
      - 0.03
      - the code moves once the center lies (D + ``HYST``)/2 from it
    * - lag
-     - 0.125
-     - 0.33
-     - age of the estimates of the two edges, at most 2.5 windows for a
-       read center (after the two write windows) and 6.5 for a write
-       center (before its next write window)
+     - 0.1
+     - 0.25
+     - mean age of the probes behind the center, at most two windows for a
+       read center and five for a write center
    * - decision delay
      - 0.05
      - 0.05
@@ -1373,7 +1383,7 @@ settings (``SPAN`` 1, ``TRK_READS`` 4, ``ACC`` 4, ``HYST`` 32,
      - 0
      - 0.05 (K - 1), the windows that must agree before a move
    * - estimate noise
-     - 0.35
+     - 0.31
      - 0.50
      - four standard deviations of the center estimate, below
    * - uneven probe points
@@ -1382,17 +1392,19 @@ settings (``SPAN`` 1, ``TRK_READS`` 4, ``ACC`` 4, ``HYST`` 32,
      - raw gaps of up to three steps between probe points, 0 for an even
        interpolator
    * - **total above the floor**
-     - **0.56, up to 0.86**
-     - **0.91, up to 1.21**
+     - **0.49, up to 0.79**
+     - **0.83, up to 1.13**
      - even interpolator, raw gaps up to three steps
 
-On paper an even interpolator keeps its read DQS within 1.06 step of the
-center, which is above the target by the noise term. The noise term takes
-the worst window, after the two write windows, when each read edge holds a
-single probe. Over the other windows the center holds two probes of each
-edge and the term is 0.25, so the total is 0.96. The closed loop of the
-tracking rules measures the worst distance (``track_loop``), and
-``drift_target_ideal`` measures it on the design.
+With the rotation of the interface note every history of four windows
+holds three read probes, two of one read edge and one of the other, so
+the read terms are the same after every window. On paper an even
+interpolator keeps its read DQS within 0.99 step of the center. An
+interpolator is decided only after a window that probed one of its edges,
+and a read DQS skips the decision after a write window, which has no new
+read estimate to act on, so this adds no delay. The paper sum is
+conservative. ``drift_target_ideal`` measures the worst read DQS on the
+design at 0.968 step (seed 1).
 
 Estimate noise
 ^^^^^^^^^^^^^^
@@ -1413,8 +1425,8 @@ else.
 Every read-back reads its own probe word, so the R' = 2 words of a write
 point are independent samples and a write edge has 0.176.
 
-With ``ACC`` 4 a read edge holds one or two probes, and the read center
-has a standard deviation of 0.063 to 0.088 step. A write edge holds one
+With ``ACC`` 4 the read center holds two probes of one edge and one of the
+other, with a standard deviation of 0.077 step. A write edge holds one
 probe, its last, and the write center has 0.125. A run of 800 windows
 makes 800 decisions, and the largest error among them grows with the
 number of runs, so the budget takes four standard deviations as before.
@@ -1435,23 +1447,28 @@ A still eye must never move its lane's code. The hard case is a center
 half-way between two indices, where both indices are equally good and only
 the hysteresis holds the code. The move rule wants the move as soon as the
 noise of the center passes ``HYST``/2 in the direction of the neighbour,
-and the noise is 0.063 to 0.088 step for a read center and 0.125 for a
-write center. Over 2,000 windows on eight interpolators and three seeds
+and the noise is 0.077 step for a read center and 0.125 for a write
+center. Over 2,000 windows on eight interpolators and three seeds
 the band must be about 4.5 standard deviations wide, so ``HYST`` would
-need about 0.8 step for the read DQS and 1.1 for the write DQ. That is more
+need about 0.7 step for the read DQS and 1.1 for the write DQ. That is more
 than the 255 units the field holds, and it adds ``HYST``/2 to the budget
 above, which already sits at the target.
 
-Persistence (``PERSIST``) asks for the same move in K windows in a row.
-Successive centers share most of their probes, so K windows cut the false
-moves by much less than the K-th power, and each window of K costs 0.05
-step of lag. A write center changes only every four windows, so the count
-of the write DQ mostly repeats one decision.
+Persistence (``PERSIST``) asks for the same move in K decisions in a row.
+An interpolator is decided only after a new probe of one of its edges, so
+a count of K stands for K estimates, but successive read centers still
+share two of their three probes. K decisions therefore cut the false moves
+by much less than the K-th power, and each decision of K costs about 0.05
+step of lag on the read DQS and 0.2 on the write DQ, whose estimates change
+every four windows.
 
-The trade table below gives the choices. No setting holds a still
-half-way eye and meets the drift target at once, because both spend the
-same noise. We keep the drift target at reset settings, and the still-eye
-requirement is not met there (see the README, known issues).
+No setting holds a still half-way eye and meets the drift target at once,
+because both spend the same noise, and more reads a window, the one lever
+that lowers it, do not fit the 300-cycle window. This is a conflict
+between two targets of the requirements that the customer must settle with
+the trade table below. Until then we keep the drift target at reset
+settings, and the still-eye requirement is not met there (see the README,
+known issues).
 
 Trade table
 ^^^^^^^^^^^
@@ -1474,47 +1491,51 @@ halfway=1``). ``still_eyes`` runs the still case on the design.
      - worst read DQS
      - still-eye moves
    * - reset (``SPAN`` 1, ``TRK_READS`` 4, ``HYST`` 32, ``PERSIST`` 1)
-     - 286
+     - 302 (300 measured)
      - not yet measured
      - not yet measured
    * - ``SPAN`` 2, ``TRK_READS`` 2
-     - 369
+     - 370
      - not yet measured
      - not yet measured
    * - ``HYST`` 128
-     - 286
+     - 302
      - not yet measured
      - not yet measured
    * - ``PERSIST`` 4
-     - 286
+     - 302
      - not yet measured
      - not yet measured
    * - ``HYST`` 240, ``PERSIST`` 4
-     - 286
+     - 302
      - not yet measured
      - not yet measured
 
 Reset settings
 ^^^^^^^^^^^^^^
 
-``SPAN`` 1 with the end term T keeps the edge in reach. With b =
-``E >> 9`` the two points are b and b + 1 on the grid. When the edge has
-left them, every point fails (or passes) and the window estimate lies one
-step beyond the innermost point (or outside the outermost), so the
-estimate moves toward the edge as long as that point lies less than one
-step from its grid point. This holds for raw gaps of up to two steps
-beside the edge. Where a table has a gap of up to three steps there, the
-estimate can stall until the edge drifts past the next point, and a wider
-``SPAN`` finds it again. The retry of a tracking step uses
-``RETRY_CFG.SPAN`` (4) for that reason.
+``SPAN`` 1 keeps the edge in reach with the end term T and the grid hold
+of the window estimate. With b = ``E >> 9`` the two points are b and b + 1
+on the grid. When the edge has left them, every point fails (or passes)
+and the window estimate lies one step beyond the innermost point (or
+outside the outermost). Where that point's raw code lies more than a step
+behind its grid point, as in a run of repeated codes, this alone would
+leave the estimate below the next grid point for good, and the probe base
+would never move while the edge drifts away. The grid hold then puts the
+estimate half a step past the grid point of the innermost index (or inside
+that of the outermost), so the base moves on by one index in every window
+of that edge until the points reach the edge. On an even table the hold
+never acts, because a failing innermost point already puts the estimate a
+step beyond it. A retry of a tracking step widens to ``RETRY_CFG.SPAN``
+(4).
 
 ``TRK_READS`` 4 fills the four reads that the command port keeps in
 flight, so a point costs one latency whatever R is. Write points take two
 words each, which keeps the read-back within the window budget.
 
-``ACC`` 4 keeps one or two probes of each read edge. ``ACC`` 6 keeps two
-or three, lowers the worst noise term to 0.25 and raises the lag to 0.175
-step, which is no net gain. A write edge has one probe in any history of
+``ACC`` 4 keeps three read probes. ``ACC`` 6 keeps four or five, lowers the
+noise term to about 0.26 and raises the lag to about 0.15 step, which is no
+net gain. A write edge has one probe in any history of
 eight, so ``ACC`` does not change the write DQ.
 
 ``HYST`` 32 and ``PERSIST`` 1 keep the drift target (section Hysteresis
