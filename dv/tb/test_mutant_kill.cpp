@@ -477,24 +477,25 @@ typedef std::vector<std::pair<int, int>> Stream;  // opcode and pattern
 
 Stream expected_stream(const ProbeSetting &set, unsigned n) {
   unsigned span = set.span == 0 ? 1 : std::min(set.span, 4u);
-  unsigned reads = set.reads == 0 ? 1 : std::min(set.reads, 2u);
-  unsigned rotation = n % 4;
-  bool read_edge = (set.edge_set >> (rotation % 2)) & 1u;
-  bool write_edge = rotation == 0   ? ((set.edge_set >> 2) & 1u)
-                    : rotation == 2 ? ((set.edge_set >> 3) & 1u)
-                                    : false;
+  unsigned reads = set.reads >= 4 ? 4 : set.reads >= 2 ? 2 : 1;
+  unsigned words = std::min(reads, 2u);
+  unsigned phase = n % 8;
+  bool write_window = (phase & 3) == 3;
+  bool read_right = phase == 1 || phase == 4 || phase == 6;
+  bool write_right = phase == 7;
+  bool read_edge = !write_window && ((set.edge_set >> (read_right ? 1 : 0)) & 1u);
+  bool write_edge = write_window && ((set.edge_set >> (write_right ? 3 : 2)) & 1u);
   int center = static_cast<int>(n % 4);
   Stream stream = {{ctrl::kPatWrite, center}, {ctrl::kPatRead, center}};
   if (read_edge)
     for (unsigned k = 0; k < 2 * span * reads; k++)
       stream.push_back({ctrl::kPatRead, center});
-  if (write_edge)
-    for (unsigned k = 0; k < 2 * span; k++) {
-      int pattern = static_cast<int>((n + 1 + k) % 4);
-      stream.push_back({ctrl::kPatWrite, pattern});
-      for (unsigned r = 0; r < reads; r++)
-        stream.push_back({ctrl::kPatRead, pattern});
-    }
+  if (write_edge) {
+    for (unsigned w = 0; w < 2 * span * words; w++)
+      stream.push_back({ctrl::kPrbWrite, static_cast<int>(w)});
+    for (unsigned w = 0; w < 2 * span * words; w++)
+      stream.push_back({ctrl::kPrbRead, static_cast<int>(w)});
+  }
   return stream;
 }
 

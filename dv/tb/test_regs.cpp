@@ -74,7 +74,7 @@ std::vector<RegSpec> register_map() {
       {"TRN_CFG", PMR_TRN_CFG, kRw, 0x000F0F0F, 0x00040405, 0, 0},
       {"TRN_LAT", PMR_TRN_LAT, kRw, 0x00FFFFFF, 0x00082004, 0, 0},
       {"SWEEP", PMR_SWEEP, kRw, 0xFF7F, 0x8000, 0, 0},
-      {"TRK_CFG", PMR_TRK_CFG, kRw, 0x0FFFFFF3, 0x0420F232, all, 0},
+      {"TRK_CFG", PMR_TRK_CFG, kRw, 0xFFFFFFF3, 0x1420F412, all, 0},
       {"TRK_INTERVAL", PMR_TRK_INTERVAL, kRw, 0xFFFF, 1000, all, 0},
       {"TRK_STATUS", PMR_TRK_STATUS, kRo, all, 0, all, 0},
       {"RETRY_CFG", PMR_RETRY_CFG, kRw, 0x000FFF03, 0x00048903, all, 0},
@@ -2664,25 +2664,26 @@ struct ProbeSetting {
 std::vector<std::pair<int, int>> window_stream(const ProbeSetting &set,
                                                unsigned n) {
   unsigned span = set.span == 0 ? 1 : std::min(set.span, 4u);
-  unsigned reads = set.reads == 0 ? 1 : std::min(set.reads, 2u);
-  unsigned rotation = n % 4;
-  bool read_edge = set.edge_set >> (rotation % 2 == 0 ? 0 : 1) & 1u;
-  bool write_edge = rotation == 0   ? (set.edge_set >> 2 & 1u)
-                    : rotation == 2 ? (set.edge_set >> 3 & 1u)
-                                    : false;
+  unsigned reads = set.reads >= 4 ? 4 : set.reads >= 2 ? 2 : 1;
+  unsigned words = std::min(reads, 2u);
+  unsigned phase = n % 8;
+  bool write_window = (phase & 3) == 3;
+  bool read_right = phase == 1 || phase == 4 || phase == 6;
+  bool write_right = phase == 7;
+  bool read_edge = !write_window && (set.edge_set >> (read_right ? 1 : 0) & 1u);
+  bool write_edge = write_window && (set.edge_set >> (write_right ? 3 : 2) & 1u);
   int center = static_cast<int>(n % 4);
   std::vector<std::pair<int, int>> stream = {{ctrl::kPatWrite, center},
                                              {ctrl::kPatRead, center}};
   if (read_edge)
     for (unsigned k = 0; k < 2 * span * reads; k++)
       stream.push_back({ctrl::kPatRead, center});
-  if (write_edge)
-    for (unsigned k = 0; k < 2 * span; k++) {
-      int pattern = static_cast<int>((n + 1 + k) % 4);
-      stream.push_back({ctrl::kPatWrite, pattern});
-      for (unsigned r = 0; r < reads; r++)
-        stream.push_back({ctrl::kPatRead, pattern});
-    }
+  if (write_edge) {
+    for (unsigned w = 0; w < 2 * span * words; w++)
+      stream.push_back({ctrl::kPrbWrite, static_cast<int>(w)});
+    for (unsigned w = 0; w < 2 * span * words; w++)
+      stream.push_back({ctrl::kPrbRead, static_cast<int>(w)});
+  }
   return stream;
 }
 
@@ -2854,8 +2855,8 @@ PMR_TEST(regs_retry_span) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   pmr_set_watchdog(3 * kTrainBoot);
-  const ProbeSetting normal = {3, 2, 0xF};
-  const ProbeSetting widened = {2, 2, 0xF};
+  const ProbeSetting normal = {1, 4, 0xF};
+  const ProbeSetting widened = {2, 4, 0xF};
   start_mission(env);
   bench.apb_write(PMR_TRK_INTERVAL, 2000);
   bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);

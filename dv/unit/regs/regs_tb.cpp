@@ -94,7 +94,7 @@ std::vector<RwSpec> rw_specs() {
       {PMR_TRN_CFG, 0x000F0F0Fu, PMR_TRN_CFG_RESET},
       {PMR_TRN_LAT, 0x00FFFFFFu, PMR_TRN_LAT_RESET},
       {PMR_SWEEP, 0x0000FF7Fu, PMR_SWEEP_RESET},
-      {PMR_TRK_CFG, 0x0FFFFFF3u, PMR_TRK_CFG_RESET},
+      {PMR_TRK_CFG, 0xFFFFFFF3u, PMR_TRK_CFG_RESET},
       {PMR_TRK_INTERVAL, PMR_TRK_INTERVAL_MASK, PMR_TRK_INTERVAL_RESET},
       {PMR_RETRY_CFG, 0x000FFF03u, PMR_RETRY_CFG_RESET},
   };
@@ -625,6 +625,7 @@ void Bench::check_outputs() {
          (trk & PMR_TRK_EDGE_SET_MASK) >> PMR_TRK_EDGE_SET_SHIFT);
   expect("cfg_hyst", top_->cfg_hyst, (trk & PMR_TRK_HYST_MASK) >> PMR_TRK_HYST_SHIFT);
   expect("cfg_acc", top_->cfg_acc, (trk & PMR_TRK_ACC_MASK) >> PMR_TRK_ACC_SHIFT);
+  expect("cfg_persist", top_->cfg_persist, (trk & PMR_TRK_PERSIST_MASK) >> PMR_TRK_PERSIST_SHIFT);
   expect("cfg_interval", top_->cfg_interval, model.rw.at(PMR_TRK_INTERVAL));
   uint32_t retry = model.rw.at(PMR_RETRY_CFG);
   uint32_t retry_reads = (retry & PMR_RETRY_READS_MASK) >> PMR_RETRY_READS_SHIFT;
