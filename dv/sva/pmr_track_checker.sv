@@ -10,6 +10,8 @@ module pmr_track_checker (
     input logic [12:0] out_pending,
     input logic tp_idle,
     input logic tp_cmd_valid,
+    input logic [3:0] tp_cmd_op,
+    input logic [3:0] tp_cmd_pat,
     input logic tp_cmd_ready,
     input logic [12:0] trk_mv_valid,
     input logic [12:0] trk_mv_ready,
@@ -114,6 +116,58 @@ module pmr_track_checker (
       (trk_mv_valid & trk_mv_ready) != '0 |-> maint_req && maint_ack)
   else $error("tracker move taken outside an open window");
 
+  // PROBE WORDS
+  // Within one window the probe writes and the read-backs each go through
+  // the words in order from 0, and a word is read back only once written.
+  localparam logic [3:0] OP_PRB_WRITE = 4'd9;
+  localparam logic [3:0] OP_PRB_READ = 4'd10;
+  logic prb_write_taken;
+  logic prb_read_taken;
+  logic [15:0] written_q;
+  logic [4:0] next_write_q;
+  logic [4:0] next_read_q;
+
+  assign prb_write_taken = tp_cmd_valid && tp_cmd_ready && tp_cmd_op == OP_PRB_WRITE;
+  assign prb_read_taken = tp_cmd_valid && tp_cmd_ready && tp_cmd_op == OP_PRB_READ;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      next_write_q <= '0;
+      next_read_q <= '0;
+    end else if (!maint_req) begin
+      written_q <= '0;
+      next_write_q <= '0;
+      next_read_q <= '0;
+    end else begin
+      if (prb_write_taken) begin
+        written_q[tp_cmd_pat] <= 1'b1;
+        next_write_q <= next_write_q + 5'd1;
+      end
+      if (prb_read_taken) begin
+        next_read_q <= next_read_q + 5'd1;
+      end
+    end
+  end
+
+  a_prb_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prb_write_taken |-> {1'b0, tp_cmd_pat} == next_write_q)
+  else $error("probe word %0d written out of order", tp_cmd_pat);
+
+  a_prb_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prb_read_taken |-> {1'b0, tp_cmd_pat} == next_read_q)
+  else $error("probe word %0d read back out of order", tp_cmd_pat);
+
+  a_prb_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_read_taken |-> written_q[tp_cmd_pat])
+  else $error("probe word %0d read back before it was written in this window", tp_cmd_pat);
+
+  a_prb_not_mixed :
+  assert property (@(posedge clk) disable iff (!rst_n) prb_write_taken |-> next_read_q == '0)
+  else $error("probe word written after the read-back started");
+
   // FAILED TRACKING STEPS
   // A failed step is reported inside its window, and its lane saves no
   // working code in that window.
@@ -197,6 +251,8 @@ bind pmr_drift_tracker pmr_track_checker u_track_checker (
     .out_pending(out_pending),
     .tp_idle(tp_idle),
     .tp_cmd_valid(tp_cmd_valid),
+    .tp_cmd_op(tp_cmd_op),
+    .tp_cmd_pat(tp_cmd_pat),
     .tp_cmd_ready(tp_cmd_ready),
     .trk_mv_valid(trk_mv_valid),
     .trk_mv_ready(trk_mv_ready),
