@@ -57,10 +57,12 @@ lanes from faults. The RTL is Verilog-2005.
   a run of ones; read and write eye training with the eye center computed in
   measured phase from the table residues; both work across the code wrap.
 - Drift tracker in maintenance windows requested at a programmed interval:
-  a center check of every lane in every window, edge probes of the read and
-  write eyes in a fixed rotation, pass fractions counted by bits and
-  averaged over windows, edges and center in measured phase modulo one
-  period, and moves of at most one linear step a window with hysteresis.
+  a center check of every lane in every window, one edge probed a window in
+  a fixed rotation (six read windows and two write windows in eight), two
+  points of four reads in flight together, write probes to probe words read
+  back at home, pass fractions counted by bits and averaged over windows,
+  edges and center in measured phase modulo one period, and moves of at
+  most one linear step a window with hysteresis and a persistence count.
   An early drop of `maint_ack` is followed by a restore window.
 - Boot sequencer with a watchdog on every step, retries widened each time
   (full-circle sweeps, more votes and reads) and fallback to last-good
@@ -117,8 +119,10 @@ The tools behind each target are listed in `tools/README.rst`.
 | write leveling and both eyes | at most 300,000 cycles | 28,262 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
-| drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
+| drift tracking | read DQS within one step of the eye center | near-ideal interpolators: worst read DQS 0.89, 0.85 and 0.82 step on seeds 1 to 3; random models with up to 4 steps INL: worst read DQS 1.13 step (floor 0.57), 0.95 and 1.12 on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target_ideal`, `drift_target` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 299, 300 and 297 cycles on seeds 1 to 3; 290 over 24 windows | `make test`, `window_budget`, `track_window_budget` |
+| window rate | a window every `TRK_INTERVAL` cycles (1,000) | every rise one interval after the one before, no rise held | `make test`, `track_window_budget` |
+| still eyes | a still eye never moves its lane's code | not met at reset settings: still half-way eyes move on estimate noise | `make test`, `fault_resets`, `still_eyes` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
@@ -130,20 +134,26 @@ The tools behind each target are listed in `tools/README.rst`.
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported apart.
 
-- The window length target is missed. At reset settings with a 40-step
-  eye the longest window lasts 1,120 cycles against 300 (`window_budget`).
-  The walks of one read edge alone take 44 codes, 264 cycles at one code
-  every six cycles, and the rotation puts a write edge into every second
-  window. The design note (Drift tracking, Window length) derives the
-  figure. Two schedules were tried; the second moved the preparation of a
-  window ahead of its request.
-- Windows that probe a write edge outlast the gap to the next request, so
-  at reset settings windows come about every 1,180 cycles rather than
-  1,000.
+- The window length target is met with no margin. The longest case of the
+  design note (Drift tracking, Window length) is 302 cycles, a read window
+  with a move in step 1, the probe base one index outward and every
+  latency at its largest, and `window_budget` measures 297 to 300 cycles.
+  A retry window at `RETRY_CFG.SPAN` 4 takes about 610 cycles, and the
+  interface note limits the requirement to windows at `TRK_CFG.SPAN`.
 - The drift target is met on near-ideal interpolators (read DQS within
-  0.95 step) but not on every random model with up to 4 steps of INL,
-  where read DQS reached 1.16 step. Every run stays within its model's
-  half-gap floor plus the budget of the design note (`drift_target`).
+  0.89 step) but not on every random model with up to 4 steps of INL, where
+  read DQS reached 1.13 step. Every run stays within its model's half-gap
+  floor plus the budget of the design note (`drift_target`).
+- A write DQ that starts several steps from its eye center catches up at
+  about one step every eight windows, because each write edge is probed
+  once in eight windows with two points, so `drift_wrap` sees write DQs up
+  to 3.0 steps off after window 32, above their budget.
+- A parity error in the table entry of a probe point is found only in the
+  next window that probes that edge, four windows later for a read edge and
+  eight for a write edge, and the retry of the step probes another edge, so
+  a lasting error never reaches a fallback and freezes that edge's
+  estimate. Looking up the skipped edges' inner entries in every
+  preparation is the planned fix, not built.
 - The fault recovery target is not met in every run. While another lane
   is retrained or falls back, tracked lanes on drifting eyes lag by up to
   2.41 steps against one (`fault_isolation`), because windows with a
@@ -156,21 +166,19 @@ The failing test runs are listed with their reasons in
 - In `fault_parity` seed 1 a retrain retried after a lookup parity error
   takes 80 windows, and the lane comes back with its read DQS 3.51 steps
   from its drifting eye center.
-- With its eye standing still, a tracked lane's working index can move by
-  one index on estimate noise, so the fault tests that require the codes of
-  still lanes never to move see one-index moves (`fault_isolation`,
-  `wdog_gnt`). This happens to a write DQ whose eye center lies about
-  half-way between two indices, where the hysteresis leaves a dead band of
-  1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
-  leaves the estimates unchanged. A wider dead band or more averaging of
-  the write edges would cost tracking lag; neither is built.
+- The still-eye requirement is not met at reset settings. A lane whose eye
+  stands still with its center half-way between two indices moves between
+  them on estimate noise (`fault_isolation`, `wdog_gnt`, `fault_resets`).
+  Holding it needs a dead band or persistence that costs the drift target
+  more than its margin, and more reads a window do not fit the 300-cycle
+  window. The design note (Drift tracking, Hysteresis and still eyes) gives
+  the trade table, whose closed-loop rows are not measured yet, for the
+  customer to choose between the two targets.
 - The recovery bound of the interface note grew from 130 to 1,026 windows
   at reset settings with the time-bounded slices.
 - The fault tests hold the lanes outside a fault to one step a window and
   to the isolation limits, but do not compare their moves with the
   tracking reference model.
-- Two reads per write probe point read the same stored word, so they do
-  not halve the write-edge noise.
 - The linearization target is missed on 190 of 208 models (`lin_target`).
   Each table reaches its model's floor, the largest distance from a grid
   point to the nearest raw phase, within 0.09 step, and most misses are
