@@ -1517,17 +1517,22 @@ Reset settings
 ``SPAN`` 1 keeps the edge in reach with the end term T and the grid hold
 of the window estimate. With b = ``E >> 9`` the two points are b and b + 1
 on the grid. When the edge has left them, every point fails (or passes)
-and the window estimate lies one step beyond the innermost point (or
-outside the outermost). Where that point's raw code lies more than a step
-behind its grid point, as in a run of repeated codes, this alone would
-leave the estimate below the next grid point for good, and the probe base
-would never move while the edge drifts away. The grid hold then puts the
-estimate half a step past the grid point of the innermost index (or inside
-that of the outermost), so the base moves on by one index in every window
-of that edge until the points reach the edge. On an even table the hold
-never acts, because a failing innermost point already puts the estimate a
-step beyond it. A retry of a tracking step widens to ``RETRY_CFG.SPAN``
-(4).
+and the term T alone puts the window estimate one step beyond the innermost
+point (or outside the outermost). Where that point's raw code lies more
+than a step behind its grid point, as in a run of repeated codes, this
+would leave the estimate below the next grid point for good, and the probe
+base would never move while the edge drifts away. The grid hold puts the
+estimate one step (read edge) or two steps (write edge) past the grid point
+of the innermost index, or inside that of the outermost, so the base moves
+on in every window of that edge until the points reach the edge. A write
+edge is probed once in eight windows, and with a hold of one step a write
+DQ trained several steps off its center was still 2.5 steps off after 32
+windows (``drift_wrap``). A hold of two steps on read edges as well pushed
+the longest window to 310 cycles (``window_budget`` seed 2), because an
+overshoot moves the probe points outward. While the points straddle the
+edge, the innermost point passes on more than half its bits and the hold
+never acts, so it costs nothing in steady tracking. A retry of a tracking step widens to
+``RETRY_CFG.SPAN`` (4).
 
 ``TRK_READS`` 4 fills the four reads that the command port keeps in
 flight, so a point costs one latency whatever R is. Write points take two

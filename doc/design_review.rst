@@ -251,9 +251,9 @@ interface and design notes, before its RTL.
        and the read DQS falls 17 steps behind in 800 windows with no
        failed center check.
      - high
-     - A failing innermost point holds the window estimate half a step
-       past the grid point of its index, and a passing outermost point
-       half a step inside its own.
+     - A failing innermost point holds the window estimate past the grid
+       point of its index (one step on a read edge, two on a write edge),
+       and a passing outermost point as far inside its own.
      - ``unit:tracker`` (the hold against its model); a closed-loop case
        with this table is not written yet
    * - A parity error in a probe entry of the read left edge is found

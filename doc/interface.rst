@@ -872,17 +872,18 @@ therefore lies one step beyond the innermost point, and when every point
 passes, one step outside the outermost one.
 
 The end points are then held against their grid points. With i_in and
-i_out the indices of the innermost and the outermost point,
+i_out the indices of the innermost and the outermost point, and h = 512
+for a read edge and 1024 for a write edge,
 
-* when ``G_{m-1} < 8R``, ``W_e`` becomes ``(512*i_in + 256*d) mod 2^16``
-  if ``d * sd(W_e - (512*i_in + 256*d)) < 0``;
+* when ``G_{m-1} < 8R``, ``W_e`` becomes ``(512*i_in + h*d) mod 2^16``
+  if ``d * sd(W_e - (512*i_in + h*d)) < 0``;
 * otherwise, when ``G_0 > 56R``, ``W_e`` becomes
-  ``(512*i_out - 256*d) mod 2^16`` if
-  ``d * sd(W_e - (512*i_out - 256*d)) > 0``.
+  ``(512*i_out - h*d) mod 2^16`` if ``d * sd(W_e - (512*i_out - h*d)) > 0``.
 
-A point whose raw code lies far behind its grid point (a run of repeated
-codes) would otherwise hold the estimate, and with it the probe base,
-while the edge drifts past.
+An edge that has left the points is thereby searched h past the grid point
+of the end point, and a point whose raw code lies far behind its grid point
+(a run of repeated codes) cannot hold the estimate, and with it the probe
+base, while the edge drifts past.
 
 Accumulation
 ~~~~~~~~~~~~

@@ -78,7 +78,8 @@ module pmr_track_probe (
   localparam [END_W-1:0] FULL_FOUR = 12'd256;  // 64 bits times four reads
   localparam [END_W-1:0] FAIL_EIGHTH = 12'd8;  // an eighth of the bits of one read
   localparam [END_W-1:0] PASS_EIGHTHS = 12'd56;
-  localparam [PHASE_W-1:0] HALF_STEP = 16'd256;
+  localparam [PHASE_W-1:0] HOLD_READ = 16'd512;  // one step
+  localparam [PHASE_W-1:0] HOLD_WRITE = 16'd1024;  // two steps
   localparam [MSUM_W+GAIN_THIRD_SHIFT+1:0] THIRD_ROUND = 23'd2048;
 
   // PHASE OF AN ENTRY
@@ -256,6 +257,7 @@ module pmr_track_probe (
   wire [PHASE_W-1:0] area_units;
   wire [PHASE_W-1:0] end_term;
   wire [PHASE_W-1:0] est_new;
+  wire [PHASE_W-1:0] hold_units;
   wire [PHASE_W-1:0] inner_bound;
   wire [PHASE_W-1:0] outer_bound;
   wire [PHASE_W-1:0] inner_gap;
@@ -291,15 +293,16 @@ module pmr_track_probe (
   assign est_new = probe_right ? x_first_q + area_units - end_term : x_first_q - area_units + end_term;
 
   // END POINTS ON THE GRID
-  // A failing innermost point holds the estimate at least half a step past
-  // its grid point, and a passing outermost point at most half a step
-  // inside it. Without this a point whose raw code lies far from its grid
-  // point, as in a run of repeated codes, can keep the probe base still
-  // while the edge drifts away.
-  assign inner_bound = probe_right ? {idx_first_q, {STEP_SHIFT{1'b0}}} - HALF_STEP :
-      {idx_first_q, {STEP_SHIFT{1'b0}}} + HALF_STEP;
-  assign outer_bound = probe_right ? {idx_prev_q, {STEP_SHIFT{1'b0}}} + HALF_STEP :
-      {idx_prev_q, {STEP_SHIFT{1'b0}}} - HALF_STEP;
+  // A failing innermost point holds the estimate past its grid point, one
+  // step on a read edge and two on a write edge, and a passing outermost
+  // point as far inside it. This searches an edge that has left the points, and keeps a point
+  // whose raw code lies far from its grid point, as in a run of repeated
+  // codes, from holding the probe base while the edge drifts away.
+  assign hold_units = probe_wr_q ? HOLD_WRITE : HOLD_READ;
+  assign inner_bound = probe_right ? {idx_first_q, {STEP_SHIFT{1'b0}}} - hold_units :
+      {idx_first_q, {STEP_SHIFT{1'b0}}} + hold_units;
+  assign outer_bound = probe_right ? {idx_prev_q, {STEP_SHIFT{1'b0}}} + hold_units :
+      {idx_prev_q, {STEP_SHIFT{1'b0}}} - hold_units;
   assign inner_gap = est_raw_q - inner_bound;
   assign outer_gap = est_raw_q - outer_bound;
   assign inner_fails = {3'b000, gain_first_q} < (FAIL_EIGHTH << log_q);

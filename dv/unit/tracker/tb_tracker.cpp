@@ -172,8 +172,9 @@ static int model_estimate(const LaneModel &m, int side, const Table &t, int pi, 
   int end = 8 * (64 * reads - g[0] - g[n - 1]) / reads;
   int we = int((x[n - 1] - d * q + d * end) & 0xFFFF);
   // end points held against their grid points
-  int inner = (512 * m.visit_index(side, 0) + d * 256) & 0xFFFF;
-  int outer = (512 * m.visit_index(side, n - 1) - d * 256) & 0xFFFF;
+  int hold = side == 0 ? 512 : 1024;
+  int inner = (512 * m.visit_index(side, 0) + d * hold) & 0xFFFF;
+  int outer = (512 * m.visit_index(side, n - 1) - d * hold) & 0xFFFF;
   if (g[n - 1] < 8 * reads) {
     if (d * sd16(we - inner) < 0) we = inner;
   } else if (g[0] > 56 * reads) {
