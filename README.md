@@ -119,8 +119,8 @@ The tools behind each target are listed in `tools/README.rst`.
 | write leveling and both eyes | at most 300,000 cycles | 28,262 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
-| drift tracking | read DQS within one step of the eye center | near-ideal interpolators: worst read DQS 0.89, 0.85 and 0.82 step on seeds 1 to 3; random models with up to 4 steps INL: worst read DQS 1.13 step (floor 0.57), 0.95 and 1.12 on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target_ideal`, `drift_target` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 299, 300 and 297 cycles on seeds 1 to 3; 290 over 24 windows | `make test`, `window_budget`, `track_window_budget` |
+| drift tracking | read DQS within one step of the eye center | near-ideal interpolators: worst read DQS 0.92, 0.89 and 0.88 step on seeds 1 to 3; random models with up to 4 steps INL: worst read DQS 1.11, 1.10 and 1.20 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target_ideal`, `drift_target` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 296, 301 and 297 cycles on seeds 1 to 3; 294 over 24 windows | `make test`, `window_budget`, `track_window_budget` |
 | window rate | a window every `TRK_INTERVAL` cycles (1,000) | every rise one interval after the one before, no rise held | `make test`, `track_window_budget` |
 | still eyes | a still eye never moves its lane's code | not met at reset settings: still half-way eyes move on estimate noise | `make test`, `fault_resets`, `still_eyes` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
@@ -134,20 +134,24 @@ The tools behind each target are listed in `tools/README.rst`.
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported apart.
 
-- The window length target is met with no margin. The longest case of the
-  design note (Drift tracking, Window length) is 302 cycles, a read window
-  with a move in step 1, the probe base one index outward and every
-  latency at its largest, and `window_budget` measures 297 to 300 cycles.
+- The window length target is met with no margin, and missed by one cycle
+  on one seed. The longest case of the design note (Drift tracking, Window
+  length) is 302 cycles, a read window with a move in step 1, the probe
+  base one index outward and every latency at its largest, and
+  `window_budget` measures 296, 301 and 297 cycles on seeds 1 to 3 (the
+  test list runs seed 1).
   A retry window at `RETRY_CFG.SPAN` 4 takes about 610 cycles, and the
   interface note limits the requirement to windows at `TRK_CFG.SPAN`.
 - The drift target is met on near-ideal interpolators (read DQS within
-  0.89 step) but not on every random model with up to 4 steps of INL, where
-  read DQS reached 1.13 step. Every run stays within its model's half-gap
+  0.92 step) but not on every random model with up to 4 steps of INL, where
+  read DQS reached 1.20 step. Every run stays within its model's half-gap
   floor plus the budget of the design note (`drift_target`).
-- A write DQ that starts several steps from its eye center catches up at
-  about one step every eight windows, because each write edge is probed
-  once in eight windows with two points, so `drift_wrap` sees write DQs up
-  to 3.0 steps off after window 32, above their budget.
+- The tracking tests on the design compare every window with the tracking
+  reference model, which still follows the earlier schedule, so
+  `window_budget`, the `drift_*` tests, `maint_ack_drop`,
+  `mission_resets` and `regs_acc_in_window` report its mismatches until the
+  model follows the interface note. The figures above come from the
+  distances and lengths that these tests measure on the design.
 - A parity error in the table entry of a probe point is found only in the
   next window that probes that edge, four windows later for a read edge and
   eight for a write edge, and the retry of the step probes another edge, so
