@@ -146,6 +146,9 @@ The failing test runs are listed with their reasons in
   0.92 step) but not on every random model with up to 4 steps of INL, where
   read DQS reached 1.20 step. Every run stays within its model's half-gap
   floor plus the budget of the design note (`drift_target`).
+- In `mission_resets` seed 1 the calibration after an `rst_n` in the middle
+  of a tracking window shows count results after the end of its sweep. The
+  cause is not analysed.
 - The tracking tests on the design compare every window with the tracking
   reference model, which still follows the earlier schedule, so
   `window_budget`, the `drift_*` tests, `maint_ack_drop`,
