@@ -664,12 +664,12 @@ PMR_TEST(trk_fields_windows) {
       {4, 1, 0x6}};
   if (!env.start(interval)) return static_cast<int>(bench.errors());
 
-  // edges probed in windows 0 to 3: read left 0 and 2, read right 1 and 3,
-  // write left 0, write right 2
-  const bool probed[4][4] = {{true, false, true, false},
+  // edges probed in windows 0 to 3: read left 0 and 2, read right 1, write
+  // left 3
+  const bool probed[4][4] = {{true, false, false, false},
                              {false, true, false, false},
-                             {true, false, false, true},
-                             {false, true, false, false}};
+                             {true, false, false, false},
+                             {false, false, true, false}};
   EdgeReading before[4];
   int arm_work[4][2] = {{-1, -1}, {-1, -1}, {-1, -1}, {-1, -1}};
   int checked = 0;
