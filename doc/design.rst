@@ -1556,9 +1556,11 @@ Resources
 
 The four history register files hold 2,048 bits. Each lane also keeps 16
 probe entries of code and residue (240 flops), four estimates and its
-decision state, and has two multipliers, 10 x 17 bits for the trapezoid and
-20 x 18 bits for the mean. The match counters add four 64-bit adder trees
-in the command port, one register stage after the sample registers.
+decision state with its persistence counts, and has two multipliers, 10 x
+17 bits for the trapezoid and 20 x 18 bits for the mean, and a constant
+multiply by 5,461 for a point with three of four reads, registered before
+the trapezoid. The match counters add four 64-bit adder trees in the
+command port, one register stage after the sample registers.
 
 Rules kept from the review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
