@@ -477,24 +477,25 @@ typedef std::vector<std::pair<int, int>> Stream;  // opcode and pattern
 
 Stream expected_stream(const ProbeSetting &set, unsigned n) {
   unsigned span = set.span == 0 ? 1 : std::min(set.span, 4u);
-  unsigned reads = set.reads == 0 ? 1 : std::min(set.reads, 2u);
-  unsigned rotation = n % 4;
-  bool read_edge = (set.edge_set >> (rotation % 2)) & 1u;
-  bool write_edge = rotation == 0   ? ((set.edge_set >> 2) & 1u)
-                    : rotation == 2 ? ((set.edge_set >> 3) & 1u)
-                                    : false;
+  unsigned reads = set.reads >= 4 ? 4 : set.reads >= 2 ? 2 : 1;
+  unsigned words = std::min(reads, 2u);
+  unsigned phase = n % 8;
+  bool write_window = (phase & 3) == 3;
+  bool read_right = phase == 1 || phase == 4 || phase == 6;
+  bool write_right = phase == 7;
+  bool read_edge = !write_window && ((set.edge_set >> (read_right ? 1 : 0)) & 1u);
+  bool write_edge = write_window && ((set.edge_set >> (write_right ? 3 : 2)) & 1u);
   int center = static_cast<int>(n % 4);
   Stream stream = {{ctrl::kPatWrite, center}, {ctrl::kPatRead, center}};
   if (read_edge)
     for (unsigned k = 0; k < 2 * span * reads; k++)
       stream.push_back({ctrl::kPatRead, center});
-  if (write_edge)
-    for (unsigned k = 0; k < 2 * span; k++) {
-      int pattern = static_cast<int>((n + 1 + k) % 4);
-      stream.push_back({ctrl::kPatWrite, pattern});
-      for (unsigned r = 0; r < reads; r++)
-        stream.push_back({ctrl::kPatRead, pattern});
-    }
+  if (write_edge) {
+    for (unsigned w = 0; w < 2 * span * words; w++)
+      stream.push_back({ctrl::kPrbWrite, static_cast<int>(w)});
+    for (unsigned w = 0; w < 2 * span * words; w++)
+      stream.push_back({ctrl::kPrbRead, static_cast<int>(w)});
+  }
   return stream;
 }
 
@@ -663,12 +664,12 @@ PMR_TEST(trk_fields_windows) {
       {4, 1, 0x6}};
   if (!env.start(interval)) return static_cast<int>(bench.errors());
 
-  // edges probed in windows 0 to 3: read left 0 and 2, read right 1 and 3,
-  // write left 0, write right 2
-  const bool probed[4][4] = {{true, false, true, false},
+  // edges probed in windows 0 to 3: read left 0 and 2, read right 1, write
+  // left 3
+  const bool probed[4][4] = {{true, false, false, false},
                              {false, true, false, false},
-                             {true, false, false, true},
-                             {false, true, false, false}};
+                             {true, false, false, false},
+                             {false, false, true, false}};
   EdgeReading before[4];
   int arm_work[4][2] = {{-1, -1}, {-1, -1}, {-1, -1}, {-1, -1}};
   int checked = 0;
