@@ -565,86 +565,110 @@ Pause and resume
 
 ``eye_slice`` counts the points of a slice. When the drain of the last
 point of a slice ends and points remain, the sweep position advances as
-usual, the read eye sends MPR_EXIT, and once the port is idle the swept
-interpolators of the run get raw moves to their last-good codes (``MV_GOOD``).
-``eye_pause`` is pulsed when they have settled. ``eye_resume`` reloads the
-slice length and goes back to the two exit commands, so that every slice
-opens as a run does, and from there to the moves of the next point. The
-per-lane point records of ``pmr_run_search`` are written once per sweep
-position and kept across a pause, so the search at the end sees the whole
-sweep.
+usual, the read eye sends MPR_EXIT, and ``eye_pause`` is pulsed once the
+port is idle. The swept interpolators stay on the point just measured.
+``eye_resume`` reloads the slice length and goes back to the two exit
+commands, so that every slice opens as a run does, and from there to the
+moves of the next point, which is one index away. The per-lane point
+records of ``pmr_run_search`` are written once per sweep position and kept
+across a pause, so the search at the end sees the whole sweep.
 
-A slice also pauses on time. ``eye_slice_cycles`` (900 in mission, 0 at
-boot) is the budget, and three saturating 12-bit counters in
-``pmr_sweep_seq`` measure the slice so far, its walk out and the point just
-measured. The walk out stands for the walk back and the last point for the
-next one, so a pause is decided when their sum reaches the budget and the
-slot ends close to it. The first point of a slice always runs. The decision
-is registered, one cycle behind the counters, to keep the adder out of the
+A slice also pauses on time. ``eye_slice_cycles`` (300 in mission, 0 at
+boot) is the budget. Two saturating 12-bit counters in ``pmr_sweep_seq``
+measure the slice so far (T) and the point just measured (P), which stands
+for the next one, so a pause is decided when ``T + P`` reaches the budget
+and the slot ends close to it. The first point always runs. The decision is
+registered, one cycle behind the counters, to keep the adder out of the
 path to the move requests.
 
-The cost of the slot is mostly walking. The sweep covers the whole circle at
-reset settings, so the swept interpolator is on average 32 codes from its
-last-good code, 192 cycles each way at one code every six cycles, and up to
-384 cycles each way. Eight fixed points made slots of 800 to 1,500 cycles
-and windows of up to 2,500 cycles, and the tracked lanes fell behind their
-drift in them.
+Between slots the lane in retrain is owned by the tracker, which never
+moves it in a tracking window. A restore window or a tracker abort returns
+it to its working code with the other interpolators of the tracker
+(``MV_WORK``), and the next slice then walks out from there. This costs
+time, never a wrong point, because every move of a slice is a linear move
+to an index.
 
-The budget trades the length of a window with a slot against the time a
-retrain takes, because every extra slice adds a walk out and back. We ran
-the fault list at three settings, with eyes drifting one step per 20,000
-cycles. The window figures are from ``fault_isolation`` seed 1.
+Retrain cost and drift
+~~~~~~~~~~~~~~~~~~~~~~
+
+Up to this revision every slice walked the swept interpolator out from its
+last-good code to its points and back, and slices were bounded at 900
+cycles. We instrumented ``fault_isolation`` seeds 1 and 2 and
+``fault_parity`` seed 1 from the testbench, with the window spans, the
+working indices and their distances from the drifting eye centers printed
+at the end of every window. The eyes drift one step per 20,000 cycles.
 
 .. list-table::
    :header-rows: 1
 
-   * - budget
-     - slices per eye, attempt 0
-     - windows per retrain that passes
-     - windows with a retrain, mean and longest
-     - outcome
-   * - none (eight points)
-     - 16
-     - 29 to 32
-     - 1,679 and 2,490 cycles
-     - retrains come back, but in ``fault_stuck_bit`` seed 1 write DQ sits
-       1.78 steps from the center after its retrain; tracked lanes reach
-       1.14 step, checked in every window
-   * - 300 cycles
-     - about 107
-     - 214
-     - 1,323 and 1,868 cycles
-     - an eye drifts up to nine steps during its own sweep and the trained
-       codes miss it (``fault_stuck_bit``, ``fault_eye_vanish``,
-       ``fault_second_lane``, ``fault_parity``)
-   * - 900 cycles
-     - 22 to 24
-     - 43 to 47
-     - 1,618 and 1,975 cycles
-     - retrains come back, but in ``fault_parity`` seed 1 a retried read
-       eye leaves read DQS 3.51 steps from the center; tracked lanes reach
-       1.89 step, checked in every window
+   * - figure, old design
+     - ``fault_isolation`` 1
+     - ``fault_isolation`` 2
+   * - windows with a slot, mean and longest length
+     - 1,629 and 2,046 cycles
+     - 1,621 and 1,974 cycles
+   * - rise to rise, windows with a slot
+     - 1,973 cycles
+     - 1,974 cycles
+   * - rise to rise, windows without a slot
+     - 1,266 cycles
+     - 1,262 cycles
+   * - tracked lanes, mean signed distance from center (read, write)
+     - -0.39 and -0.35 step
+     - -0.41 and -0.42 step
+   * - tracked lanes, largest distance
+     - 2.23 steps (write DQ)
+     - 1.95 steps (read DQS)
 
-The 300-cycle setting is ruled out, because the lane must come back from
-its retrain. At 900 cycles the longest windows are about 500 cycles
-shorter, but a retrain takes about 40 % more windows, and on the seeds we
-ran the tracked lanes did worse than with eight-point slices, because they
-spend more windows beside a slot. The time bound therefore does not yet
-earn its place. It stays at 900 cycles until a run over more seeds decides
-between 900 and no bound. The one-step limit on tracked lanes during a
-recovery is met at no setting we ran, and the 300-cycle window length
-target cannot be met by a slot that must walk the lane out and back.
+The tracked lanes lag because their windows come less often, not because
+the tracker does less in them. The tracker runs all its steps, probes and
+moves before it gives the slot, and the traces show moves of tracked lanes
+in windows with a slot as in the others. A slot of about 830 cycles on
+average is added to a window of 560 to 1,060 cycles, and the next rise
+then waits for the preparation, so the windows come every 1,973 cycles
+instead of every 1,000 to 1,266. The eyes move 0.099 step per window
+instead of 0.05 to 0.063. The tracker needs about four windows to follow a
+move of the center (estimate age, decision delay and the move rule), so
+its lag in steps doubles to about 0.4 step on average. On interpolators
+whose local raw gap already puts the nearest index 0.8 to 1.1 steps from
+the center, that lag carries the distance past one step. The largest,
+2.23 steps, is a write DQ two indices behind the index nearest its center
+(lane 1 of seed 1, window 172), because write edges are probed only every
+fourth window.
 
-A slice measures at least one point, so an attempt of N points takes at
-most N slots and a widened one 128, and a retrain ends within
-``2*(N + 128*R)`` slots, 1,024 at reset settings against 128 with eight
-points a slice. The bound is reached only when every slice stops after its
-first point.
+The retried lane of ``fault_parity`` seed 1 came back far from its center
+for two reasons. Its retrain took 80 windows of about 1,977 cycles, so its
+eye moved 7.9 steps during the retrain. The read eye of the retry put read
+DQS 1.13 steps from the center when it ended (window 69), because its edges
+were measured several windows before the run ended. The write eye then ran
+for 22 windows while read DQS stayed on that code, untracked, and the
+distance grew to 3.31 steps at the end of the retrain (window 91). The
+3.49 steps of the check at window 93 also include a stretch of about
+20,000 cycles in which the test holds the windows back.
 
-The write eye moves write DQ only, at the points, at a pause and at the
-end. Read DQS therefore stays on its last-good code, which the supervisor
-sets to the new read center when the read eye of the retrain passes, and
-nothing is moved back with ``MV_WORK`` at a pause.
+The design now removes both causes.
+
+* A slice no longer walks the lane back to its last-good code, so a slice
+  costs its commands and its points, about 40 cycles a read point and 50 a
+  write point. The time budget is 300 cycles, the window length target, so
+  a window with a slot lasts at most the tracker's part plus about 300
+  cycles and the windows keep the interval whenever the tracker's part,
+  the slot and the preparation fit in it.
+* A retrain ends with a read refresh: once the write eye has passed, the
+  read eye runs again over the points from ``RD_LEFT - 4`` to
+  ``RD_RIGHT + 4`` of this retrain (section Errors and recovery, Retrain in
+  mission, of the interface note). These 49 points of a 40-step eye take
+  about eight slices, so read DQS is trained again on an eye that is at
+  most about 0.4 step older than the end of the retrain. The margin of four
+  steps covers a drift of four steps between the read eye and the refresh,
+  twice what the drift target allows over a retrain at the new slice cost.
+
+Two slices of a run can still outlast the budget, because their first point
+or their end always runs. The first slice of a run walks from the
+last-good code to the first point, up to 64 codes, and the last slice
+searches the sweep (up to 256 cycles on a full circle) and walks to the
+center. At one code every six cycles (``SETTLE`` 4) each walk takes up to
+384 cycles.
 
 Checks
 ~~~~~~
@@ -659,9 +683,9 @@ The bound engine checker watches both engines:
 * after an abort no command or move is requested, and the done pulse comes
   with the port idle, every moved stepper idle, no failure pulse and the
   results unchanged;
-* at a pause the port is idle, MPR mode has been left, and every
-  interpolator moved in the run took a last-good move last and is settled,
-  and nothing is requested until the resume.
+* at a pause the port is idle, MPR mode has been left, every interpolator
+  moved in the run is settled and took a linear move last, and nothing is
+  requested until the resume.
 
 The top-level tests reach only boot runs. The engine unit testbench
 (``dv/unit/engines``) runs both engines on the real command port with
@@ -768,6 +792,13 @@ One lane is served at a time by a small sequencer.
        tracker; after the last slice or walk of a lane it takes the lowest
        queued lane at once and goes to WAIT, unless a tracking fallback
        walk is waiting
+
+The steps of a retrain (read eye, write eye, read refresh) are held in a
+two-bit step register. For the refresh the supervisor gives the eye trainer
+the first point and the count of the narrow sweep, computed from the
+``rd_left`` and ``rd_right`` fields of the lane, which the read eye of the
+retrain wrote and the write eye leaves alone. A retry of any step is
+widened and ignores them.
 
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the
@@ -936,10 +967,17 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, eye trainer
      - eye trainer, supervisor
      - in mission a run stops after ``eye_slice`` sweep points (0 for no
-       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (900 in
-       mission) is used up, exits MPR mode, parks its lanes on their
-       last-good codes and pulses ``eye_pause``; ``eye_resume`` continues
+       limit, 8 in mission), or earlier once ``eye_slice_cycles`` (300 in
+       mission) is used up, exits MPR mode, leaves its swept interpolators
+       on the last point and pulses ``eye_pause``; ``eye_resume`` continues
        it in a later slot; ``eye_abort`` is also taken while paused
+   * - ``eye_narrow``, ``eye_sweep_first``, ``eye_sweep_count``
+     - supervisor
+     - eye trainer
+     - levels, taken at ``eye_start``; with ``eye_narrow`` set and
+       ``eye_wide`` clear the run sweeps ``eye_sweep_count`` points from
+       ``eye_sweep_first`` instead of the ``SWEEP`` fields (the read
+       refresh of a retrain)
    * - ``slot_hold``
      - top level
      - eye trainer (``eye_hold``), supervisor

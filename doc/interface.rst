@@ -533,20 +533,15 @@ s points (eight in mission). A slice is also bounded in time. We count these
 cycles:
 
 * T, the cycles since the slice started, just ahead of its first MPR_EXIT;
-* W, the value of T when the swept interpolators of the first point of the
-  slice had settled, which stands for the walk back;
 * P, the cycles since the swept interpolators of the point just measured had
   settled, which stands for the next point.
 
 After a point that is not the last of the sweep, the engine pauses when the
-slice has measured s points or when ``T + W + P`` reaches 900 cycles:
-
-#. The read eye sends MPR_EXIT. The write eye sends nothing.
-#. Once the port is idle, the swept interpolator of each lane in the run
-   (read DQS for the read eye, write DQ for the write eye) walks to its
-   last-good code by a raw move, without a table lookup.
-#. Once those interpolators have settled, the slice ends, and the run sends
-   nothing until the next slice starts.
+slice has measured s points or when ``T + P`` reaches 300 cycles. The read
+eye then sends MPR_EXIT and the write eye sends nothing. Once the port is
+idle the slice ends, and the run sends nothing until the next slice starts.
+The swept interpolators stay on the point just measured, and no
+interpolator moves at a pause.
 
 The next slice starts with the same commands as the first. Once the port is
 idle it moves the swept interpolators to the next point of the sweep
@@ -560,15 +555,15 @@ A read eye of n points in k slices, with ceil(n/s) <= k <= n, therefore
 sends k groups of MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice
 and MPR_EXIT. A write eye sends k groups of MPR_EXIT, WL_EXIT and the
 PAT_WRITEs and PAT_READs of the slice. How many points a slice measures
-depends on the grants and latencies of the controller and on the distance
-from the last-good code to the points. A slice that pauses with fewer than
-s points does so only once ``T + W + P`` has reached the bound.
+depends on the grants and latencies of the controller and, in the first
+slice, on the distance from the lane's code to the first point. A slice
+that pauses with fewer than s points does so only once ``T + P`` has
+reached the bound.
 
 The write eye of a retrain needs read DQS at the new read center. As the
-write eye never moves read DQS, not even at a pause, read DQS stays on its
-last-good code, which is the new read center once the read eye of the
-retrain has passed, because a passing step makes its codes the working and
-last-good codes.
+write eye never moves read DQS, read DQS stays on its last-good code, which
+is the new read center once the read eye of the retrain has passed, because
+a passing step makes its codes the working and last-good codes.
 
 Mission
 -------
@@ -1136,25 +1131,42 @@ then in progress from the next cycle, and its first slice runs in the next
 slot. ``RETRAINING`` therefore passes from one lane to the next in one
 cycle.
 
-A retrain is a read eye and then a write eye of the lane, each a step with
-the retries above. It needs windows, which the tracker opens only when
+A retrain is three steps of the lane, each with the retries above: a read
+eye, a write eye and a read refresh. The read refresh is a read eye over the
+``min(128, ((RD_RIGHT - RD_LEFT) mod 128) + 9)`` points from
+``(RD_LEFT - 4) mod 128``, with ``READS`` reads a point, where ``RD_LEFT``
+and ``RD_RIGHT`` are the edges that the read eye of this retrain left. It
+measures the read eye again once the write eye has passed, so that read DQS
+comes back on the center of its eye as it stands at the end of the
+retrain, and not as it stood during the first read eye. A retry of the
+refresh is widened as a read eye retry (128 points from ``SWEEP_FIRST``).
+Like a read eye, a passing refresh sets ``RD_LEFT``, ``RD_RIGHT`` and
+``RD_CENTER`` and makes its center the working and last-good code of read
+DQS.
+
+A retrain needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
 Within a window the tracker first does its own work on the tracked lanes,
 then gives the rest of the window to the retrain as a slot, and closes the
 window once the slot has ended. During a slot the lane's three
-interpolators and the command port belong to the eye trainer. Outside
-slots the lane is parked on its last-good codes. The interpolators of the
-tracked lanes stay with the tracker throughout.
+interpolators and the command port belong to the eye trainer. Between the
+slots of an eye run the interpolator that the run sweeps stays on the last
+point measured, and the other two stay on their last-good codes. A restore
+window or a tracker abort returns all three to their working codes with
+the tracker's own interpolators (``MV_WORK``), and the next slice walks
+out from there. The lane therefore does not carry traffic reliably while
+it is retrained. The interpolators of the tracked lanes stay with the
+tracker throughout.
 
 Each slot runs one slice of one to eight sweep points, bounded in time as
-in section Eye training, Slices. A slot therefore lasts about as long as
-that bound, or as long as the walks out and back and a single point when
-these take longer. A slice begins with the exit commands of any mode that
-may have been left entered (MPR_EXIT, WL_EXIT), walks to its first point and
-measures its points.
-Unless the run has ended, it then sends MPR_EXIT (read eye only), walks the
-lane back to its last-good codes and ends the slot. The next slice goes on
-from the next point. The slice in which a run ends also makes its final
+in section Eye training, Slices, so a slot lasts at most about 300 cycles.
+The first slice of a run walks from the lane's code to the first point and
+the last searches the sweep and walks to the center, and each of these can
+outlast the bound by that walk, because its first point or its end always
+runs. A slice begins with the exit commands of any mode that may have been
+left entered (MPR_EXIT, WL_EXIT), moves to its first point and measures its
+points. Unless the run has ended, it then sends MPR_EXIT (read eye only)
+and ends the slot. The next slice goes on from the next point. The slice in which a run ends also makes its final
 move, or the return of a failed lane to its last-good code, and the next
 step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
 during a slot stops the slice and ends the slot, and the attempt fails. A
@@ -1168,19 +1180,21 @@ and ``FALLBACK`` is raised once that walk has ended.
 
 The outcome of a retrain is one of these.
 
-* Both eyes pass: ``RETRAIN_OK`` is raised, the lane is no longer faulty
-  and is tracked again from the next window, and its tracking attempt count
-  is 0.
+* All three steps pass: ``RETRAIN_OK`` is raised, the lane is no longer
+  faulty and is tracked again from the next window, and its tracking
+  attempt count is 0.
 * A step fails in its last attempt: that step falls back and the retrain
-  ends. A write eye is not run after a failed read eye. The lane stays
-  faulty if it was, and is not tracked.
+  ends. The read eye and the refresh fall back on read DQS, the write eye
+  on write DQ. No step runs after a failed one. The lane stays faulty if it
+  was, and is not tracked.
 
 Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
 0 acting as 1 and values above 128 as 128) and R be ``RETRY_MAX``. An eye
 attempt takes ``ceil(N/8)`` to N slices at attempt 0 and 16 to 128 slices
-on a retry, because a slice measures one to eight points. One retrain
-therefore ends within ``2*(N + 128*R)`` slots, 1,024 at reset settings, and
-a tracking fallback within one slot. Counted in windows, a recovery ends
+on a retry, because a slice measures one to eight points. A refresh
+attempt takes at most 128 slices. One retrain therefore ends within
+``2*N + 128*(3*R + 1)`` slots, 1,536 at reset settings, and a tracking
+fallback within one slot. Counted in windows, a recovery ends
 at most that many windows after the window of its ``LANE_FAULT`` (the first
 slice may run in that window or the next), plus one window for every window
 without a slot (a restore window or a window ended by a tracker abort),
@@ -1205,7 +1219,7 @@ Recovery status
        progress
    * - RDEYE
      - 2
-     - read eye of the lane in ``RECOV_LANE``
+     - read eye or read refresh of the lane in ``RECOV_LANE``
    * - WREYE
      - 3
      - write eye of the lane in ``RECOV_LANE``
