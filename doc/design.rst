@@ -630,8 +630,8 @@ instead of every 1,000 to 1,266. The eyes move 0.099 step per window
 instead of 0.05 to 0.063. The tracker needs about four windows to follow a
 move of the center (estimate age, decision delay and the move rule), so
 its lag in steps doubles to about 0.4 step on average. On interpolators
-whose local raw gap already puts the nearest index 0.8 to 1.1 steps from
-the center, that lag carries the distance past one step. The largest,
+whose nearest index can lie up to 0.99 step from the center (the largest
+over both seeds), that lag carries the distance past one step. The largest,
 2.23 steps, is a write DQ two indices behind the index nearest its center
 (lane 1 of seed 1, window 172), because write edges are probed only every
 fourth window.
@@ -654,14 +654,16 @@ The design now removes both causes.
   a window with a slot lasts at most the tracker's part plus about 300
   cycles and the windows keep the interval whenever the tracker's part,
   the slot and the preparation fit in it.
-* A retrain ends with a read refresh: once the write eye has passed, the
-  read eye runs again over the points from ``RD_LEFT - 4`` to
-  ``RD_RIGHT + 4`` of this retrain (section Errors and recovery, Retrain in
-  mission, of the interface note). These 49 points of a 40-step eye take
-  about eight slices, so read DQS is trained again on an eye that is at
-  most about 0.4 step older than the end of the retrain. The margin of four
-  steps covers a drift of four steps between the read eye and the refresh,
-  twice what the drift target allows over a retrain at the new slice cost.
+* A retrain ends with two refreshes: once the write eye has passed, the
+  write eye runs again over the points from four below its left edge to
+  four above its right edge, and then the read eye likewise (section Errors
+  and recovery, Retrain in mission, of the interface note). The 49 points
+  of a 40-step read eye take about eight slices, so read DQS is trained on
+  the eye as it stood at most about eight windows before the end of the
+  retrain, and write DQ on the eye of about eight windows earlier still.
+  The read refresh comes last because the drift target is set on read DQS.
+  The margin of four steps covers a drift of four steps between a full
+  sweep and its refresh.
 
 Two slices of a run can still outlast the budget, because their first point
 or their end always runs. The first slice of a run walks from the
@@ -690,8 +692,11 @@ The bound engine checker watches both engines:
 The top-level tests reach only boot runs. The engine unit testbench
 (``dv/unit/engines``) runs both engines on the real command port with
 models of the steppers, the table port and the DRAM, and checks lane sets,
-widened runs, slices and an abort at every cycle offset of a short run
-against its own model of the command streams and decision rules.
+widened runs, slices, narrow runs (``eye_narrow``, with ``SWEEP`` values
+that the run must ignore) and an abort at every cycle offset of a short run
+against its own model of the command streams and decision rules. At every
+pause it checks that the swept interpolators sit on the last point
+measured.
 
 Supervisor
 ----------
@@ -793,12 +798,13 @@ One lane is served at a time by a small sequencer.
        queued lane at once and goes to WAIT, unless a tracking fallback
        walk is waiting
 
-The steps of a retrain (read eye, write eye, read refresh) are held in a
-two-bit step register. For the refresh the supervisor gives the eye trainer
-the first point and the count of the narrow sweep, computed from the
-``rd_left`` and ``rd_right`` fields of the lane, which the read eye of the
-retrain wrote and the write eye leaves alone. A retry of any step is
-widened and ignores them.
+The steps of a retrain (read eye, write eye, write refresh, read refresh)
+are held in a two-bit step register. For a refresh the supervisor gives the
+eye trainer the first point and the count of the narrow sweep, computed
+from the ``wr_left`` and ``wr_right`` or ``rd_left`` and ``rd_right``
+fields of the lane, which the eye of the same kind wrote earlier in the
+retrain and the other kind leaves alone. A retry of any step is widened and
+ignores them.
 
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the
@@ -976,8 +982,8 @@ wide. Lane vectors carry lane L in bit L.
      - eye trainer
      - levels, taken at ``eye_start``; with ``eye_narrow`` set and
        ``eye_wide`` clear the run sweeps ``eye_sweep_count`` points from
-       ``eye_sweep_first`` instead of the ``SWEEP`` fields (the read
-       refresh of a retrain)
+       ``eye_sweep_first`` instead of the ``SWEEP`` fields (the refreshes
+       of a retrain)
    * - ``slot_hold``
      - top level
      - eye trainer (``eye_hold``), supervisor

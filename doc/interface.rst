@@ -1131,18 +1131,20 @@ then in progress from the next cycle, and its first slice runs in the next
 slot. ``RETRAINING`` therefore passes from one lane to the next in one
 cycle.
 
-A retrain is three steps of the lane, each with the retries above: a read
-eye, a write eye and a read refresh. The read refresh is a read eye over the
-``min(128, ((RD_RIGHT - RD_LEFT) mod 128) + 9)`` points from
-``(RD_LEFT - 4) mod 128``, with ``READS`` reads a point, where ``RD_LEFT``
-and ``RD_RIGHT`` are the edges that the read eye of this retrain left. It
-measures the read eye again once the write eye has passed, so that read DQS
-comes back on the center of its eye as it stands at the end of the
-retrain, and not as it stood during the first read eye. A retry of the
-refresh is widened as a read eye retry (128 points from ``SWEEP_FIRST``).
-Like a read eye, a passing refresh sets ``RD_LEFT``, ``RD_RIGHT`` and
-``RD_CENTER`` and makes its center the working and last-good code of read
-DQS.
+A retrain is four steps of the lane, each with the retries above: a read
+eye, a write eye, a write refresh and a read refresh. A refresh is an eye
+run of its kind over the ``min(128, ((R - L) mod 128) + 9)`` points from
+``(L - 4) mod 128``, with ``READS`` reads a point, where L and R are the
+edges that the eye of the same kind left earlier in this retrain
+(``WR_LEFT`` and ``WR_RIGHT`` for the write refresh, ``RD_LEFT`` and
+``RD_RIGHT`` for the read refresh). The refreshes measure both eyes again
+once their full sweeps have found them, so that the lane comes back on the
+centers of its eyes as they stand at the end of the retrain, and not as
+they stood during the sweeps. A retry of a refresh is widened as an eye
+retry of its kind (128 points from ``SWEEP_FIRST``). A passing refresh sets
+the edge and center fields of its kind and makes its center the working and
+last-good code, as an eye run does. The write refresh reads back with read
+DQS on the center of the first read eye.
 
 A retrain needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
@@ -1180,12 +1182,12 @@ and ``FALLBACK`` is raised once that walk has ended.
 
 The outcome of a retrain is one of these.
 
-* All three steps pass: ``RETRAIN_OK`` is raised, the lane is no longer
+* All four steps pass: ``RETRAIN_OK`` is raised, the lane is no longer
   faulty and is tracked again from the next window, and its tracking
   attempt count is 0.
 * A step fails in its last attempt: that step falls back and the retrain
-  ends. The read eye and the refresh fall back on read DQS, the write eye
-  on write DQ. No step runs after a failed one. The lane stays faulty if it
+  ends. The read steps fall back on read DQS and the write steps on write
+  DQ. No step runs after a failed one. The lane stays faulty if it
   was, and is not tracked.
 
 Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
@@ -1193,7 +1195,7 @@ Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
 attempt takes ``ceil(N/8)`` to N slices at attempt 0 and 16 to 128 slices
 on a retry, because a slice measures one to eight points. A refresh
 attempt takes at most 128 slices. One retrain therefore ends within
-``2*N + 128*(3*R + 1)`` slots, 1,536 at reset settings, and a tracking
+``2*N + 128*(4*R + 2)`` slots, 2,048 at reset settings, and a tracking
 fallback within one slot. Counted in windows, a recovery ends
 at most that many windows after the window of its ``LANE_FAULT`` (the first
 slice may run in that window or the next), plus one window for every window
@@ -1222,7 +1224,7 @@ Recovery status
      - read eye or read refresh of the lane in ``RECOV_LANE``
    * - WREYE
      - 3
-     - write eye of the lane in ``RECOV_LANE``
+     - write eye or write refresh of the lane in ``RECOV_LANE``
    * - FALLBACK
      - 4
      - walk of a fallback, in a boot or in a slot

@@ -412,7 +412,10 @@ that the interface note gives.
 The center check of each window and the slices of each retrain are rebuilt
 from the controller's log. A slice is taken to start at an MPR_EXIT
 followed by WL_EXIT after the window's center check, and its reads make the
-next points of the attempt in sweep order. A retrain that a parity error
+next points of the attempt in sweep order. After the write eye the
+reference expects the write refresh and then the read refresh, each over
+the points of the interface note, and takes the edges and centers of a
+passed retrain from the refreshes. A retrain that a parity error
 cuts short is checked on its outcome alone.
 
 Where the interface note leaves a reading open, the tests take these.
@@ -1000,6 +1003,8 @@ abort and ``st_settled`` to the cycle.
 window side of the tracker, the eye trainer, the steppers and the
 ``LANE_FALLBACK`` register. It checks the detection window and ``DETECT``,
 the number of slots and eye runs of a retrain against the slice rule, the
+sweep of each refresh against the edges that its eye model reported, a
+refresh that fails in every attempt, the
 retry and fallback counts and the fallback interpolators, that no
 interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
