@@ -293,12 +293,13 @@ CenterCheck center_check(const CtrlModel &ctrl, const WindowSpan &window) {
 std::string format_attempt(const EyeAttempt &a) {
   int passing = 0;
   for (bool p : a.pass) passing += p;
+  const char *kind = a.write ? (a.refresh ? "write refresh" : "write eye")
+                             : (a.refresh ? "read refresh" : "read eye");
   if (!a.eye.found)
-    return format("%s eye attempt %u: %d slices, no eye",
-                  a.write ? "write" : "read", a.attempt, a.slices);
-  return format("%s eye attempt %u: %d slices, %d passing, %d..%d c%d",
-                a.write ? "write" : "read", a.attempt, a.slices, passing,
-                a.left, a.right, a.center);
+    return format("%s attempt %u: %d slices, no eye", kind, a.attempt,
+                  a.slices);
+  return format("%s attempt %u: %d slices, %d passing, %d..%d c%d", kind,
+                a.attempt, a.slices, passing, a.left, a.right, a.center);
 }
 
 RetrainLog retrain_from_log(const CtrlModel &ctrl,
@@ -318,6 +319,18 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
   EyeAttempt ea;
   ea.settings = attempt_settings(programmed, retry, 0);
   int position = 0;
+  // A refresh sweeps from four points below the left edge of the eye of its
+  // kind to four above the right edge, 128 points at most.
+  auto refresh = [&](bool write, int left, int right) {
+    EyeAttempt next;
+    next.write = write;
+    next.refresh = true;
+    next.settings = attempt_settings(programmed, retry, 0);
+    next.settings.sweep.first = (left - kRefreshMargin + 128) % 128;
+    next.settings.sweep.count =
+        std::min(128, (right - left + 128) % 128 + 2 * kRefreshMargin + 1);
+    return next;
+  };
   unsigned code_errors = 0;
   auto code_check = [&](const ReadRecord *r, int pi, int index,
                         const char *what) {
@@ -404,11 +417,17 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
     out.attempts.push_back(ea);
     bool write = ea.write;
     unsigned attempt = ea.attempt;
+    bool refreshed = ea.refresh;
     if (ea.eye.found && !write) {
       out.rd_left = ea.left;
       out.rd_right = ea.right;
       out.rd_center = ea.center;
       rdqs_index = ea.center;
+      if (refreshed) {
+        out.passed = true;
+        out.complete = true;
+        return out;
+      }
       ea = EyeAttempt();
       ea.write = true;
       ea.settings = attempt_settings(programmed, retry, 0);
@@ -416,9 +435,8 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
       out.wr_left = ea.left;
       out.wr_right = ea.right;
       out.wr_center = ea.center;
-      out.passed = true;
-      out.complete = true;
-      return out;
+      ea = refreshed ? refresh(false, out.rd_left, out.rd_right)
+                     : refresh(true, out.wr_left, out.wr_right);
     } else if (attempt + 1 >= attempts_allowed(retry)) {
       out.fell_in_write = write;
       out.complete = true;
@@ -426,6 +444,7 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
     } else {
       ea = EyeAttempt();
       ea.write = write;
+      ea.refresh = refreshed;
       ea.attempt = attempt + 1;
       ea.settings = attempt_settings(programmed, retry, ea.attempt);
     }

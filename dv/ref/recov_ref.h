@@ -13,6 +13,7 @@ const int kLanes = 4;
 const int kPiNum = 13;
 const int kMaxSampleLog2 = 15;
 const int kSlicePoints = 8;
+const int kRefreshMargin = 4;  // refresh points beyond each edge
 const int kWideSlices = 16;
 
 // RETRY_CFG
@@ -193,6 +194,7 @@ CenterCheck center_check(const CtrlModel &ctrl, const WindowSpan &window);
 // points of each attempt in sweep order, with the attempt's settings.
 struct EyeAttempt {
   bool write = false;
+  bool refresh = false;  // the narrow run after the write eye
   unsigned attempt = 0;
   Attempt settings;
   std::vector<bool> pass;  // per point, in sweep order
@@ -208,6 +210,7 @@ struct RetrainLog {
   bool complete = false;  // the log holds the whole retrain
   bool passed = false;
   bool fell_in_write = false;
+  // Edges and centers of each kind, from its refresh once that has passed
   int rd_left = 0, rd_right = 0, rd_center = 0;
   int wr_left = 0, wr_right = 0, wr_center = 0;
   std::vector<std::string> errors;

@@ -23,6 +23,8 @@ module pmr_recovery_checker (
     eye_start,
     eye_resume,
     eye_lanes,
+    eye_narrow,
+    eye_sweep_count,
     eye_done,
     eye_pause,
     ev_retrain_ok,
@@ -54,6 +56,8 @@ module pmr_recovery_checker (
   input eye_start;
   input eye_resume;
   input [LANE_NUM-1:0] eye_lanes;
+  input eye_narrow;
+  input [7:0] eye_sweep_count;
   input eye_done;
   input eye_pause;
   input ev_retrain_ok;
@@ -162,6 +166,16 @@ module pmr_recovery_checker (
   a_pause_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) bs_mission && eye_pause |-> run_open_q);
 
+  // REFRESHES
+  // A refresh sweeps the eye found earlier in the retrain with a margin on
+  // either side, so it has at least one point and both margins.
+  a_narrow_in_mission :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_narrow |-> bs_mission);
+
+  a_refresh_margins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_start && eye_narrow |-> eye_sweep_count >= {REFRESH_MARGIN, 1'b1});
+
   // ONE LANE AT A TIME
   a_one_lane_retraining :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_retraining));
@@ -202,6 +216,8 @@ bind pmr_recovery pmr_recovery_checker u_recovery_checker (
     .eye_start(eye_start),
     .eye_resume(eye_resume),
     .eye_lanes(eye_lanes),
+    .eye_narrow(eye_narrow),
+    .eye_sweep_count(eye_sweep_count),
     .eye_done(eye_done),
     .eye_pause(eye_pause),
     .ev_retrain_ok(ev_retrain_ok),

@@ -142,7 +142,7 @@ module pmr_engine_checker #(
 
   localparam int PIS = 13;
   localparam int LANE_PIS = 12;
-  localparam logic [1:0] KIND_GOOD = 2'd3;
+  localparam logic [1:0] KIND_LIN = 2'd1;
   localparam logic [3:0] OP_WL_ENTER = 4'd1;
   localparam logic [3:0] OP_WL_PULSE = 4'd2;
   localparam logic [3:0] OP_WL_EXIT = 4'd3;
@@ -263,10 +263,10 @@ module pmr_engine_checker #(
     )))
     else $error("move request of interpolator %0d withdrawn", pi);
 
-    a_pause_parked :
+    a_pause_on_point :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pause && moved[pi] |-> last_kind[pi*2+:2] == KIND_GOOD && st_settled[pi])
-    else $error("pause with interpolator %0d not parked on its last-good code", pi);
+        pause && moved[pi] |-> last_kind[pi*2+:2] == KIND_LIN && st_settled[pi])
+    else $error("pause with interpolator %0d off its sweep point or still moving", pi);
 
     a_abort_idle :
     assert property (@(posedge clk) disable iff (!rst_n) done && aborted && moved[pi] |-> mv_ready[pi])

@@ -250,7 +250,7 @@ bool Mission::detect(LaneFault &f, const std::string &kind) {
 // slot per sweep point.
 unsigned Mission::recovery_windows() const {
   uint32_t count = std::min(std::max(env.train.cfg.sweep.count, 1), 128);
-  return 2 * (count + 128 * env.retry.retry_max) + 2;
+  return 2 * count + 128 * (4 * env.retry.retry_max + 2) + 2;
 }
 
 // The lane's own bits tell its outcome, because another lane's retrain can
@@ -1019,8 +1019,9 @@ PMR_TEST(recov_rules) {
     r.codes[3 * lane + 1] = wdq;
     log.reads.push_back(r);
   };
-  // a window with its center check and one slice of points
-  auto add_window = [&](bool write, int from, int points, int rdqs,
+  // a window with its center check and one slice of points of the sweep
+  // that starts at index first
+  auto add_window = [&](bool write, int first, int from, int points, int rdqs,
                         const std::function<bool(int)> &passes) {
     recov_ref::WindowSpan span;
     span.start = ++cycle;
@@ -1030,7 +1031,7 @@ PMR_TEST(recov_rules) {
     add_cmd(ctrl::kWlExit, 0);
     if (!write) add_cmd(ctrl::kMprEnter, 0);
     for (int p = from; p < from + points; p++) {
-      int index = (10 + p) % 128;
+      int index = (first + p) % 128;
       if (write) add_cmd(ctrl::kPatWrite, write_position % 4);
       for (int k = 0; k < 2; k++) {
         if (write)
@@ -1047,24 +1048,38 @@ PMR_TEST(recov_rules) {
   };
   auto read_pass = [](int index) { return index >= 13 && index <= 17; };
   auto write_pass = [](int index) { return index >= 12; };
-  add_window(false, 0, 8, 40, read_pass);
-  add_window(false, 8, 8, 40, read_pass);
-  add_window(true, 0, 8, 15, write_pass);
-  add_window(true, 8, 8, 15, write_pass);
+  add_window(false, 10, 0, 8, 40, read_pass);
+  add_window(false, 10, 8, 8, 40, read_pass);
+  add_window(true, 10, 0, 8, 15, write_pass);
+  add_window(true, 10, 8, 8, 15, write_pass);
+  // Both eyes have drifted by one index when they are refreshed. The write
+  // refresh sweeps 22 points from 8 and the read refresh 13 from 9.
+  auto read_moved = [](int index) { return index >= 14 && index <= 18; };
+  auto write_moved = [](int index) { return index >= 13; };
+  write_position = 0;
+  add_window(true, 8, 0, 8, 15, write_moved);
+  add_window(true, 8, 8, 8, 15, write_moved);
+  add_window(true, 8, 16, 6, 15, write_moved);
+  add_window(false, 9, 0, 8, 15, read_moved);
+  add_window(false, 9, 8, 5, 15, read_moved);
   recov_ref::RetrainLog rebuilt =
       recov_ref::retrain_from_log(log, spans, lane, train, cfg, tables, 40);
   for (const std::string &text : rebuilt.errors)
     bench.error("hand log: %s", text.c_str());
   expect("hand log complete", rebuilt.complete, 1);
   expect("hand log passes", rebuilt.passed, 1);
-  expect("read left", rebuilt.rd_left, 13);
-  expect("read right", rebuilt.rd_right, 17);
-  expect("read center, half down", rebuilt.rd_center, 15);
-  expect("write left", rebuilt.wr_left, 12);
-  expect("write right", rebuilt.wr_right, 25);
-  expect("write center", rebuilt.wr_center, 19);
-  expect("two steps", long(rebuilt.attempts.size()), 2);
+  expect("read left", rebuilt.rd_left, 14);
+  expect("read right", rebuilt.rd_right, 18);
+  expect("read center", rebuilt.rd_center, 16);
+  expect("write left", rebuilt.wr_left, 13);
+  expect("write right", rebuilt.wr_right, 29);
+  expect("write center", rebuilt.wr_center, 21);
+  expect("four steps", long(rebuilt.attempts.size()), 4);
   expect("two slices a step", rebuilt.attempts[0].slices, 2);
+  expect("read eye center, half down", rebuilt.attempts[0].center, 15);
+  expect("write eye center", rebuilt.attempts[1].center, 19);
+  expect("three slices of the write refresh", rebuilt.attempts[2].slices, 3);
+  expect("two slices of the read refresh", rebuilt.attempts[3].slices, 2);
   recov_ref::CenterCheck check = recov_ref::center_check(log, spans[0]);
   expect("center check found", check.found, 1);
   expect("center check passes", check.fail, 0);

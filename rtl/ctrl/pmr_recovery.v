@@ -76,12 +76,19 @@ module pmr_recovery (
     eye_mode_wr,
     eye_lanes,
     eye_wide,
+    eye_narrow,
+    eye_sweep_first,
+    eye_sweep_count,
     eye_slice,
     eye_slice_cycles,
     eye_done,
     eye_pause,
     rd_ok,
+    rd_left,
+    rd_right,
     wr_ok,
+    wr_left,
+    wr_right,
     tp_idle,
     wd_run,
     wd_expire,
@@ -174,12 +181,19 @@ module pmr_recovery (
   output eye_mode_wr;
   output [LANE_NUM-1:0] eye_lanes;
   output eye_wide;
+  output eye_narrow;
+  output [CODE_W-1:0] eye_sweep_first;
+  output [7:0] eye_sweep_count;
   output [SLICE_W-1:0] eye_slice;
   output [SLICE_TIME_W-1:0] eye_slice_cycles;
   input eye_done;  // pulse
   input eye_pause;  // pulse
   input [LANE_NUM-1:0] rd_ok;
+  input [LANE_NUM*CODE_W-1:0] rd_left;
+  input [LANE_NUM*CODE_W-1:0] rd_right;
   input [LANE_NUM-1:0] wr_ok;
+  input [LANE_NUM*CODE_W-1:0] wr_left;
+  input [LANE_NUM*CODE_W-1:0] wr_right;
   input tp_idle;
   // WATCHDOGS
   output [WDOG_PORT-1:0] wd_run;  // watchdogs 0 to 4
@@ -194,6 +208,13 @@ module pmr_recovery (
   localparam RSEQ_SETTLE = 3'd3;  // slice over, waiting for the lane and the port
   localparam RSEQ_FALL = 3'd4;  // walks to the last-good codes
   localparam RSEQ_END = 3'd5;  // slot handed back
+
+  // STEPS OF A RETRAIN
+  localparam STEP_W = 2;
+  localparam STEP_RD = 2'd0;  // read eye
+  localparam STEP_WR = 2'd1;  // write eye
+  localparam STEP_WREF = 2'd2;  // write refresh, a narrow write eye
+  localparam STEP_RREF = 2'd3;  // read refresh, a narrow read eye
 
   // OWNER OF THE LANE IN RETRAIN
   localparam LOWN_W = 2;
@@ -229,7 +250,7 @@ module pmr_recovery (
   reg [RSEQ_W-1:0] rseq_q;
   reg [LANE_W-1:0] lane_q;
   reg fall_kind_q;  // the lane is on a tracking fallback walk, not a retrain
-  reg step_wr_q;  // write eye, else read eye
+  reg [STEP_W-1:0] step_q;
   reg [RETRY_W-1:0] attempt_q;
   reg started_q;  // the eye run has started, so the next slice resumes it
   reg aborting_q;
@@ -268,12 +289,23 @@ module pmr_recovery (
   wire [PI_NUM-1:0] fall_pis;
   wire lane_settled;
   wire in_mission;
+  wire step_wr;
+  reg [STEP_W-1:0] next_step;
 
+  assign step_wr = (step_q == STEP_WR) || (step_q == STEP_WREF);
+
+  always @* begin
+    case (step_q)
+      STEP_RD: next_step = STEP_WR;
+      STEP_WR: next_step = STEP_WREF;
+      default: next_step = STEP_RREF;
+    endcase
+  end
   assign lane_bit = {{(LANE_NUM - 1) {1'b0}}, 1'b1} << lane_q;
   assign active_lanes = (rseq_q != RSEQ_IDLE) ? lane_bit : NO_LANES;
   assign lane_all_pis = lane_pis(lane_bit);
-  assign trained_pis = lane_all_pis & (step_wr_q ? WDQ_PIS : RDQS_PIS);
-  assign fall_pis = lane_all_pis & (fall_kind_q ? (RDQS_PIS | WDQ_PIS) : (step_wr_q ? WDQ_PIS : RDQS_PIS));
+  assign trained_pis = lane_all_pis & (step_wr ? WDQ_PIS : RDQS_PIS);
+  assign fall_pis = lane_all_pis & (fall_kind_q ? (RDQS_PIS | WDQ_PIS) : (step_wr ? WDQ_PIS : RDQS_PIS));
   assign lane_settled = ((st_settled & lane_all_pis) == lane_all_pis);
   assign in_mission = bs_mission & init_done;
 
@@ -500,7 +532,7 @@ module pmr_recovery (
   assign slice_end = eye_pause | eye_done;
   assign abort_now = (rseq_q == RSEQ_RUN) & ~aborting_q & ~slice_end &
       (eye_expire | win_drop | cancel_q | bs_boot_start);
-  assign step_ok = step_wr_q ? |(wr_ok & lane_bit) : |(rd_ok & lane_bit);
+  assign step_ok = step_wr ? |(wr_ok & lane_bit) : |(rd_ok & lane_bit);
   assign retry_left = (attempt_q < cfg_retry_max);
   assign done_pend_d = done_pend_q & ~mv_done & ~(~move_pend_q & st_settled);
   assign moves_over = (done_pend_d == NO_PIS) & (move_pend_q == NO_PIS);
@@ -510,7 +542,7 @@ module pmr_recovery (
       rseq_q             <= RSEQ_IDLE;
       lane_q             <= {LANE_W{1'b0}};
       fall_kind_q        <= 1'b0;
-      step_wr_q          <= 1'b0;
+      step_q             <= STEP_RD;
       attempt_q          <= {RETRY_W{1'b0}};
       started_q          <= 1'b0;
       aborting_q         <= 1'b0;
@@ -588,7 +620,7 @@ module pmr_recovery (
               rseq_q       <= RSEQ_FALL;
             end else begin
               fall_kind_q  <= 1'b0;
-              step_wr_q    <= 1'b0;
+              step_q       <= STEP_RD;
               attempt_q    <= {RETRY_W{1'b0}};
               started_q    <= 1'b1;
               lane_owner_q <= LOWN_EYE;
@@ -644,12 +676,12 @@ module pmr_recovery (
               save_q    <= trained_pis;
               attempt_q <= {RETRY_W{1'b0}};
               started_q <= 1'b0;
-              if (step_wr_q) begin
+              if (step_q == STEP_RREF) begin
                 final_q         <= 1'b1;
                 ev_retrain_ok_q <= 1'b1;
               end
-              step_wr_q <= 1'b1;
-              rseq_q    <= RSEQ_END;
+              step_q <= next_step;
+              rseq_q <= RSEQ_END;
             end else begin
               // The walk back needs a window. After a dropped window it
               // waits for the next slot rather than straddle the restore
@@ -694,7 +726,7 @@ module pmr_recovery (
           if (handover) begin
             lane_q      <= pick_lane;
             fall_kind_q <= 1'b0;
-            step_wr_q   <= 1'b0;
+            step_q      <= STEP_RD;
             attempt_q   <= {RETRY_W{1'b0}};
             started_q   <= 1'b0;
             final_q     <= 1'b0;
@@ -769,14 +801,30 @@ module pmr_recovery (
     end
   end
 
+  // REFRESH SWEEP
+  // The edges are those that the eye of the same kind wrote earlier in this
+  // retrain, which the other kind leaves alone. A count above 128 acts as
+  // 128 in the sweep.
+  wire [CODE_W-1:0] lane_left;
+  wire [CODE_W-1:0] lane_right;
+  wire [CODE_W-1:0] refresh_first;
+  wire [CODE_W-1:0] refresh_width;
+  wire [7:0] refresh_count;
+
+  assign lane_left = step_wr ? wr_left[lane_q*CODE_W+:CODE_W] : rd_left[lane_q*CODE_W+:CODE_W];
+  assign lane_right = step_wr ? wr_right[lane_q*CODE_W+:CODE_W] : rd_right[lane_q*CODE_W+:CODE_W];
+  assign refresh_first = lane_left - REFRESH_MARGIN;
+  assign refresh_width = lane_right - lane_left;
+  assign refresh_count = {1'b0, refresh_width} + {REFRESH_MARGIN, 1'b0} + 8'd1;
+
   // STATUS
   reg [RECOV_STATE_W-1:0] mission_state;
 
   always @* begin
     case (rseq_q)
       RSEQ_IDLE: mission_state = (waiting != NO_LANES) ? RECOV_WAIT : RECOV_IDLE;
-      RSEQ_FALL: mission_state = final_q ? RECOV_FALLBACK : (step_wr_q ? RECOV_WREYE : RECOV_RDEYE);
-      default: mission_state = step_wr_q ? RECOV_WREYE : RECOV_RDEYE;
+      RSEQ_FALL: mission_state = final_q ? RECOV_FALLBACK : (step_wr ? RECOV_WREYE : RECOV_RDEYE);
+      default:   mission_state = step_wr ? RECOV_WREYE : RECOV_RDEYE;
     endcase
     if (fall_kind_q && (rseq_q != RSEQ_IDLE)) begin
       mission_state = RECOV_FALLBACK;
@@ -813,9 +861,12 @@ module pmr_recovery (
   assign eye_start = bs_eye_start | eye_start_q;
   assign eye_resume = eye_resume_q;
   assign eye_abort = bs_eye_abort | eye_abort_q;
-  assign eye_mode_wr = bs_mission ? step_wr_q : bs_eye_mode_wr;
+  assign eye_mode_wr = bs_mission ? step_wr : bs_eye_mode_wr;
   assign eye_lanes = bs_mission ? lane_bit : bs_eye_lanes;
   assign eye_wide = bs_mission ? (attempt_q != {RETRY_W{1'b0}}) : bs_eye_wide;
+  assign eye_narrow = bs_mission & ((step_q == STEP_WREF) || (step_q == STEP_RREF));
+  assign eye_sweep_first = refresh_first;
+  assign eye_sweep_count = refresh_count;
   assign eye_slice = bs_mission ? SLICE_POINTS : {SLICE_W{1'b0}};
   assign eye_slice_cycles = bs_mission ? SLICE_CYCLES : {SLICE_TIME_W{1'b0}};
   assign wd_run = {

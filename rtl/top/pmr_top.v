@@ -195,6 +195,9 @@ module pmr_top (
   wire eye_mode_wr;
   wire [LANE_NUM-1:0] eye_lanes;
   wire eye_wide;
+  wire eye_narrow;
+  wire [CODE_W-1:0] eye_sweep_first;
+  wire [7:0] eye_sweep_count;
   wire [SLICE_W-1:0] eye_slice;
   wire [SLICE_TIME_W-1:0] eye_slice_cycles;
   wire slot_hold;
@@ -805,6 +808,9 @@ module pmr_top (
       .eye_mode_wr     (eye_mode_wr),
       .eye_lanes       (eye_lanes),
       .eye_wide        (eye_wide),
+      .eye_narrow      (eye_narrow),
+      .eye_sweep_first (eye_sweep_first),
+      .eye_sweep_count (eye_sweep_count),
       .eye_slice       (eye_slice),
       .eye_slice_cycles(eye_slice_cycles),
       .eye_hold        (slot_hold),
@@ -1004,12 +1010,19 @@ module pmr_top (
       .eye_mode_wr        (eye_mode_wr),
       .eye_lanes          (eye_lanes),
       .eye_wide           (eye_wide),
+      .eye_narrow         (eye_narrow),
+      .eye_sweep_first    (eye_sweep_first),
+      .eye_sweep_count    (eye_sweep_count),
       .eye_slice          (eye_slice),
       .eye_slice_cycles   (eye_slice_cycles),
       .eye_done           (eye_done),
       .eye_pause          (eye_pause),
       .rd_ok              (rd_ok),
+      .rd_left            (rd_left),
+      .rd_right           (rd_right),
       .wr_ok              (wr_ok),
+      .wr_left            (wr_left),
+      .wr_right           (wr_right),
       .tp_idle            (tp_idle),
       .wd_run             (wd_run),
       .wd_expire          (wd_expire),

@@ -11,6 +11,9 @@ module pmr_eye_trainer (
     eye_mode_wr,
     eye_lanes,
     eye_wide,
+    eye_narrow,
+    eye_sweep_first,
+    eye_sweep_count,
     eye_slice,
     eye_slice_cycles,
     eye_hold,
@@ -64,6 +67,9 @@ module pmr_eye_trainer (
   input eye_mode_wr;  // 0 read eye, 1 write eye
   input [LANE_NUM-1:0] eye_lanes;  // lanes of the next run
   input eye_wide;  // full circle with the retry reads
+  input eye_narrow;  // sweep given by the next two, unless widened
+  input [CODE_W-1:0] eye_sweep_first;
+  input [7:0] eye_sweep_count;
   input [7:0] eye_slice;  // points per slice, 0 for no limit
   input [10:0] eye_slice_cycles;  // cycles per slice, 0 for no limit
   input eye_hold;  // the window of the slot is closed
@@ -160,7 +166,6 @@ module pmr_eye_trainer (
   wire [PAT_SEL_W-1:0] pat_sel;
   wire move_start;
   wire move_final;
-  wire move_park;
   wire [CODE_W-1:0] sweep_target;
   wire final_wait;
   wire search_done;
@@ -171,6 +176,15 @@ module pmr_eye_trainer (
   wire [LANE_NUM*CODE_W-1:0] lane_right;
   reg sum_en_q;
   reg lk_req_q;
+
+  // SWEEP OF THE RUN
+  wire narrow;
+  wire [CODE_W-1:0] sweep_first;
+  wire [7:0] sweep_count;
+
+  assign narrow = eye_narrow && !eye_wide;
+  assign sweep_first = narrow ? eye_sweep_first : cfg_sweep_first;
+  assign sweep_count = narrow ? eye_sweep_count : cfg_sweep_count;
 
   pmr_sweep_seq #(
       .LEAD_ZERO  (0),
@@ -185,8 +199,8 @@ module pmr_eye_trainer (
       .slice_cycles   (eye_slice_cycles),
       .resume         (eye_resume),
       .abort          (eye_abort),
-      .cfg_sweep_first(cfg_sweep_first),
-      .cfg_sweep_count(cfg_sweep_count),
+      .cfg_sweep_first(sweep_first),
+      .cfg_sweep_count(sweep_count),
       .cmd_total      (issue_total),
       .cmd_ready      (tp_cmd_ready),
       .tp_idle        (tp_idle),
@@ -213,7 +227,6 @@ module pmr_eye_trainer (
       .pat_sel        (pat_sel),
       .move_start     (move_start),
       .move_final     (move_final),
-      .move_park      (move_park),
       .sweep_target   (sweep_target),
       .final_wait     (final_wait),
       .search_done    (search_done),
@@ -415,7 +428,6 @@ module pmr_eye_trainer (
       .lanes       (lanes_q),
       .move_start  (move_start),
       .move_final  (move_final),
-      .move_park   (move_park),
       .hold        (eye_hold),
       .move_mask   (move_mask),
       .sweep_target(sweep_target),

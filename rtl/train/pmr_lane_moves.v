@@ -7,7 +7,6 @@ module pmr_lane_moves (
     lanes,
     move_start,
     move_final,
-    move_park,
     hold,
     move_mask,
     sweep_target,
@@ -40,7 +39,6 @@ module pmr_lane_moves (
   input [LANE_NUM-1:0] lanes;  // lane set of the run
   input move_start;
   input move_final;  // the moves to the trained codes
-  input move_park;  // to the last-good codes
   input hold;  // window closed, launch nothing
   input [PI_NUM-1:0] move_mask;
   input [CODE_W-1:0] sweep_target;
@@ -115,7 +113,7 @@ module pmr_lane_moves (
       end
 
       assign take   = req_q && mv_ready[pi] && !hold;
-      assign kind   = (move_park || (move_final && !lane_plan_ok)) ? MV_GOOD : MV_LIN;
+      assign kind   = (move_final && !lane_plan_ok) ? MV_GOOD : MV_LIN;
       assign target = move_final ? final_target[pi*CODE_W+:CODE_W] : sweep_target;
 
       always @(posedge clk or negedge rst_n) begin

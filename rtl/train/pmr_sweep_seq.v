@@ -38,7 +38,6 @@ module pmr_sweep_seq (
     pat_sel,
     move_start,
     move_final,
-    move_park,
     sweep_target,
     final_wait,
     search_done,
@@ -98,7 +97,6 @@ module pmr_sweep_seq (
   // MOVES
   output move_start;
   output move_final;
-  output move_park;  // to the last-good codes
   output [CODE_W-1:0] sweep_target;
   output final_wait;
   // SEARCH RESULT, indices
@@ -124,10 +122,9 @@ module pmr_sweep_seq (
   localparam ST_PLAN = 5'd12;  // final moves issued
   localparam ST_FINAL = 5'd13;  // wait for the final moves
   localparam ST_PAUSE_EXIT = 5'd14;  // closing command before a pause
-  localparam ST_PARK = 5'd15;  // park moves issued once the port is idle
-  localparam ST_PARK_WAIT = 5'd16;
-  localparam ST_PAUSED = 5'd17;
-  localparam ST_ABORT = 5'd18;  // wait for the port and the steppers
+  localparam ST_PAUSE_WAIT = 5'd15;  // wait for the port, interpolators stay on the point
+  localparam ST_PAUSED = 5'd16;
+  localparam ST_ABORT = 5'd17;  // wait for the port and the steppers
 
   localparam [7:0] COUNT_FULL = 8'd128;
 
@@ -172,17 +169,15 @@ module pmr_sweep_seq (
   wire search_step;
   wire search_finish;
   wire slice_end;
-  wire park_start;
-  wire park_end;
+  wire pause_end;
   wire abort_end;
 
   assign pos_last = (pos_q == last_pos_q);
   assign cmd_fire = cmd_valid && cmd_ready;
   assign point_end = (state_q == ST_DRAIN) && tp_idle;
-  assign park_start = (state_q == ST_PARK) && tp_idle;
-  assign park_end = (state_q == ST_PARK_WAIT) && !moves_busy;
+  assign pause_end = (state_q == ST_PAUSE_WAIT) && tp_idle;
   assign move_start = ((state_q == ST_SYNC) && tp_idle) || (point_end && !pos_last && !slice_end) ||
-      (state_q == ST_PLAN) || park_start;
+      (state_q == ST_PLAN);
   assign search_init = (state_q == ST_EXIT_WAIT) && tp_idle;
   assign search_step = (state_q == ST_SEARCH);
 
@@ -221,43 +216,30 @@ module pmr_sweep_seq (
   end
 
   // SLICE TIME
-  // A slice pauses after a point once its time so far, plus that of its
-  // walk out as an estimate of the walk back, plus that of the point just
-  // measured as an estimate of the next one, reaches the budget. The first
-  // point always runs, so every slice makes progress.
+  // A slice pauses after a point once its time so far, plus that of the
+  // point just measured as an estimate of the next one, reaches the budget.
+  // The first point always runs, so every slice makes progress.
   localparam [TIME_W-1:0] TIME_TOP = {TIME_W{1'b1}};
-  localparam SUM_W = TIME_W + 2;
+  localparam SUM_W = TIME_W + 1;
 
   reg [TIME_W-1:0] slice_time_q;  // since the slice opened
-  reg [TIME_W-1:0] walk_time_q;  // until the first point was settled
   reg [TIME_W-1:0] point_time_q;  // since the point was settled
-  reg walked_q;
   wire point_settled;
   wire [SUM_W-1:0] time_sum;
 
   assign point_settled = (state_q == ST_MOVE) && !moves_busy;
-  assign time_sum = {2'b00, slice_time_q} + {2'b00, walk_time_q} + {2'b00, point_time_q};
+  assign time_sum = {1'b0, slice_time_q} + {1'b0, point_time_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_time_q <= {TIME_W{1'b0}};
-      walk_time_q <= {TIME_W{1'b0}};
       point_time_q <= {TIME_W{1'b0}};
-      walked_q <= 1'b0;
       time_up_q <= 1'b0;
     end else begin
       if (slice_open) begin
         slice_time_q <= {TIME_W{1'b0}};
       end else if (slice_time_q != TIME_TOP) begin
         slice_time_q <= slice_time_q + 1'b1;
-      end
-
-      if (slice_open) begin
-        walked_q <= 1'b0;
-        walk_time_q <= {TIME_W{1'b0}};
-      end else if (point_settled && !walked_q) begin
-        walked_q <= 1'b1;
-        walk_time_q <= slice_time_q;
       end
 
       if (point_settled) begin
@@ -331,7 +313,7 @@ module pmr_sweep_seq (
               if (!slice_end) begin
                 state_q <= ST_MOVE;
               end else begin
-                state_q <= bracket_q ? ST_PAUSE_EXIT : ST_PARK;
+                state_q <= bracket_q ? ST_PAUSE_EXIT : ST_PAUSE_WAIT;
               end
             end else begin
               state_q <= bracket_q ? ST_EXIT : ST_EXIT_WAIT;
@@ -368,16 +350,11 @@ module pmr_sweep_seq (
         end
         ST_PAUSE_EXIT: begin
           if (cmd_fire) begin
-            state_q <= ST_PARK;
+            state_q <= ST_PAUSE_WAIT;
           end
         end
-        ST_PARK: begin
+        ST_PAUSE_WAIT: begin
           if (tp_idle) begin
-            state_q <= ST_PARK_WAIT;
-          end
-        end
-        ST_PARK_WAIT: begin
-          if (!moves_busy) begin
             state_q <= ST_PAUSED;
           end
         end
@@ -407,7 +384,7 @@ module pmr_sweep_seq (
       pause_q <= 1'b0;
       abort_done_q <= 1'b0;
     end else begin
-      pause_q <= park_end && !abort_take;
+      pause_q <= pause_end && !abort_take;
       abort_done_q <= abort_end;
     end
   end
@@ -428,7 +405,6 @@ module pmr_sweep_seq (
   assign cmd_first = (issued_q == {ISSUE_W{1'b0}});
   assign pat_sel = pos_q[PAT_SEL_W-1:0];
   assign move_final = (state_q == ST_PLAN);
-  assign move_park = park_start;
   assign sweep_target = point_end ? point_q + 1'b1 : point_q;
   assign final_wait = (state_q == ST_FINAL);
   assign search_done = search_finish && !abort_take;

@@ -126,7 +126,6 @@ module pmr_wl_engine (
   wire cmd_point;
   wire cmd_first;
   wire [PAT_SEL_W-1:0] pat_sel;
-  wire move_park;
   wire search_done;
   wire [LANE_NUM*CODE_W-1:0] lane_stop;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -172,7 +171,6 @@ module pmr_wl_engine (
       .pat_sel        (pat_sel),
       .move_start     (move_start),
       .move_final     (move_final),
-      .move_park      (move_park),
       .sweep_target   (sweep_target),
       .final_wait     (final_wait),
       .search_done    (search_done),
@@ -262,7 +260,6 @@ module pmr_wl_engine (
       .lanes       (lanes_q),
       .move_start  (move_start),
       .move_final  (move_final),
-      .move_park   (1'b0),
       .hold        (1'b0),
       .move_mask   (move_mask),
       .sweep_target(sweep_target),

@@ -159,6 +159,7 @@ struct RunSpec {
   int retry_reads = 8;
   std::vector<int> slices;  // slice length at the start and at each resume
   int slice_cycles = 0;     // 1 ends every slice on time after one point
+  bool narrow = false;      // sweep from the eye_sweep inputs, unless widened
   int abort_at = -1;        // cycles after the start pulse, -1 for none
   int resume_delay_max = 30;
 };
@@ -271,6 +272,9 @@ struct Inputs {
   bool eye_mode_wr = false;
   int eye_lanes = 0xF;
   bool eye_wide = false;
+  bool eye_narrow = false;
+  int eye_sweep_first = 0;
+  int eye_sweep_count = 0;
   int eye_slice = 0;
   int eye_slice_cycles = 0;
   bool eye_resume = false;
@@ -504,6 +508,9 @@ class Bench {
     t->eye_mode_wr = in.eye_mode_wr;
     t->eye_lanes = in.eye_lanes;
     t->eye_wide = in.eye_wide;
+    t->eye_narrow = in.eye_narrow;
+    t->eye_sweep_first = in.eye_sweep_first;
+    t->eye_sweep_count = in.eye_sweep_count;
     t->eye_slice = in.eye_slice;
     t->eye_slice_cycles = in.eye_slice_cycles;
     t->eye_resume = in.eye_resume;
@@ -772,6 +779,17 @@ class Runner {
     bench.in.retry_reads = spec.retry_reads;
     bench.in.sweep_first = spec.first;
     bench.in.sweep_count = spec.count;
+    bench.in.eye_narrow = spec.narrow;
+    bench.in.eye_sweep_first = bench.random(kCodeNum);
+    bench.in.eye_sweep_count = bench.random(256);
+    // A narrow run takes its sweep from the eye_sweep inputs, and a widened
+    // one from SWEEP_FIRST, so the inputs it must ignore get other values.
+    if (spec.narrow && !spec.wide) {
+      bench.in.eye_sweep_first = spec.first;
+      bench.in.eye_sweep_count = spec.count;
+      bench.in.sweep_first = bench.random(kCodeNum);
+      bench.in.sweep_count = bench.random(256);
+    }
     bench.in.sel_eye = eye;
     bench.in.wl_lanes = spec.lanes;
     bench.in.eye_lanes = spec.lanes;
@@ -881,13 +899,17 @@ class Runner {
     const Sample &s = b.last;
     if (!s.tp_idle) b.report.error("pause with the port busy");
     if (b.mode != MODE_NONE) b.report.error("pause with the DRAM in mode %d", b.mode);
+    // the swept interpolators stay on the point measured last
+    int reads = 0;
+    for (const TakenCmd &c : b.taken) reads += (c.op == kOpMprRead || c.op == kOpPatRead) ? 1 : 0;
+    int point = mod128(first_of(spec) + reads / per_point(spec) - 1);
     for (int l = 0; l < kLanes; l++) {
       if (!in_lanes(spec, l)) continue;
       int pi = swept_pi(spec.kind, l);
       const Stepper &st = b.stepper[pi];
-      if (st.busy || st.index != st.good || st.last_kind != kMvGood)
-        b.report.error("pause with interpolator %d at index %d, last-good %d, last move kind %d", pi, st.index,
-                       st.good, st.last_kind);
+      if (!st.settled() || st.index != point || st.last_kind != kMvLin)
+        b.report.error("pause with interpolator %d at index %d, point %d, last move kind %d", pi, st.index,
+                       point, st.last_kind);
     }
   }
 
@@ -1121,6 +1143,22 @@ int test_eye_slices(uint64_t seed) {
   return b.result();
 }
 
+// Narrow runs, the sweep of the read refresh, sliced and widened at random
+int test_eye_narrow(uint64_t seed) {
+  Bench b(seed);
+  b.power_on();
+  for (int run = 0; run < 40 && b.ok(); run++) {
+    random_dram(b, true);
+    random_codes(b);
+    RunSpec spec = random_spec(b, run % 4 == 3 ? RUN_WRITE : RUN_READ);
+    spec.narrow = true;
+    int slices = b.random(4);
+    for (int k = 0; k < slices; k++) spec.slices.push_back(1 + b.random(8));
+    Runner(b).run(spec);
+  }
+  return b.result();
+}
+
 // A budget of one cycle pauses after every point, whatever the point limit.
 int test_eye_slice_time(uint64_t seed) {
   Bench b(seed);
@@ -1186,7 +1224,7 @@ struct TestCase {
 
 const TestCase kTests[] = {
     {"wl_runs", test_wl_runs},       {"eye_runs", test_eye_runs},       {"eye_slices", test_eye_slices},
-    {"eye_slice_time", test_eye_slice_time},
+    {"eye_slice_time", test_eye_slice_time}, {"eye_narrow", test_eye_narrow},
     {"wl_abort", test_wl_abort},     {"read_abort", test_read_abort},   {"write_abort", test_write_abort},
 };
 

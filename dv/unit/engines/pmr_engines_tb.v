@@ -26,6 +26,9 @@ module pmr_engines_tb (
     eye_mode_wr,
     eye_lanes,
     eye_wide,
+    eye_narrow,
+    eye_sweep_first,
+    eye_sweep_count,
     eye_slice,
     eye_slice_cycles,
     eye_resume,
@@ -95,6 +98,9 @@ module pmr_engines_tb (
   input eye_mode_wr;
   input [LANE_NUM-1:0] eye_lanes;
   input eye_wide;
+  input eye_narrow;
+  input [CODE_W-1:0] eye_sweep_first;
+  input [7:0] eye_sweep_count;
   input [7:0] eye_slice;
   input [10:0] eye_slice_cycles;
   input eye_resume;
@@ -204,6 +210,9 @@ module pmr_engines_tb (
       .eye_mode_wr     (eye_mode_wr),
       .eye_lanes       (eye_lanes),
       .eye_wide        (eye_wide),
+      .eye_narrow      (eye_narrow),
+      .eye_sweep_first (eye_sweep_first),
+      .eye_sweep_count (eye_sweep_count),
       .eye_slice       (eye_slice),
       .eye_slice_cycles(eye_slice_cycles),
       .eye_hold        (1'b0),

@@ -39,12 +39,23 @@ const int kSliceCycles = 40;    // one slice of the eye model
 const int kAbortCycles = 5;     // eye model, abort to done
 const int kMoveCycles = 6;      // stepper model, taken move to done
 const int kMaxPrinted = 20;
+const int kRefreshMargin = 4;  // read refresh points beyond each edge
 
 int lane_of(int pi) { return pi < 12 ? pi / kPisPerLane : -1; }
 int rdqs_pi(int lane) { return lane * kPisPerLane + 2; }
 int wdq_pi(int lane) { return lane * kPisPerLane + 1; }
 
 int ceil_div(int a, int b) { return (a + b - 1) / b; }
+int mod128(int value) { return ((value % kFullCircle) + kFullCircle) % kFullCircle; }
+
+// Eye edges that the eye model reports for a lane, one of them across the
+// code wrap
+int edge_left(int lane, bool write) { return mod128(write ? 60 + 29 * lane : 126 + 37 * lane); }
+int edge_right(int lane, bool write) { return mod128(edge_left(lane, write) + (write ? 18 : 26) + 2 * lane); }
+int refresh_points(int lane, bool write) {
+  int width = mod128(edge_right(lane, write) - edge_left(lane, write));
+  return std::min(kFullCircle, width + 2 * kRefreshMargin + 1);
+}
 
 // ERROR REPORT
 class Report {
@@ -84,6 +95,7 @@ class Bench {
   bool center_bad[kLanes] = {false, false, false, false};
   bool rd_eye_bad[kLanes] = {false, false, false, false};
   bool wr_eye_bad[kLanes] = {false, false, false, false};
+  bool refresh_bad[kLanes] = {false, false, false, false};  // read refresh and its retries
   int trk_fail_lane = -1;        // fails its tracking step in every window
   bool drop_next_slot = false;
   bool stall_next_slice = false;  // the eye model never ends the slice
@@ -115,6 +127,10 @@ class Bench {
   int eye_lanes = 0;
   bool eye_wide = false;
   bool eye_wr = false;
+  bool eye_narrow = false;
+  bool in_refresh = false;  // the read runs since the narrow start of this retrain
+  int last_start = -1;      // kind of the last start: 0 read, 1 write, 2 and 3 their refreshes
+  int eye_total = 0;
   int eye_pos = 0;
   int eye_timer = 0;
   bool eye_aborting = false;
@@ -133,6 +149,7 @@ class Bench {
   int pi_fallback = 0;
   int lane_fallback_events = 0;
   int eye_starts = 0;
+  int narrow_starts = 0;
   int eye_resumes = 0;
   int eye_aborts = 0;
   int trk_aborts = 0;
@@ -192,6 +209,10 @@ class Bench {
     dut->eye_pause = 0;
     dut->rd_ok = 0;
     dut->wr_ok = 0;
+    dut->rd_left = 0;
+    dut->rd_right = 0;
+    dut->wr_left = 0;
+    dut->wr_right = 0;
     dut->tp_idle = 1;
     dut->wd_expire = 0;
     dut->wd_step_expire = 0;
@@ -364,7 +385,32 @@ class Bench {
       eye_lanes = dut->eye_lanes;
       eye_wide = dut->eye_wide;
       eye_wr = dut->eye_mode_wr;
+      eye_narrow = dut->eye_narrow;
       eye_pos = 0;
+      eye_total = eye_wide ? kFullCircle : sweep_points;
+      // The write refresh follows a passed write eye and the read refresh a
+      // passed write refresh. Each sweeps from the edges that the eye of its
+      // kind left earlier in the same retrain.
+      int lane = lane_of_mask(eye_lanes);
+      bool after_write = (last_start == 1 || last_start == 2) && (wr_ok >> lane & 1);
+      int kind = eye_wr ? (eye_narrow ? 2 : 1) : (eye_narrow ? 3 : 0);
+      if (eye_narrow && !eye_wide) {
+        narrow_starts++;
+        if (eye_wr != (last_start == 1) || !after_write)
+          report.error("%s refresh on lanes 0x%x after a start of kind %d", eye_wr ? "write" : "read",
+                       eye_lanes, last_start);
+        int first = mod128(edge_left(lane, eye_wr) - kRefreshMargin);
+        int count = dut->eye_sweep_count >= kFullCircle ? kFullCircle : dut->eye_sweep_count;
+        if (dut->eye_sweep_first != first || count != refresh_points(lane, eye_wr))
+          report.error("refresh sweep %d points from %d, expected %d from %d", count, dut->eye_sweep_first,
+                       refresh_points(lane, eye_wr), first);
+        eye_total = count;
+      } else if (!eye_wide && after_write && last_start != (eye_wr ? 1 : 2)) {
+        report.error("%s eye after a passed write eye is not narrow", eye_wr ? "write" : "read");
+      }
+      if (eye_narrow && !eye_wr) in_refresh = true;
+      if (!eye_narrow && !eye_wide) in_refresh = false;
+      if (!eye_wide) last_start = kind;
       eye_timer = kSliceCycles;
       eye_stalled = stall_next_slice;
       stall_next_slice = false;
@@ -387,9 +433,8 @@ class Bench {
       dut->eye_done = 1;
       return;
     }
-    int total = eye_wide ? kFullCircle : sweep_points;
     eye_pos += kSlicePoints;
-    if (eye_pos < total) {
+    if (eye_pos < eye_total) {
       eye_running = false;
       eye_paused = true;
       dut->eye_pause = 1;
@@ -398,13 +443,28 @@ class Bench {
     eye_running = false;
     for (int l = 0; l < kLanes; l++) {
       if (!(eye_lanes >> l & 1)) continue;
-      bool bad = eye_wr ? wr_eye_bad[l] : rd_eye_bad[l];
+      bool bad = eye_wr ? wr_eye_bad[l] : (in_refresh ? refresh_bad[l] : rd_eye_bad[l]);
       int &ok = eye_wr ? wr_ok : rd_ok;
       ok = bad ? (ok & ~(1 << l)) : (ok | 1 << l);
+      auto &left = eye_wr ? dut->wr_left : dut->rd_left;
+      auto &right = eye_wr ? dut->wr_right : dut->rd_right;
+      set_field(left, l, bad ? 0 : edge_left(l, eye_wr));
+      set_field(right, l, bad ? 0 : edge_right(l, eye_wr));
     }
     dut->rd_ok = rd_ok;
     dut->wr_ok = wr_ok;
     dut->eye_done = 1;
+  }
+
+  static int lane_of_mask(int lanes) {
+    for (int l = 0; l < kLanes; l++)
+      if (lanes == (1 << l)) return l;
+    return 0;
+  }
+
+  template <typename T>
+  static void set_field(T &vector, int lane, int value) {
+    vector = (vector & ~(T(0x7F) << (7 * lane))) | (T(value) << (7 * lane));
   }
 
   void stepper_model() {
@@ -443,6 +503,13 @@ class Bench {
 
 // TESTS
 
+// slots of a retrain that passes at attempt 0: read eye, write eye and the
+// two refreshes
+int retrain_slots(const Bench &b, int lane) {
+  return 2 * ceil_div(b.sweep_points, kSlicePoints) + ceil_div(refresh_points(lane, true), kSlicePoints) +
+         ceil_div(refresh_points(lane, false), kSlicePoints);
+}
+
 // A lane whose eye vanishes is flagged in the second window, retrained in
 // slices and tracked again; the other lanes stay tracked throughout.
 int test_detect_retrain(uint64_t seed) {
@@ -466,20 +533,21 @@ int test_detect_retrain(uint64_t seed) {
   // the retrain repairs the eye
   b.center_bad[lane] = false;
   int slots_before = b.slots;
-  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
+  int expect_slots = retrain_slots(b, lane);
   if (!b.run_until([&] { return b.retrain_oks > 0; }, (expect_slots + 4) * kInterval))
     b.report.error("no RETRAIN_OK");
   b.run(20);
   int used = b.slots - slots_before;
   if (used != expect_slots) b.report.error("retrain took %d slots, expected %d", used, expect_slots);
-  if (b.eye_starts != 2) b.report.error("%d eye runs, expected 2", b.eye_starts);
-  if (b.eye_resumes != expect_slots - 2)
-    b.report.error("%d resumes, expected %d", b.eye_resumes, expect_slots - 2);
+  if (b.eye_starts != 4) b.report.error("%d eye runs, expected 4", b.eye_starts);
+  if (b.narrow_starts != 2) b.report.error("%d narrow runs, expected 2", b.narrow_starts);
+  if (b.eye_resumes != expect_slots - 4)
+    b.report.error("%d resumes, expected %d", b.eye_resumes, expect_slots - 4);
   if (b.dut->lane_faulty != 0) b.report.error("FAULTY 0x%x after the retrain", b.dut->lane_faulty);
   if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x after the retrain", b.dut->rc_track_lanes);
   if (b.slot_done_count != b.slots) b.report.error("%d slots, %d handed back", b.slots, b.slot_done_count);
   for (int pi = 0; pi < kPis; pi++) {
-    int want = (pi == rdqs_pi(lane) || pi == wdq_pi(lane)) ? 1 : 0;
+    int want = (pi == rdqs_pi(lane) || pi == wdq_pi(lane)) ? 2 : 0;
     if (b.saves[pi] != want) b.report.error("interpolator %d saved %d times", pi, b.saves[pi]);
   }
   if (b.retries != 0 || b.fallbacks != 0) b.report.error("RETRY %d FALLBACK %d", b.retries, b.fallbacks);
@@ -547,11 +615,43 @@ int test_second_fault(uint64_t seed) {
     b.report.error("second fault in window %d, expected by %d", b.fault_window[second], from + 1);
   if (b.dut->recov_lane != first) b.report.error("RECOV_LANE %d during the first retrain", b.dut->recov_lane);
   b.center_bad[second] = false;
-  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
-  b.run_until([&] { return b.retrain_oks == 2; }, (2 * expect_slots + 8) * kInterval);
+  int expect_slots = retrain_slots(b, first) + retrain_slots(b, second);
+  b.run_until([&] { return b.retrain_oks == 2; }, (expect_slots + 8) * kInterval);
   if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
   b.run(20);
   if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  return b.report.errors;
+}
+
+// A read refresh that never passes is retried widened, and read DQS falls
+// back after both write steps have passed.
+int test_refresh_fallback(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.sweep_points = 16 + 8 * static_cast<int>(rng() % 4);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
+  b.center_bad[lane] = false;
+  b.refresh_bad[lane] = true;
+  int bound = retrain_slots(b, lane) + b.retry_max * (kFullCircle / kSlicePoints);
+  if (!b.run_until([&] { return b.fallbacks > 0; }, (bound + 8) * kInterval))
+    b.report.error("no FALLBACK");
+  b.run(3 * kInterval);
+  if (b.retries != b.retry_max) b.report.error("%d retries, expected %d", b.retries, b.retry_max);
+  if (b.slots != bound) b.report.error("%d slots, expected exactly %d", b.slots, bound);
+  if (b.narrow_starts != 2) b.report.error("%d narrow runs, expected 2", b.narrow_starts);
+  if (b.eye_starts != 4 + b.retry_max) b.report.error("%d eye runs", b.eye_starts);
+  if (b.pi_fallback != (1 << rdqs_pi(lane)))
+    b.report.error("PI_FALLBACK 0x%x, expected 0x%x", b.pi_fallback, 1 << rdqs_pi(lane));
+  if (b.lane_fallback != (1 << lane)) b.report.error("LANE_FALLBACK 0x%x", b.lane_fallback);
+  if (b.retrain_oks != 0) b.report.error("RETRAIN_OK on a failed refresh");
+  if (b.saves[wdq_pi(lane)] != 2 || b.saves[rdqs_pi(lane)] != 1)
+    b.report.error("saves: read DQS %d, write DQ %d, expected 1 and 2", b.saves[rdqs_pi(lane)],
+                   b.saves[wdq_pi(lane)]);
+  if (b.dut->rc_track_lanes & (1 << lane)) b.report.error("fallen-back lane tracked");
   return b.report.errors;
 }
 
@@ -696,8 +796,8 @@ int test_queued_not_watched(uint64_t seed) {
                    waiting);
 
   b.center_bad[waiting] = false;
-  int expect_slots = 2 * ceil_div(b.sweep_points, kSlicePoints);
-  b.run_until([&] { return b.retrain_oks == 2; }, (2 * expect_slots + 8) * kInterval);
+  int expect_slots = retrain_slots(b, first) + retrain_slots(b, waiting);
+  b.run_until([&] { return b.retrain_oks == 2; }, (expect_slots + 8) * kInterval);
   if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
   if (b.lane_faults != 0) b.report.error("%d LANE_FAULT events", b.lane_faults);
   b.run(20);
@@ -714,7 +814,7 @@ const TestCase kTests[] = {
     {"detect_retrain", test_detect_retrain},   {"retrain_fallback", test_retrain_fallback},
     {"second_fault", test_second_fault},       {"tracking_fallback", test_tracking_fallback},
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
-    {"queued_not_watched", test_queued_not_watched},
+    {"queued_not_watched", test_queued_not_watched}, {"refresh_fallback", test_refresh_fallback},
 };
 
 }  // namespace
