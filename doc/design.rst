@@ -655,22 +655,66 @@ The design now removes both causes.
   cycles and the windows keep the interval whenever the tracker's part,
   the slot and the preparation fit in it.
 * A retrain ends with two refreshes: once the write eye has passed, the
-  write eye runs again over the points from four below its left edge to
-  four above its right edge, and then the read eye likewise (section Errors
-  and recovery, Retrain in mission, of the interface note). The 49 points
-  of a 40-step read eye take about eight slices, so read DQS is trained on
-  the eye as it stood at most about eight windows before the end of the
-  retrain, and write DQ on the eye of about eight windows earlier still.
+  write eye runs again over the points from eight below its left edge to
+  eight above its right edge, and then the read eye likewise (section
+  Errors and recovery, Retrain in mission, of the interface note). The 57
+  points of a 40-step read eye take about ten slices, so read DQS is
+  trained on the eye as it stood at most about ten windows before the end
+  of the retrain, and write DQ on the eye of about ten windows earlier
+  still.
   The read refresh comes last because the drift target is set on read DQS.
-  The margin of four steps covers a drift of four steps between a full
-  sweep and its refresh.
+* The margin of eight steps covers a drift of eight steps between a full
+  sweep and its refresh. A margin of four was too small: retrains of 60 to
+  70 windows of about 1,440 cycles let the read eye move four steps before
+  its refresh, and a third of the refreshes in the fault list were retried.
+  A retrain whose write eye is retried or cut by dropped windows can take
+  longer still, and the eye can then reach
+  past an end of the refresh sweep, which would shift its center by half
+  the overshoot. Such an attempt fails, and the retry sweeps the same
+  edges with twice the margin, so a late refresh costs a few slots and
+  never a stale full sweep.
 
-Two slices of a run can still outlast the budget, because their first point
+The figures below are from the same tests. The second column is this
+design with the tracking windows of the interface note as they stand here
+(560 to 1,060 cycles). The third is this design with a window schedule whose
+tracking windows last at most about 300 cycles and with the stepper walking
+one code every three cycles, run on the merged tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - this design, long tracking windows
+     - this design, short tracking windows
+   * - windows with a slot, mean and longest
+     - 1,081 and 1,590 cycles
+     - 556 and 845 cycles (90 % below 574)
+   * - rise to rise, windows with and without a slot
+     - 1,440 and 1,235 cycles
+     - 1,012 and 1,012 cycles
+   * - tracked lanes, mean signed distance (read, write)
+     - -0.27 and -0.21 step
+     - -0.02 and -0.20 step
+   * - ``fault_parity`` 1, retried lane at ``RETRAIN_OK`` (read, write)
+     - -0.27 step and not measured
+     - -0.24 and -0.25 step
+   * - retrains that pass, attempt 0
+     - 65 to 71 windows
+     - 66 to 69 windows
+
+With short tracking windows the windows with a slot keep the interval, and
+the mean lag of the tracked lanes is gone. What is left of their distance
+comes from the tracker's own rules and the interpolators' floors.
+
+A few slices of a run still outlast the budget, because their first point
 or their end always runs. The first slice of a run walks from the
 last-good code to the first point, up to 64 codes, and the last slice
 searches the sweep (up to 256 cycles on a full circle) and walks to the
-center. At one code every six cycles (``SETTLE`` 4) each walk takes up to
-384 cycles.
+center, up to 64 codes at the walk rate of section Code stepper, Walk rate.
+In the merged runs above, 4 to 7 windows of the 219 to 263 with a slot
+lasted more than 600 cycles, about three a retrain. Each of them delays the
+next rise by up to about 350 cycles. Moving the search and the final walk
+into a slot of their own would remove this, and is not built.
 
 Checks
 ~~~~~~
@@ -799,12 +843,16 @@ One lane is served at a time by a small sequencer.
        walk is waiting
 
 The steps of a retrain (read eye, write eye, write refresh, read refresh)
-are held in a two-bit step register. For a refresh the supervisor gives the
-eye trainer the first point and the count of the narrow sweep, computed
-from the ``wr_left`` and ``wr_right`` or ``rd_left`` and ``rd_right``
-fields of the lane, which the eye of the same kind wrote earlier in the
-retrain and the other kind leaves alone. A retry of any step is widened and
-ignores them.
+are held in a two-bit step register. As a refresh begins, the supervisor
+latches the ``wr_left`` and ``wr_right`` or ``rd_left`` and ``rd_right``
+fields of the lane, which the eye of the same kind wrote when its step
+passed and the other kind leaves alone. It gives the eye trainer the first
+point and the count of the narrow sweep from these and the margin of the
+attempt (8 shifted left by the attempt number). Once the run has ended it
+compares the new fields with the first and last points of the sweep, and a
+run whose eye touches either fails the attempt. A passing retrain also
+clears the streak bit of its lane, which starts its row of center checks
+again.
 
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the
@@ -980,10 +1028,10 @@ wide. Lane vectors carry lane L in bit L.
    * - ``eye_narrow``, ``eye_sweep_first``, ``eye_sweep_count``
      - supervisor
      - eye trainer
-     - levels, taken at ``eye_start``; with ``eye_narrow`` set and
-       ``eye_wide`` clear the run sweeps ``eye_sweep_count`` points from
-       ``eye_sweep_first`` instead of the ``SWEEP`` fields (the refreshes
-       of a retrain)
+     - levels, taken at ``eye_start``; with ``eye_narrow`` set the run
+       sweeps ``eye_sweep_count`` points from ``eye_sweep_first`` instead of
+       the ``SWEEP`` fields, and ``eye_wide`` then selects only
+       ``RETRY_CFG.READS`` (the refreshes of a retrain)
    * - ``slot_hold``
      - top level
      - eye trainer (``eye_hold``), supervisor

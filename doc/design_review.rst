@@ -221,3 +221,75 @@ tracker and the error supervisor were built.
        MPR_EXIT and WL_EXIT, and the DRAM model fails any application
        command in MPR or leveling mode.
      - ``fault_resets``, ``maint_ack_drop``, ``unit:engines``
+
+Review of the retrain slices and refreshes
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Write DQ of a retrained lane is trained on the eye of some 26
+       windows before the end of the retrain, 1.3 steps of drift.
+     - high
+     - A write refresh runs after the write eye, ahead of the read
+       refresh, so both interpolators are trained on narrow sweeps near
+       the end of the retrain.
+     - ``fault_parity`` (both interpolators within 0.25 step at
+       ``RETRAIN_OK`` in the merged runs); ``unit:recovery``
+       (``detect_retrain``, ``refresh_fallback``)
+   * - A retrain whose write eye is retried or cut by dropped windows ends
+       130 windows after its read eye. The eye then reaches past the first
+       refresh point, and the refresh passes on a truncated eye 1.25 steps
+       off. A widened retry of the refresh would bring back a stale full
+       sweep.
+     - high
+     - A refresh whose eye holds its first or last point fails. Its
+       retries stay narrow around the same edges with the margin doubled
+       each time (8, 16, 32, 64), and attempt 0 has a margin of eight, not
+       four.
+     - ``unit:recovery`` (``refresh_unbracketed``); ``unit:engines``
+       (``eye_narrow``, narrow runs widened at random); ``recov_rules``
+   * - Between slots the swept interpolator rests on a sweep point, so a
+       healthy lane queued by ``CTRL.RETRAIN`` corrupts its application
+       reads and writes until the retrain ends.
+     - high
+     - Not fixed in the design, because parking the lane costs two walks a
+       slot and brings the long slots back. The interface note now states
+       that the lane carries no application traffic during its retrain and
+       that software must keep data off the byte lane of a retrain it asks
+       for. A faulty lane carries corrupt data anyway.
+     - none; the rule is in the interface note, section Errors and
+       recovery, Retrain in mission
+   * - The refresh pauses with read DQS outside the eye, its center check
+       fails, and a single late burst after ``RETRAIN_OK`` makes the lane
+       faulty again at once.
+     - medium
+     - A passing retrain starts the row of its lane again.
+     - ``unit:recovery`` (``row_after_retrain``); ``fault_stuck_bit``,
+       ``fault_second_lane``
+   * - The last slice of a run measures up to the bound, then searches 128
+       points and walks to the center, about 805 cycles, and the next rise
+       comes about 380 cycles late.
+     - medium
+     - Not fixed. The overrun is measured (4 to 7 windows of 219 to 263
+       with a slot above 600 cycles, about three a retrain) and the design
+       note, section Training path, Retrain cost and drift, states it.
+       Moving the search and the final walk into a slot of their own is
+       the fix.
+     - ``fault_isolation``, ``fault_parity``
+   * - The slot bound is 300 cycles plus one point and the closing
+       MPR_EXIT, about 345, not 300.
+     - low
+     - The interface note states the bound that way.
+     - ``fault_isolation`` (windows with a slot, 90 % below 574 cycles
+       in the merged runs)
+   * - The design note quoted walk figures of the old stepper.
+     - low
+     - The note refers to the walk rate of section Code stepper instead
+       of quoting a figure.
+     - none needed

@@ -1099,10 +1099,13 @@ report. A lane whose center check fails in two reports in a row becomes
 faulty: ``LANE_STATE.FAULTY`` is set and ``LANE_FAULT`` is raised. A
 restore window does not break a row. The rule applies to every lane that is
 neither faulty nor queued for a retrain nor being retrained, but every
-report counts for the row whatever the lane was doing. A lane whose last
-report during its retrain failed therefore becomes faulty at once when the
-first report after the retrain fails too. A lane stays faulty until a
-retrain of it passes or a new boot starts.
+report counts for the row whatever the lane was doing. The one exception is
+a retrain that passes (``RETRAIN_OK``), which starts the row of its lane
+again, because the lane sits on sweep points during the center checks of
+its own retrain. A lane whose last report while it waited for a retrain
+failed therefore becomes faulty at once when the first report after that
+wait fails too. A lane stays faulty until a retrain of it passes or a new
+boot starts.
 
 A fault that fails the center check is therefore flagged in the second
 window with a center check after the fault appears, which covers a stuck
@@ -1132,17 +1135,22 @@ slot. ``RETRAINING`` therefore passes from one lane to the next in one
 cycle.
 
 A retrain is four steps of the lane, each with the retries above: a read
-eye, a write eye, a write refresh and a read refresh. A refresh is an eye
-run of its kind over the ``min(128, ((R - L) mod 128) + 9)`` points from
-``(L - 4) mod 128``, with ``READS`` reads a point, where L and R are the
-edges that the eye of the same kind left earlier in this retrain
-(``WR_LEFT`` and ``WR_RIGHT`` for the write refresh, ``RD_LEFT`` and
-``RD_RIGHT`` for the read refresh). The refreshes measure both eyes again
-once their full sweeps have found them, so that the lane comes back on the
-centers of its eyes as they stand at the end of the retrain, and not as
-they stood during the sweeps. A retry of a refresh is widened as an eye
-retry of its kind (128 points from ``SWEEP_FIRST``). A passing refresh sets
-the edge and center fields of its kind and makes its center the working and
+eye, a write eye, a write refresh and a read refresh. The refreshes measure
+both eyes again once their full sweeps have found them, so that the lane
+comes back on the centers of its eyes as they stand at the end of the
+retrain, and not as they stood during the sweeps. L and R are the edges
+that the eye of the same kind left when its step passed (``WR_LEFT`` and
+``WR_RIGHT`` for the write refresh, ``RD_LEFT`` and ``RD_RIGHT`` for the
+read refresh), and attempt a of a refresh has the margin ``m = 8 * 2^a``
+(8, 16, 32, then 64). The attempt is an eye run of its kind over the
+``min(128, ((R - L) mod 128) + 2*m + 1)`` points from ``(L - m) mod 128``,
+with ``READS`` reads a point at attempt 0 and ``RETRY_CFG.READS`` on a
+retry. It passes only when its eye holds neither its first nor its last
+point, unless it sweeps 128 points, because an eye that reaches an end of
+the sweep may go on past it. An attempt that fails on this rule leaves the
+edge and center fields of its run, and its interpolator returns to its
+last-good code as after any failed attempt. A passing refresh sets the edge
+and center fields of its kind and makes its center the working and
 last-good code, as an eye run does. The write refresh reads back with read
 DQS on the center of the first read eye.
 
@@ -1156,16 +1164,21 @@ slots of an eye run the interpolator that the run sweeps stays on the last
 point measured, and the other two stay on their last-good codes. A restore
 window or a tracker abort returns all three to their working codes with
 the tracker's own interpolators (``MV_WORK``), and the next slice walks
-out from there. The lane therefore does not carry traffic reliably while
-it is retrained. The interpolators of the tracked lanes stay with the
+out from there. The lane therefore does not carry application traffic
+while it is retrained: between windows its reads and writes are corrupt
+whenever the swept interpolator rests outside its eye. A faulty lane
+carries corrupt data anyway. Software that sets ``CTRL.RETRAIN`` for a lane
+must keep application data off that byte lane until ``RETRAINING`` of the
+lane has cleared (``RETRAIN_OK``, or ``FALLBACK`` with the lane in
+``LANE_FALLBACK``). The interpolators of the tracked lanes stay with the
 tracker throughout.
 
 Each slot runs one slice of one to eight sweep points, bounded in time as
-in section Eye training, Slices, so a slot lasts at most about 300 cycles.
-The first slice of a run walks from the lane's code to the first point and
-the last searches the sweep and walks to the center, and each of these can
-outlast the bound by that walk, because its first point or its end always
-runs. A slice begins with the exit commands of any mode that may have been
+in section Eye training, Slices, so a slot lasts at most 300 cycles plus
+one point and the closing MPR_EXIT. The first slice of a run walks from the
+lane's code to the first point and the last searches the sweep and walks to
+the center, and each of these can outlast the bound by that walk and the
+search, because its first point or its end always runs. A slice begins with the exit commands of any mode that may have been
 left entered (MPR_EXIT, WL_EXIT), moves to its first point and measures its
 points. Unless the run has ended, it then sends MPR_EXIT (read eye only)
 and ends the slot. The next slice goes on from the next point. The slice in which a run ends also makes its final

@@ -420,9 +420,8 @@ cuts short is checked on its outcome alone.
 
 Where the interface note leaves a reading open, the tests take these.
 
-* A center check report counts for a row whatever the lane was doing, so a
-  lane whose last report in retrain failed is marked at once when the first
-  report after the retrain fails too.
+* A center check report counts for a row whatever the lane was doing,
+  except that a passing retrain starts the row of its lane again.
 * A retrain writes its edges and centers to ``LANE_RD`` and ``LANE_WR``,
   because the tracker arms a lane from those fields.
 * ``WL_FAIL`` and ``EYE_FAIL`` are raised by every run that ends with a

@@ -73,7 +73,8 @@ void Supervisor::note(const char *fmt, ...) {
 }
 
 // Reports form a row whatever the lane was doing, but only a lane that is
-// neither faulty, queued nor in retrain is marked.
+// neither faulty, queued nor in retrain is marked, and a passing retrain
+// starts the row of its lane again.
 void Supervisor::window(unsigned center_fail, bool reported) {
   window_count++;
   if (!reported) return;
@@ -153,6 +154,7 @@ void Supervisor::finish(bool passed) {
   if (passed) {
     v.faulty = false;
     v.fallen = false;
+    failed_before[current] = false;
     v.track_attempt = 0;
     seen.retrain_ok = true;
     note("window %u: lane %d retrained", window_count, current);
@@ -319,16 +321,22 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
   EyeAttempt ea;
   ea.settings = attempt_settings(programmed, retry, 0);
   int position = 0;
-  // A refresh sweeps from four points below the left edge of the eye of its
-  // kind to four above the right edge, 128 points at most.
-  auto refresh = [&](bool write, int left, int right) {
+  // A refresh sweeps from a margin below the left edge of the eye of its
+  // kind to a margin above the right edge, 128 points at most. The edges are
+  // those of the eye found before the refresh, and the margin doubles at
+  // every retry.
+  int refresh_left = 0;
+  int refresh_right = 0;
+  auto refresh = [&](bool write, unsigned attempt) {
     EyeAttempt next;
     next.write = write;
     next.refresh = true;
-    next.settings = attempt_settings(programmed, retry, 0);
-    next.settings.sweep.first = (left - kRefreshMargin + 128) % 128;
-    next.settings.sweep.count =
-        std::min(128, (right - left + 128) % 128 + 2 * kRefreshMargin + 1);
+    next.attempt = attempt;
+    next.settings = attempt_settings(programmed, retry, attempt);
+    int margin = kRefreshMargin << attempt;
+    next.settings.sweep.first = (refresh_left - margin + 128) % 128;
+    next.settings.sweep.count = std::min(
+        128, (refresh_right - refresh_left + 128) % 128 + 2 * margin + 1);
     return next;
   };
   unsigned code_errors = 0;
@@ -414,11 +422,16 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
                                         tables[pi].residue[ea.left],
                                         tables[pi].residue[ea.right]);
     }
+    // A refresh whose eye reaches its first or last point fails.
+    bool open_end = ea.eye.found && ea.refresh && count < 128 &&
+                    (ea.left == ea.settings.sweep.point(0) ||
+                     ea.right == ea.settings.sweep.point(count - 1));
     out.attempts.push_back(ea);
     bool write = ea.write;
     unsigned attempt = ea.attempt;
     bool refreshed = ea.refresh;
-    if (ea.eye.found && !write) {
+    bool found = ea.eye.found && !open_end;
+    if (found && !write) {
       out.rd_left = ea.left;
       out.rd_right = ea.right;
       out.rd_center = ea.center;
@@ -431,20 +444,22 @@ RetrainLog retrain_from_log(const CtrlModel &ctrl,
       ea = EyeAttempt();
       ea.write = true;
       ea.settings = attempt_settings(programmed, retry, 0);
-    } else if (ea.eye.found) {
+    } else if (found) {
       out.wr_left = ea.left;
       out.wr_right = ea.right;
       out.wr_center = ea.center;
-      ea = refreshed ? refresh(false, out.rd_left, out.rd_right)
-                     : refresh(true, out.wr_left, out.wr_right);
+      refresh_left = refreshed ? out.rd_left : out.wr_left;
+      refresh_right = refreshed ? out.rd_right : out.wr_right;
+      ea = refresh(!refreshed, 0);
     } else if (attempt + 1 >= attempts_allowed(retry)) {
       out.fell_in_write = write;
       out.complete = true;
       return out;
+    } else if (refreshed) {
+      ea = refresh(write, attempt + 1);
     } else {
       ea = EyeAttempt();
       ea.write = write;
-      ea.refresh = refreshed;
       ea.attempt = attempt + 1;
       ea.settings = attempt_settings(programmed, retry, ea.attempt);
     }

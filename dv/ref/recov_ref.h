@@ -13,7 +13,7 @@ const int kLanes = 4;
 const int kPiNum = 13;
 const int kMaxSampleLog2 = 15;
 const int kSlicePoints = 8;
-const int kRefreshMargin = 4;  // refresh points beyond each edge
+const int kRefreshMargin = 8;  // refresh points beyond each edge, attempt 0
 const int kWideSlices = 16;
 
 // RETRY_CFG

@@ -340,6 +340,27 @@ void Mission::check_retrain(int lane, bool passed) {
       env.retry, env.train.tables, parked_rdqs[lane]);
   bool write_step = log.complete && !log.passed && log.fell_in_write;
   ref.retrain_end(passed, write_step);
+  // A lane whose eyes drift comes back with read DQS on the index nearest
+  // the center of its eye as it stands at the end of the retrain, or on a
+  // neighbour of it. The distance in steps also holds the raw gap of the
+  // interpolator, so it is printed for both interpolators.
+  if (passed && env.drift.rate[lane] != 0.0) {
+    int rdqs = env.working(dram::pi_rdqs(lane));
+    int wdq = env.working(dram::pi_wdq(lane));
+    int nearest = 0;
+    for (int k = 1; k < 128; k++)
+      if (std::fabs(env.center_distance(dram::pi_rdqs(lane), k)) <
+          std::fabs(env.center_distance(dram::pi_rdqs(lane), nearest)))
+        nearest = k;
+    b.info("lane %d back %.2f (read DQS, index %d, nearest %d) and %.2f steps "
+           "(write DQ) from its drifting centers",
+           lane, env.center_distance(dram::pi_rdqs(lane), rdqs), rdqs, nearest,
+           env.center_distance(dram::pi_wdq(lane), wdq));
+    if (train_ref::index_distance(rdqs, nearest) > 1)
+      env.fail("lane %d back with read DQS on index %d, the index nearest its "
+               "drifting center is %d",
+               lane, rdqs, nearest);
+  }
   if (!exact_retrain) return;
   for (const std::string &text : log.errors)
     env.fail("lane %d retrain log: %s", lane, text.c_str());
@@ -1052,16 +1073,19 @@ PMR_TEST(recov_rules) {
   add_window(false, 10, 8, 8, 40, read_pass);
   add_window(true, 10, 0, 8, 15, write_pass);
   add_window(true, 10, 8, 8, 15, write_pass);
-  // Both eyes have drifted by one index when they are refreshed. The write
-  // refresh sweeps 22 points from 8 and the read refresh 13 from 9.
+  // Both eyes have drifted when they are refreshed. The write refresh sweeps
+  // 30 points from 4 and the read refresh 21 from 5, and each eye lies
+  // inside its sweep.
   auto read_moved = [](int index) { return index >= 14 && index <= 18; };
-  auto write_moved = [](int index) { return index >= 13; };
+  auto write_moved = [](int index) { return index >= 13 && index <= 26; };
   write_position = 0;
-  add_window(true, 8, 0, 8, 15, write_moved);
-  add_window(true, 8, 8, 8, 15, write_moved);
-  add_window(true, 8, 16, 6, 15, write_moved);
-  add_window(false, 9, 0, 8, 15, read_moved);
-  add_window(false, 9, 8, 5, 15, read_moved);
+  add_window(true, 4, 0, 8, 15, write_moved);
+  add_window(true, 4, 8, 8, 15, write_moved);
+  add_window(true, 4, 16, 8, 15, write_moved);
+  add_window(true, 4, 24, 6, 15, write_moved);
+  add_window(false, 5, 0, 8, 15, read_moved);
+  add_window(false, 5, 8, 8, 15, read_moved);
+  add_window(false, 5, 16, 5, 15, read_moved);
   recov_ref::RetrainLog rebuilt =
       recov_ref::retrain_from_log(log, spans, lane, train, cfg, tables, 40);
   for (const std::string &text : rebuilt.errors)
@@ -1072,14 +1096,14 @@ PMR_TEST(recov_rules) {
   expect("read right", rebuilt.rd_right, 18);
   expect("read center", rebuilt.rd_center, 16);
   expect("write left", rebuilt.wr_left, 13);
-  expect("write right", rebuilt.wr_right, 29);
-  expect("write center", rebuilt.wr_center, 21);
+  expect("write right", rebuilt.wr_right, 26);
+  expect("write center, half up", rebuilt.wr_center, 20);
   expect("four steps", long(rebuilt.attempts.size()), 4);
   expect("two slices a step", rebuilt.attempts[0].slices, 2);
   expect("read eye center, half down", rebuilt.attempts[0].center, 15);
   expect("write eye center", rebuilt.attempts[1].center, 19);
-  expect("three slices of the write refresh", rebuilt.attempts[2].slices, 3);
-  expect("two slices of the read refresh", rebuilt.attempts[3].slices, 2);
+  expect("four slices of the write refresh", rebuilt.attempts[2].slices, 4);
+  expect("three slices of the read refresh", rebuilt.attempts[3].slices, 3);
   recov_ref::CenterCheck check = recov_ref::center_check(log, spans[0]);
   expect("center check found", check.found, 1);
   expect("center check passes", check.fail, 0);

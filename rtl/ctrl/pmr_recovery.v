@@ -291,6 +291,9 @@ module pmr_recovery (
   wire in_mission;
   wire step_wr;
   reg [STEP_W-1:0] next_step;
+  reg [CODE_W-1:0] ref_left_q;  // edges swept by the refresh
+  reg [CODE_W-1:0] ref_right_q;
+  wire unbracketed;
 
   assign step_wr = (step_q == STEP_WR) || (step_q == STEP_WREF);
 
@@ -328,10 +331,12 @@ module pmr_recovery (
       (|(wd_step_expire & trk_pis)));
 
   // FAULT DETECTION
-  // Every report counts for the row of its lane, whatever the lane is doing.
-  // A lane that is watched, neither faulty nor waiting for or in a retrain,
-  // becomes faulty on the second failed report of a row. A restore window
-  // reports nothing and so does not break a row.
+  // Every report counts for the row of its lane, whatever the lane is doing,
+  // but a passing retrain starts the row again, because the lane sits on
+  // sweep points during the checks of its own retrain. A lane that is
+  // watched, neither faulty nor waiting for or in a retrain, becomes faulty
+  // on the second failed report of a row. A restore window reports nothing
+  // and so does not break a row.
   wire [LANE_NUM-1:0] watched;
   wire [LANE_NUM-1:0] center_fail;
   wire [LANE_NUM-1:0] new_fault;
@@ -372,6 +377,8 @@ module pmr_recovery (
       if (in_mission && trk_center_valid) begin
         center_fail_q <= center_fail;
         streak_q      <= center_fail;
+      end else if (ev_retrain_ok_q) begin
+        streak_q <= streak_q & ~lane_bit;
       end
 
       for (lane = 0; lane < LANE_NUM; lane = lane + 1) begin
@@ -543,6 +550,8 @@ module pmr_recovery (
       lane_q             <= {LANE_W{1'b0}};
       fall_kind_q        <= 1'b0;
       step_q             <= STEP_RD;
+      ref_left_q         <= {CODE_W{1'b0}};
+      ref_right_q        <= {CODE_W{1'b0}};
       attempt_q          <= {RETRY_W{1'b0}};
       started_q          <= 1'b0;
       aborting_q         <= 1'b0;
@@ -672,7 +681,7 @@ module pmr_recovery (
               rseq_q <= RSEQ_END;
             end else if (!run_end_q && !aborting_q && !dropped_q) begin
               rseq_q <= RSEQ_END;
-            end else if (run_ok_q) begin
+            end else if (run_ok_q && !unbracketed) begin
               save_q    <= trained_pis;
               attempt_q <= {RETRY_W{1'b0}};
               started_q <= 1'b0;
@@ -681,6 +690,13 @@ module pmr_recovery (
                 ev_retrain_ok_q <= 1'b1;
               end
               step_q <= next_step;
+              if (next_step == STEP_WREF) begin
+                ref_left_q  <= wr_left[lane_q*CODE_W+:CODE_W];
+                ref_right_q <= wr_right[lane_q*CODE_W+:CODE_W];
+              end else begin
+                ref_left_q  <= rd_left[lane_q*CODE_W+:CODE_W];
+                ref_right_q <= rd_right[lane_q*CODE_W+:CODE_W];
+              end
               rseq_q <= RSEQ_END;
             end else begin
               // The walk back needs a window. After a dropped window it
@@ -802,20 +818,31 @@ module pmr_recovery (
   end
 
   // REFRESH SWEEP
-  // The edges are those that the eye of the same kind wrote earlier in this
-  // retrain, which the other kind leaves alone. A count above 128 acts as
-  // 128 in the sweep.
-  wire [CODE_W-1:0] lane_left;
-  wire [CODE_W-1:0] lane_right;
+  // A refresh sweeps the edges that the eye of its kind found earlier in
+  // this retrain, latched as the refresh begins, with a margin that doubles
+  // at every retry. A count above 128 acts as 128 in the sweep.
+  wire [CODE_W-1:0] refresh_margin;
   wire [CODE_W-1:0] refresh_first;
+  wire [CODE_W-1:0] refresh_last;
   wire [CODE_W-1:0] refresh_width;
   wire [7:0] refresh_count;
+  wire [8:0] refresh_sum;
+  wire [CODE_W-1:0] result_left;
+  wire [CODE_W-1:0] result_right;
 
-  assign lane_left = step_wr ? wr_left[lane_q*CODE_W+:CODE_W] : rd_left[lane_q*CODE_W+:CODE_W];
-  assign lane_right = step_wr ? wr_right[lane_q*CODE_W+:CODE_W] : rd_right[lane_q*CODE_W+:CODE_W];
-  assign refresh_first = lane_left - REFRESH_MARGIN;
-  assign refresh_width = lane_right - lane_left;
-  assign refresh_count = {1'b0, refresh_width} + {REFRESH_MARGIN, 1'b0} + 8'd1;
+  assign refresh_margin = REFRESH_MARGIN << attempt_q;
+  assign refresh_first = ref_left_q - refresh_margin;
+  assign refresh_last = ref_right_q + refresh_margin;
+  assign refresh_width = ref_right_q - ref_left_q;
+  assign refresh_sum = {2'b00, refresh_width} + {1'b0, refresh_margin, 1'b0} + 9'd1;
+  assign refresh_count = refresh_sum[8] ? 8'd128 : refresh_sum[7:0];
+  assign result_left = step_wr ? wr_left[lane_q*CODE_W+:CODE_W] : rd_left[lane_q*CODE_W+:CODE_W];
+  assign result_right = step_wr ? wr_right[lane_q*CODE_W+:CODE_W] : rd_right[lane_q*CODE_W+:CODE_W];
+
+  // An eye that reaches the first or the last point of a refresh may go on
+  // past it, so its center cannot be trusted and the attempt fails.
+  assign unbracketed = eye_narrow && (refresh_count < 8'd128) &&
+      ((result_left == refresh_first) || (result_right == refresh_last));
 
   // STATUS
   reg [RECOV_STATE_W-1:0] mission_state;

@@ -8,7 +8,7 @@ localparam SLICE_W = 8;             // eye_slice, sweep points
 localparam [SLICE_W-1:0] SLICE_POINTS = 8'd8;
 localparam SLICE_TIME_W = 11;        // eye_slice_cycles
 localparam [SLICE_TIME_W-1:0] SLICE_CYCLES = 11'd300;
-localparam [6:0] REFRESH_MARGIN = 7'd4;  // read refresh points beyond each edge
+localparam [6:0] REFRESH_MARGIN = 7'd8;  // refresh points beyond each edge, attempt 0
 localparam DETECT_W = 8;
 
 // RECOV_STATUS STATES

@@ -67,7 +67,7 @@ module pmr_eye_trainer (
   input eye_mode_wr;  // 0 read eye, 1 write eye
   input [LANE_NUM-1:0] eye_lanes;  // lanes of the next run
   input eye_wide;  // full circle with the retry reads
-  input eye_narrow;  // sweep given by the next two, unless widened
+  input eye_narrow;  // sweep given by the next two, widened or not
   input [CODE_W-1:0] eye_sweep_first;
   input [7:0] eye_sweep_count;
   input [7:0] eye_slice;  // points per slice, 0 for no limit
@@ -182,7 +182,7 @@ module pmr_eye_trainer (
   wire [CODE_W-1:0] sweep_first;
   wire [7:0] sweep_count;
 
-  assign narrow = eye_narrow && !eye_wide;
+  assign narrow = eye_narrow;
   assign sweep_first = narrow ? eye_sweep_first : cfg_sweep_first;
   assign sweep_count = narrow ? eye_sweep_count : cfg_sweep_count;
 
@@ -194,7 +194,7 @@ module pmr_eye_trainer (
       .rst_n          (rst_n),
       .start          (eye_start),
       .bracket        (!eye_mode_wr),
-      .wide           (eye_wide),
+      .wide           (eye_wide && !eye_narrow),
       .slice          (eye_slice),
       .slice_cycles   (eye_slice_cycles),
       .resume         (eye_resume),

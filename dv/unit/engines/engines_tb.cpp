@@ -159,7 +159,7 @@ struct RunSpec {
   int retry_reads = 8;
   std::vector<int> slices;  // slice length at the start and at each resume
   int slice_cycles = 0;     // 1 ends every slice on time after one point
-  bool narrow = false;      // sweep from the eye_sweep inputs, unless widened
+  bool narrow = false;      // sweep from the eye_sweep inputs, widened or not
   int abort_at = -1;        // cycles after the start pulse, -1 for none
   int resume_delay_max = 30;
 };
@@ -167,7 +167,7 @@ struct RunSpec {
 bool in_lanes(const RunSpec &spec, int lane) { return (spec.lanes >> lane) & 1; }
 
 int points_of(const RunSpec &spec) {
-  if (spec.wide) return kCodeNum;
+  if (spec.wide && !spec.narrow) return kCodeNum;
   if (spec.count == 0) return 1;
   return std::min(spec.count, kCodeNum);
 }
@@ -782,9 +782,9 @@ class Runner {
     bench.in.eye_narrow = spec.narrow;
     bench.in.eye_sweep_first = bench.random(kCodeNum);
     bench.in.eye_sweep_count = bench.random(256);
-    // A narrow run takes its sweep from the eye_sweep inputs, and a widened
-    // one from SWEEP_FIRST, so the inputs it must ignore get other values.
-    if (spec.narrow && !spec.wide) {
+    // A narrow run takes its sweep from the eye_sweep inputs and any other
+    // run from SWEEP, so the inputs it must ignore get other values.
+    if (spec.narrow) {
       bench.in.eye_sweep_first = spec.first;
       bench.in.eye_sweep_count = spec.count;
       bench.in.sweep_first = bench.random(kCodeNum);
@@ -1143,7 +1143,7 @@ int test_eye_slices(uint64_t seed) {
   return b.result();
 }
 
-// Narrow runs, the sweep of the read refresh, sliced and widened at random
+// Narrow runs, the sweeps of the refreshes, sliced and widened at random
 int test_eye_narrow(uint64_t seed) {
   Bench b(seed);
   b.power_on();
@@ -1152,6 +1152,7 @@ int test_eye_narrow(uint64_t seed) {
     random_codes(b);
     RunSpec spec = random_spec(b, run % 4 == 3 ? RUN_WRITE : RUN_READ);
     spec.narrow = true;
+    spec.wide = b.chance(0.4);
     int slices = b.random(4);
     for (int k = 0; k < slices; k++) spec.slices.push_back(1 + b.random(8));
     Runner(b).run(spec);

@@ -39,7 +39,7 @@ const int kSliceCycles = 40;    // one slice of the eye model
 const int kAbortCycles = 5;     // eye model, abort to done
 const int kMoveCycles = 6;      // stepper model, taken move to done
 const int kMaxPrinted = 20;
-const int kRefreshMargin = 4;  // read refresh points beyond each edge
+const int kRefreshMargin = 8;  // refresh points beyond each edge, attempt 0
 
 int lane_of(int pi) { return pi < 12 ? pi / kPisPerLane : -1; }
 int rdqs_pi(int lane) { return lane * kPisPerLane + 2; }
@@ -52,9 +52,11 @@ int mod128(int value) { return ((value % kFullCircle) + kFullCircle) % kFullCirc
 // code wrap
 int edge_left(int lane, bool write) { return mod128(write ? 60 + 29 * lane : 126 + 37 * lane); }
 int edge_right(int lane, bool write) { return mod128(edge_left(lane, write) + (write ? 18 : 26) + 2 * lane); }
-int refresh_points(int lane, bool write) {
+// The margin of a refresh doubles at every retry.
+int refresh_margin(int attempt) { return kRefreshMargin << attempt; }
+int refresh_points(int lane, bool write, int attempt = 0) {
   int width = mod128(edge_right(lane, write) - edge_left(lane, write));
-  return std::min(kFullCircle, width + 2 * kRefreshMargin + 1);
+  return std::min(kFullCircle, width + 2 * refresh_margin(attempt) + 1);
 }
 
 // ERROR REPORT
@@ -93,9 +95,11 @@ class Bench {
 
   // FAULTS
   bool center_bad[kLanes] = {false, false, false, false};
+  bool retrain_center_bad = false;  // the lane in retrain fails its checks
   bool rd_eye_bad[kLanes] = {false, false, false, false};
   bool wr_eye_bad[kLanes] = {false, false, false, false};
   bool refresh_bad[kLanes] = {false, false, false, false};  // read refresh and its retries
+  int refresh_open_ends = 0;  // read refresh attempts whose eye reaches the first point
   int trk_fail_lane = -1;        // fails its tracking step in every window
   bool drop_next_slot = false;
   bool stall_next_slice = false;  // the eye model never ends the slice
@@ -129,6 +133,8 @@ class Bench {
   bool eye_wr = false;
   bool eye_narrow = false;
   bool in_refresh = false;  // the read runs since the narrow start of this retrain
+  int refresh_attempt = 0;
+  int refresh_first = 0;
   int last_start = -1;      // kind of the last start: 0 read, 1 write, 2 and 3 their refreshes
   int eye_total = 0;
   int eye_pos = 0;
@@ -326,7 +332,7 @@ class Bench {
       dut->trk_center_valid = 1;
       int pass = 0;
       for (int l = 0; l < kLanes; l++)
-        if (!center_bad[l]) pass |= 1 << l;
+        if (!center_bad[l] && !(retrain_center_bad && (dut->lane_retraining >> l & 1))) pass |= 1 << l;
       dut->trk_center_pass = pass;
       if (trk_fail_lane >= 0 && (dut->rc_track_lanes >> trk_fail_lane & 1)) {
         dut->trk_fail = 1;
@@ -394,17 +400,20 @@ class Bench {
       int lane = lane_of_mask(eye_lanes);
       bool after_write = (last_start == 1 || last_start == 2) && (wr_ok >> lane & 1);
       int kind = eye_wr ? (eye_narrow ? 2 : 1) : (eye_narrow ? 3 : 0);
-      if (eye_narrow && !eye_wide) {
+      if (eye_narrow) {
         narrow_starts++;
-        if (eye_wr != (last_start == 1) || !after_write)
+        refresh_attempt = eye_wide ? refresh_attempt + 1 : 0;
+        if (!eye_wide && (eye_wr != (last_start == 1) || !after_write))
           report.error("%s refresh on lanes 0x%x after a start of kind %d", eye_wr ? "write" : "read",
                        eye_lanes, last_start);
-        int first = mod128(edge_left(lane, eye_wr) - kRefreshMargin);
+        int first = mod128(edge_left(lane, eye_wr) - refresh_margin(refresh_attempt));
         int count = dut->eye_sweep_count >= kFullCircle ? kFullCircle : dut->eye_sweep_count;
-        if (dut->eye_sweep_first != first || count != refresh_points(lane, eye_wr))
-          report.error("refresh sweep %d points from %d, expected %d from %d", count, dut->eye_sweep_first,
-                       refresh_points(lane, eye_wr), first);
+        int want = refresh_points(lane, eye_wr, refresh_attempt);
+        if (dut->eye_sweep_first != first || count != want)
+          report.error("refresh attempt %d sweep %d points from %d, expected %d from %d", refresh_attempt, count,
+                       dut->eye_sweep_first, want, first);
         eye_total = count;
+        refresh_first = first;
       } else if (!eye_wide && after_write && last_start != (eye_wr ? 1 : 2)) {
         report.error("%s eye after a passed write eye is not narrow", eye_wr ? "write" : "read");
       }
@@ -448,7 +457,10 @@ class Bench {
       ok = bad ? (ok & ~(1 << l)) : (ok | 1 << l);
       auto &left = eye_wr ? dut->wr_left : dut->rd_left;
       auto &right = eye_wr ? dut->wr_right : dut->rd_right;
-      set_field(left, l, bad ? 0 : edge_left(l, eye_wr));
+      // an eye cut by the first point of the refresh sweep
+      bool open_end = eye_narrow && !eye_wr && !bad && refresh_open_ends > 0;
+      if (open_end) refresh_open_ends--;
+      set_field(left, l, bad ? 0 : open_end ? refresh_first : edge_left(l, eye_wr));
       set_field(right, l, bad ? 0 : edge_right(l, eye_wr));
     }
     dut->rd_ok = rd_ok;
@@ -636,13 +648,16 @@ int test_refresh_fallback(uint64_t seed) {
   b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
   b.center_bad[lane] = false;
   b.refresh_bad[lane] = true;
-  int bound = retrain_slots(b, lane) + b.retry_max * (kFullCircle / kSlicePoints);
+  int bound = retrain_slots(b, lane);
+  for (int attempt = 1; attempt <= b.retry_max; attempt++)
+    bound += ceil_div(refresh_points(lane, false, attempt), kSlicePoints);
   if (!b.run_until([&] { return b.fallbacks > 0; }, (bound + 8) * kInterval))
     b.report.error("no FALLBACK");
   b.run(3 * kInterval);
   if (b.retries != b.retry_max) b.report.error("%d retries, expected %d", b.retries, b.retry_max);
   if (b.slots != bound) b.report.error("%d slots, expected exactly %d", b.slots, bound);
-  if (b.narrow_starts != 2) b.report.error("%d narrow runs, expected 2", b.narrow_starts);
+  if (b.narrow_starts != 2 + b.retry_max) b.report.error("%d narrow runs, expected %d", b.narrow_starts,
+                                                         2 + b.retry_max);
   if (b.eye_starts != 4 + b.retry_max) b.report.error("%d eye runs", b.eye_starts);
   if (b.pi_fallback != (1 << rdqs_pi(lane)))
     b.report.error("PI_FALLBACK 0x%x, expected 0x%x", b.pi_fallback, 1 << rdqs_pi(lane));
@@ -652,6 +667,60 @@ int test_refresh_fallback(uint64_t seed) {
     b.report.error("saves: read DQS %d, write DQ %d, expected 1 and 2", b.saves[rdqs_pi(lane)],
                    b.saves[wdq_pi(lane)]);
   if (b.dut->rc_track_lanes & (1 << lane)) b.report.error("fallen-back lane tracked");
+  return b.report.errors;
+}
+
+// A read refresh whose eye reaches its first point is retried with twice
+// the margin, and the retry that finds both edges ends the retrain.
+int test_refresh_unbracketed(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.sweep_points = 16;
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
+  b.center_bad[lane] = false;
+  b.refresh_open_ends = 1;
+  int expect_slots = retrain_slots(b, lane) + ceil_div(refresh_points(lane, false, 1), kSlicePoints);
+  int slots_before = b.slots;
+  if (!b.run_until([&] { return b.retrain_oks > 0; }, (expect_slots + 6) * kInterval))
+    b.report.error("no RETRAIN_OK");
+  b.run(20);
+  if (b.slots - slots_before != expect_slots)
+    b.report.error("retrain took %d slots, expected %d", b.slots - slots_before, expect_slots);
+  if (b.retries != 1 || b.fallbacks != 0) b.report.error("RETRY %d FALLBACK %d", b.retries, b.fallbacks);
+  if (b.narrow_starts != 3) b.report.error("%d narrow runs, expected 3", b.narrow_starts);
+  if (b.saves[rdqs_pi(lane)] != 2) b.report.error("read DQS saved %d times", b.saves[rdqs_pi(lane)]);
+  if (b.dut->lane_faulty != 0) b.report.error("FAULTY 0x%x after the retrain", b.dut->lane_faulty);
+  return b.report.errors;
+}
+
+// A passing retrain starts the row of its lane again: the lane fails its
+// checks while it sits on sweep points, and one failed check after the
+// retrain is not a fault.
+int test_row_after_retrain(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.sweep_points = 16;
+  b.retrain_center_bad = true;
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
+  b.center_bad[lane] = false;
+  if (!b.run_until([&] { return b.retrain_oks > 0; }, (retrain_slots(b, lane) + 6) * kInterval))
+    b.report.error("no RETRAIN_OK");
+  b.center_bad[lane] = true;
+  int window = b.win_count;
+  b.run_until([&] { return b.win_count > window + 1; }, 3 * kInterval);
+  b.center_bad[lane] = false;
+  b.run(3 * kInterval);
+  if (b.lane_faults != 1) b.report.error("%d LANE_FAULT events, expected 1", b.lane_faults);
+  if (b.dut->lane_faulty != 0) b.report.error("FAULTY 0x%x after one failed check", b.dut->lane_faulty);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
   return b.report.errors;
 }
 
@@ -815,6 +884,7 @@ const TestCase kTests[] = {
     {"second_fault", test_second_fault},       {"tracking_fallback", test_tracking_fallback},
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
     {"queued_not_watched", test_queued_not_watched}, {"refresh_fallback", test_refresh_fallback},
+    {"row_after_retrain", test_row_after_retrain}, {"refresh_unbracketed", test_refresh_unbracketed},
 };
 
 }  // namespace

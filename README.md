@@ -67,9 +67,10 @@ lanes from faults. The RTL is Verilog-2005.
   codes; the tables that passed are kept when the others are calibrated
   again.
 - Error supervisor for mission: center-check fault detection within two
-  windows, lane retrain in window-sized slices while the other lanes keep
-  tracking, tracking retries and fallback, recalibration refused while the
-  tone is lost.
+  windows, lane retrain in slots of about 300 cycles while the other lanes
+  keep tracking, ending with narrow write and read refreshes so that the
+  lane comes back on its drifting eyes, tracking retries and fallback,
+  recalibration refused while the tone is lost.
 - APB register file with sticky status and one interrupt, C register header
   in `sw/pmr_regs.h`.
 
@@ -120,7 +121,8 @@ The tools behind each target are listed in `tools/README.rst`.
 | drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
 | window length | at most 300 cycles at reset settings, 40-step eye | longest window 1,120 cycles; 564 cycles for a window with a read edge alone | `make test`, `window_budget` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
-| recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
+| recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 69 to 75 windows, 116 for a retrain retried after a parity error; fallbacks 155 to 186 windows | `make test`, fault list |
+| retrained lane | read DQS within one step of its drifting eye center | read DQS back on the index nearest its drifting center or a neighbour in every retrain, 0.05 to 1.37 steps from the center; write DQ 0.18 to 2.05 steps | `make test`, fault list (`check_retrain`) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
@@ -145,17 +147,35 @@ The failing test runs are listed with their reasons in
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
 - The fault recovery target is not met in every run. While another lane
-  is retrained or falls back, tracked lanes on drifting eyes lag by up to
-  2.41 steps against one (`fault_isolation`), because windows with a
-  retrain slot last longer: every slice walks the lane out to its points
-  and back to its last-good codes. Slices are bounded at 900 cycles in
-  mission. A shorter bound made a retrain so long that its own eye drifted
-  away during the sweep (at 300 cycles a retrain took about 214 windows),
-  and slices of eight points without a bound gave 1.14 steps but a longer
-  slot. The design note, section Pause and resume, compares the settings.
-- In `fault_parity` seed 1 a retrain retried after a lookup parity error
-  takes 80 windows, and the lane comes back with its read DQS 3.51 steps
-  from its drifting eye center.
+  is retrained or falls back, tracked lanes on drifting eyes reach 2.03
+  steps from their centers against one (`fault_isolation`). Retrain slices
+  stay on their sweep point and end within about 300 cycles, so windows
+  with a slot now come every 1,440 cycles (1,973 before), but the tracking
+  windows alone still last 560 to 1,060 cycles, and a window, its slot and
+  the next preparation do not fit the 1,000-cycle interval. The design
+  note, section Training path, Retrain cost and drift, gives the cause
+  with numbers, and with tracking windows of about 300 cycles the windows
+  with a slot keep the interval there.
+- A retrained lane's read DQS comes back on the index nearest its
+  drifting eye center or a neighbour, but up to 1.37 steps from the center
+  itself where the raw gap beside it is wide (`fault_stuck_bit` seed 2).
+- A retrained lane's write DQ comes back up to 2.05 steps from its
+  drifting eye center, although it is trained on a refresh near the end of
+  the retrain. Write training leaves offsets of up to 1.58 steps at boot
+  too, and the tests hold only read DQS at the end of a retrain.
+- In `fault_stuck_bit` seed 1, 12 windows after its second retrain, the
+  read DQS of lane 1 lies 1.52 steps from its drifting eye center against
+  the test's 1.5. The retrain left it on the index nearest the center
+  (0.70 step off), and tracking took 14 windows to move it across a raw
+  gap of about two steps. The test passed before the retrain changes,
+  with other timing.
+- The last slice of an eye run searches the sweep and walks to the center
+  after its last point, so about three windows a retrain last more than
+  600 cycles and delay the next request.
+- A lane carries no application traffic while it is retrained, because
+  its swept interpolator rests on a sweep point between slots. Software
+  that asks for a retrain with `CTRL.RETRAIN` must keep data off that byte
+  lane until the retrain has ended.
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the fault tests that require the codes of
   still lanes never to move see one-index moves (`fault_isolation`,
@@ -164,8 +184,8 @@ The failing test runs are listed with their reasons in
   1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
   leaves the estimates unchanged. A wider dead band or more averaging of
   the write edges would cost tracking lag; neither is built.
-- The recovery bound of the interface note grew from 130 to 1,026 windows
-  at reset settings with the time-bounded slices.
+- The recovery bound of the interface note grew from 130 to 2,050 windows
+  at reset settings with the time-bounded slices and the two refreshes.
 - The fault tests hold the lanes outside a fault to one step a window and
   to the isolation limits, but do not compare their moves with the
   tracking reference model.
