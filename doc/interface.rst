@@ -1173,25 +1173,26 @@ lane has cleared (``RETRAIN_OK``, or ``FALLBACK`` with the lane in
 ``LANE_FALLBACK``). The interpolators of the tracked lanes stay with the
 tracker throughout.
 
-Each slot runs one slice of one to eight sweep points, bounded in time as
-in section Eye training, Slices, so a slot lasts at most 300 cycles plus
-one point and the closing MPR_EXIT. The first slice of a run walks from the
+Each slot runs one slice of one to eight sweep points, bounded in time as in
+section Eye training, Slices, so a slot lasts at most 300 cycles plus one
+point and the closing MPR_EXIT. The first slice of a run walks from the
 lane's code to the first point and the last searches the sweep and walks to
 the center, and each of these can outlast the bound by that walk and the
-search, because its first point or its end always runs. A slice begins with the exit commands of any mode that may have been
-left entered (MPR_EXIT, WL_EXIT), moves to its first point and measures its
-points. Unless the run has ended, it then sends MPR_EXIT (read eye only)
-and ends the slot. The next slice goes on from the next point. The slice in which a run ends also makes its final
-move, or the return of a failed lane to its last-good code, and the next
-step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
-during a slot stops the slice and ends the slot, and the attempt fails. A
-step of the slice that was launched but not strobed completes in the
-restore window. The error supervisor then walks the lane to its last-good
-codes in its next slot, which does nothing else, and the retry starts in
-the slot after that. The restore window itself moves only the tracker's
-interpolators. A walk to the last-good codes that a dropped window cuts,
-after a failed attempt or for a fallback, is made again in the next slot,
-and ``FALLBACK`` is raised once that walk has ended.
+search, because its first point or its end always runs. A slice begins with
+the exit commands of any mode that may have been left entered (MPR_EXIT,
+WL_EXIT), moves to its first point and measures its points. Unless the run
+has ended, it then sends MPR_EXIT (read eye only) and ends the slot. The
+next slice goes on from the next point. The slice in which a run ends also
+makes its final move, or the return of a failed lane to its last-good code,
+and the next step or attempt starts in the next slot. A dropped window
+(``WIN_DROP``) during a slot stops the slice and ends the slot, and the
+attempt fails. A step of the slice that was launched but not strobed
+completes in the restore window. The error supervisor then walks the lane to
+its last-good codes in its next slot, which does nothing else, and the retry
+starts in the slot after that. The restore window itself moves only the
+tracker's interpolators. A walk to the last-good codes that a dropped window
+cuts, after a failed attempt or for a fallback, is made again in the next
+slot, and ``FALLBACK`` is raised once that walk has ended.
 
 The outcome of a retrain is one of these.
 
