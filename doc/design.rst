@@ -696,11 +696,11 @@ one code every three cycles, run on the merged tree.
      - -0.27 and -0.21 step
      - -0.02 and -0.20 step
    * - ``fault_parity`` 1, retried lane at ``RETRAIN_OK`` (read, write)
-     - -0.27 step and not measured
-     - -0.24 and -0.25 step
-   * - retrains that pass, attempt 0
-     - 65 to 71 windows
-     - 66 to 69 windows
+     - 0.67 and 1.66 steps
+     - -0.07 and -0.08 step
+   * - retrains that pass, attempt 0 (fault list)
+     - 69 to 75 windows
+     - 68 to 73 windows (``fault_stuck_bit``)
 
 With short tracking windows the windows with a slot keep the interval, and
 the mean lag of the tracked lanes is gone. What is left of their distance
