@@ -580,20 +580,15 @@ s points (eight in mission). A slice is also bounded in time. We count these
 cycles:
 
 * T, the cycles since the slice started, just ahead of its first MPR_EXIT;
-* W, the value of T when the swept interpolators of the first point of the
-  slice had settled, which stands for the walk back;
 * P, the cycles since the swept interpolators of the point just measured had
   settled, which stands for the next point.
 
 After a point that is not the last of the sweep, the engine pauses when the
-slice has measured s points or when ``T + W + P`` reaches 900 cycles:
-
-#. The read eye sends MPR_EXIT. The write eye sends nothing.
-#. Once the port is idle, the swept interpolator of each lane in the run
-   (read DQS for the read eye, write DQ for the write eye) walks to its
-   last-good code by a raw move, without a table lookup.
-#. Once those interpolators have settled, the slice ends, and the run sends
-   nothing until the next slice starts.
+slice has measured s points or when ``T + P`` reaches 300 cycles. The read
+eye then sends MPR_EXIT and the write eye sends nothing. Once the port is
+idle the slice ends, and the run sends nothing until the next slice starts.
+The swept interpolators stay on the point just measured, and no
+interpolator moves at a pause.
 
 The next slice starts with the same commands as the first. Once the port is
 idle it moves the swept interpolators to the next point of the sweep
@@ -607,15 +602,15 @@ A read eye of n points in k slices, with ceil(n/s) <= k <= n, therefore
 sends k groups of MPR_EXIT, WL_EXIT, MPR_ENTER, the MPR_READs of the slice
 and MPR_EXIT. A write eye sends k groups of MPR_EXIT, WL_EXIT and the
 PAT_WRITEs and PAT_READs of the slice. How many points a slice measures
-depends on the grants and latencies of the controller and on the distance
-from the last-good code to the points. A slice that pauses with fewer than
-s points does so only once ``T + W + P`` has reached the bound.
+depends on the grants and latencies of the controller and, in the first
+slice, on the distance from the lane's code to the first point. A slice
+that pauses with fewer than s points does so only once ``T + P`` has
+reached the bound.
 
 The write eye of a retrain needs read DQS at the new read center. As the
-write eye never moves read DQS, not even at a pause, read DQS stays on its
-last-good code, which is the new read center once the read eye of the
-retrain has passed, because a passing step makes its codes the working and
-last-good codes.
+write eye never moves read DQS, read DQS stays on its last-good code, which
+is the new read center once the read eye of the retrain has passed, because
+a passing step makes its codes the working and last-good codes.
 
 Mission
 -------
@@ -1205,10 +1200,13 @@ report. A lane whose center check fails in two reports in a row becomes
 faulty: ``LANE_STATE.FAULTY`` is set and ``LANE_FAULT`` is raised. A
 restore window does not break a row. The rule applies to every lane that is
 neither faulty nor queued for a retrain nor being retrained, but every
-report counts for the row whatever the lane was doing. A lane whose last
-report during its retrain failed therefore becomes faulty at once when the
-first report after the retrain fails too. A lane stays faulty until a
-retrain of it passes or a new boot starts.
+report counts for the row whatever the lane was doing. The one exception is
+a retrain that passes (``RETRAIN_OK``), which starts the row of its lane
+again, because the lane sits on sweep points during the center checks of
+its own retrain. A lane whose last report while it waited for a retrain
+failed therefore becomes faulty at once when the first report after that
+wait fails too. A lane stays faulty until a retrain of it passes or a new
+boot starts.
 
 A fault that fails the center check is therefore flagged in the second
 window with a center check after the fault appears, which covers a stuck
@@ -1237,51 +1235,83 @@ then in progress from the next cycle, and its first slice runs in the next
 slot. ``RETRAINING`` therefore passes from one lane to the next in one
 cycle.
 
-A retrain is a read eye and then a write eye of the lane, each a step with
-the retries above. It needs windows, which the tracker opens only when
+A retrain is four steps of the lane, each with the retries above: a read
+eye, a write eye, a write refresh and a read refresh. The refreshes measure
+both eyes again once their full sweeps have found them, so that the lane
+comes back on the centers of its eyes as they stand at the end of the
+retrain, and not as they stood during the sweeps. L and R are the edges
+that the eye of the same kind left when its step passed (``WR_LEFT`` and
+``WR_RIGHT`` for the write refresh, ``RD_LEFT`` and ``RD_RIGHT`` for the
+read refresh), and attempt a of a refresh has the margin ``m = 8 * 2^a``
+(8, 16, 32, then 64). The attempt is an eye run of its kind over the
+``min(128, ((R - L) mod 128) + 2*m + 1)`` points from ``(L - m) mod 128``,
+with ``READS`` reads a point at attempt 0 and ``RETRY_CFG.READS`` on a
+retry. It passes only when its eye holds neither its first nor its last
+point, unless it sweeps 128 points, because an eye that reaches an end of
+the sweep may go on past it. An attempt that fails on this rule leaves the
+edge and center fields of its run, and its interpolator returns to its
+last-good code as after any failed attempt. A passing refresh sets the edge
+and center fields of its kind and makes its center the working and
+last-good code, as an eye run does. The write refresh reads back with read
+DQS on the center of the first read eye.
+
+A retrain needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
 Within a window the tracker first does its own work on the tracked lanes,
 then gives the rest of the window to the retrain as a slot, and closes the
 window once the slot has ended. During a slot the lane's three
-interpolators and the command port belong to the eye trainer. Outside
-slots the lane is parked on its last-good codes. The interpolators of the
-tracked lanes stay with the tracker throughout.
+interpolators and the command port belong to the eye trainer. Between the
+slots of an eye run the interpolator that the run sweeps stays on the last
+point measured, and the other two stay on their last-good codes. A restore
+window or a tracker abort returns all three to their working codes with
+the tracker's own interpolators (``MV_WORK``), and the next slice walks
+out from there. The lane therefore does not carry application traffic
+while it is retrained: between windows its reads and writes are corrupt
+whenever the swept interpolator rests outside its eye. A faulty lane
+carries corrupt data anyway. Software that sets ``CTRL.RETRAIN`` for a lane
+must keep application data off that byte lane until ``RETRAINING`` of the
+lane has cleared (``RETRAIN_OK``, or ``FALLBACK`` with the lane in
+``LANE_FALLBACK``). The interpolators of the tracked lanes stay with the
+tracker throughout.
 
-Each slot runs one slice of one to eight sweep points, bounded in time as
-in section Eye training, Slices. A slot therefore lasts about as long as
-that bound, or as long as the walks out and back and a single point when
-these take longer. A slice begins with the exit commands of any mode that
-may have been left entered (MPR_EXIT, WL_EXIT), walks to its first point and
-measures its points.
-Unless the run has ended, it then sends MPR_EXIT (read eye only), walks the
-lane back to its last-good codes and ends the slot. The next slice goes on
-from the next point. The slice in which a run ends also makes its final
-move, or the return of a failed lane to its last-good code, and the next
-step or attempt starts in the next slot. A dropped window (``WIN_DROP``)
-during a slot stops the slice and ends the slot, and the attempt fails. A
-step of the slice that was launched but not strobed completes in the
-restore window. The error supervisor then walks the lane to its last-good
-codes in its next slot, which does nothing else, and the retry starts in
-the slot after that. The restore window itself moves only the tracker's
-interpolators. A walk to the last-good codes that a dropped window cuts,
-after a failed attempt or for a fallback, is made again in the next slot,
-and ``FALLBACK`` is raised once that walk has ended.
+Each slot runs one slice of one to eight sweep points, bounded in time as in
+section Eye training, Slices, so a slot lasts at most 300 cycles plus one
+point and the closing MPR_EXIT. The first slice of a run walks from the
+lane's code to the first point and the last searches the sweep and walks to
+the center, and each of these can outlast the bound by that walk and the
+search, because its first point or its end always runs. A slice begins with
+the exit commands of any mode that may have been left entered (MPR_EXIT,
+WL_EXIT), moves to its first point and measures its points. Unless the run
+has ended, it then sends MPR_EXIT (read eye only) and ends the slot. The
+next slice goes on from the next point. The slice in which a run ends also
+makes its final move, or the return of a failed lane to its last-good code,
+and the next step or attempt starts in the next slot. A dropped window
+(``WIN_DROP``) during a slot stops the slice and ends the slot, and the
+attempt fails. A step of the slice that was launched but not strobed
+completes in the restore window. The error supervisor then walks the lane to
+its last-good codes in its next slot, which does nothing else, and the retry
+starts in the slot after that. The restore window itself moves only the
+tracker's interpolators. A walk to the last-good codes that a dropped window
+cuts, after a failed attempt or for a fallback, is made again in the next
+slot, and ``FALLBACK`` is raised once that walk has ended.
 
 The outcome of a retrain is one of these.
 
-* Both eyes pass: ``RETRAIN_OK`` is raised, the lane is no longer faulty
-  and is tracked again from the next window, and its tracking attempt count
-  is 0.
+* All four steps pass: ``RETRAIN_OK`` is raised, the lane is no longer
+  faulty and is tracked again from the next window, and its tracking
+  attempt count is 0.
 * A step fails in its last attempt: that step falls back and the retrain
-  ends. A write eye is not run after a failed read eye. The lane stays
-  faulty if it was, and is not tracked.
+  ends. The read steps fall back on read DQS and the write steps on write
+  DQ. No step runs after a failed one. The lane stays faulty if it
+  was, and is not tracked.
 
 Let N be the number of sweep points of a first attempt (``SWEEP_COUNT``,
 0 acting as 1 and values above 128 as 128) and R be ``RETRY_MAX``. An eye
 attempt takes ``ceil(N/8)`` to N slices at attempt 0 and 16 to 128 slices
-on a retry, because a slice measures one to eight points. One retrain
-therefore ends within ``2*(N + 128*R)`` slots, 1,024 at reset settings, and
-a tracking fallback within one slot. Counted in windows, a recovery ends
+on a retry, because a slice measures one to eight points. A refresh
+attempt takes at most 128 slices. One retrain therefore ends within
+``2*N + 128*(4*R + 2)`` slots, 2,048 at reset settings, and a tracking
+fallback within one slot. Counted in windows, a recovery ends
 at most that many windows after the window of its ``LANE_FAULT`` (the first
 slice may run in that window or the next), plus one window for every window
 without a slot (a restore window or a window ended by a tracker abort),
@@ -1306,10 +1336,10 @@ Recovery status
        progress
    * - RDEYE
      - 2
-     - read eye of the lane in ``RECOV_LANE``
+     - read eye or read refresh of the lane in ``RECOV_LANE``
    * - WREYE
      - 3
-     - write eye of the lane in ``RECOV_LANE``
+     - write eye or write refresh of the lane in ``RECOV_LANE``
    * - FALLBACK
      - 4
      - walk of a fallback, in a boot or in a slot
