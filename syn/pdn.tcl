@@ -22,10 +22,13 @@ add_pdn_connect -grid {core_grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {core_grid} -layers {TopMetal1 TopMetal2}
 
 # SRAM GRID
-# The macro brings its supplies up on vertical Metal4 straps, so horizontal
-# Metal5 straps cross them and carry the supply up to TopMetal1.
-define_pdn_grid -name {sram_grid} -voltage_domains {CORE} -macro \
-  -cells {RM_IHPSG13_1P_1024x32_c2_bm_bist} -halo {2.0 2.0}
-add_pdn_stripe -grid {sram_grid} -layer {Metal5} -width {2.2} -pitch {20.0} -offset {5.0}
-add_pdn_connect -grid {sram_grid} -layers {Metal4 Metal5}
-add_pdn_connect -grid {sram_grid} -layers {Metal5 TopMetal1}
+# Only the units that hold the macro read its LEF.
+if {[env_var_exists_and_non_empty ADDITIONAL_LEFS]} {
+  # The macro brings its supplies up on vertical Metal4 straps, so horizontal
+  # Metal5 straps cross them and carry the supply up to TopMetal1.
+  define_pdn_grid -name {sram_grid} -voltage_domains {CORE} -macro \
+    -cells {RM_IHPSG13_1P_1024x32_c2_bm_bist} -halo {2.0 2.0}
+  add_pdn_stripe -grid {sram_grid} -layer {Metal5} -width {2.2} -pitch {20.0} -offset {5.0}
+  add_pdn_connect -grid {sram_grid} -layers {Metal4 Metal5}
+  add_pdn_connect -grid {sram_grid} -layers {Metal5 TopMetal1}
+}

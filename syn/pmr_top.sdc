@@ -1,29 +1,74 @@
 # CLOCKS
+# The tone is timed at the top of its band (84 MHz).
 set clk_period 12.5
-set tone_period 11.9
-create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name tone_clk -period $tone_period [get_ports tone_clk]
+set tone_period [expr {1000.0 / 84.0}]
+
+# A unit laid out alone may lack a clock port. Its clock is then virtual, so
+# the port delays of that domain still have a reference.
+foreach {clock_name clock_period} [list clk $clk_period tone_clk $tone_period] {
+  set clock_port [get_ports -quiet $clock_name]
+  if {[llength $clock_port] > 0} {
+    create_clock -name $clock_name -period $clock_period $clock_port
+  } else {
+    create_clock -name $clock_name -period $clock_period
+  }
+}
 
 # The synchronizers carry every crossing, so their first flops need no
 # exception beyond these groups.
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tone_clk]
 
-# PORT TIMING
-set io_max [expr {0.25 * $clk_period}]
-set io_min [expr {0.05 * $clk_period}]
-set tone_io_max [expr {0.25 * $tone_period}]
-set tone_io_min [expr {0.05 * $tone_period}]
+# PORT GROUPS
+# Ports of the tone domain are known by name at the top. A unit without a clk
+# port (the tone counter) is in the tone domain as a whole.
+proc port_names {ports} {
+  set names {}
+  foreach port $ports {
+    lappend names [get_name $port]
+  }
+  return $names
+}
 
-set clk_inputs [get_ports {rst_n por_n trn_gnt maint_ack dq_smp* dqs_smp* smp_valid* psel penable pwrite paddr* pwdata*}]
-set clk_outputs [get_ports {pi_code* pi_update* trn_req trn_cmd* maint_req init_done prdata* pready pslverr irq}]
-set tone_inputs [get_ports {tone_rst_n pd_xor* pd_early*}]
+proc ports_except {ports excluded} {
+  set excluded_names [port_names $excluded]
+  set kept {}
+  foreach port $ports {
+    if {[lsearch -exact $excluded_names [get_name $port]] < 0} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
 
-set_input_delay -clock clk -max $io_max $clk_inputs
-set_input_delay -clock clk -min $io_min $clk_inputs
-set_input_delay -clock tone_clk -max $tone_io_max $tone_inputs
-set_input_delay -clock tone_clk -min $tone_io_min $tone_inputs
-set_output_delay -clock clk -max $io_max $clk_outputs
-set_output_delay -clock clk -min [expr {-$io_min}] $clk_outputs
+set data_inputs [ports_except [all_inputs] [get_ports -quiet {clk tone_clk}]]
+set data_outputs [all_outputs]
+if {[llength [get_ports -quiet clk]] > 0} {
+  set tone_inputs [get_ports -quiet {tone_rst_n* pd_xor* pd_early*}]
+  set tone_outputs {}
+} else {
+  set tone_inputs $data_inputs
+  set tone_outputs $data_outputs
+}
+set clk_inputs [ports_except $data_inputs $tone_inputs]
+set clk_outputs [ports_except $data_outputs $tone_outputs]
+
+# PORT DELAYS
+# Other logic takes a quarter of the period on each side at most and
+# 5 percent at least.
+foreach {clock_name clock_period inputs outputs} [list \
+    clk $clk_period $clk_inputs $clk_outputs \
+    tone_clk $tone_period $tone_inputs $tone_outputs] {
+  set delay_max [expr {0.25 * $clock_period}]
+  set delay_min [expr {0.05 * $clock_period}]
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock_name -max $delay_max $inputs
+    set_input_delay -clock $clock_name -min $delay_min $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock_name -max $delay_max $outputs
+    set_output_delay -clock $clock_name -min [expr {-$delay_min}] $outputs
+  }
+}
 
 # PORT LOADS
 set_load 0.01 [all_outputs]
