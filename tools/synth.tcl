@@ -1,8 +1,9 @@
-# usage: gatesyn tools/synth.tcl OUT_DIR FILE_LIST SDC LIB.. -- LEF..
+# usage: gatesyn tools/synth.tcl OUT_DIR TOP FILE_LIST SDC LIB.. -- LEF..
 set out_dir [lindex $argv 0]
-set file_list [lindex $argv 1]
-set sdc_file [lindex $argv 2]
-set rest [lrange $argv 3 end]
+set top [lindex $argv 1]
+set file_list [lindex $argv 2]
+set sdc_file [lindex $argv 3]
+set rest [lrange $argv 4 end]
 set split [lsearch -exact $rest --]
 set libs [lrange $rest 0 [expr {$split - 1}]]
 set lefs [lrange $rest [expr {$split + 1}] end]
@@ -36,13 +37,13 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
-read_rtl -top pmr_top {*}$sources
-link_design pmr_top
+read_rtl -top $top {*}$sources
+link_design $top
 read_sdc $sdc_file
 
 # BUILD
 synthesize -stages $out_dir/stages
-write_netlist $out_dir/pmr_top.v
+write_netlist $out_dir/$top.v
 
 # REPORTS
 report_results

@@ -1,6 +1,7 @@
 GATESYN ?= gatesyn
 LAYPNR ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
+POPPY ?= poppy
 FLOW_HOME ?= /opt/orfs/flow
 
 # LIBRARIES
@@ -10,13 +11,22 @@ MACRO_SLOW_LIB := $(SRAM_DIR)/lib/$(MACRO)_slow_1p08V_125C.lib
 TECH_LEF := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
 STD_LEF := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
 MACRO_LEF := $(SRAM_DIR)/lef/$(MACRO).lef
+STD_VERILOG := $(IHP_REF)/sg13g2_stdcell/verilog
 
 ELAB_DIR := $(BUILD)/elab
 SYNTH_DIR := $(BUILD)/synth
-PNR_DIR := $(BUILD)/pnr
-EQ_DIR := $(PNR_DIR)/eq
-PNR_RESULTS := $(abspath $(PNR_DIR))/results/ihp-sg13g2/pmr_top/base
 SYNTH_NETLIST := $(SYNTH_DIR)/pmr_top.v
+SYNTH_LIBS := $(STD_SLOW_LIB) $(MACRO_SLOW_LIB) -- $(TECH_LEF) $(STD_LEF) $(MACRO_LEF)
+
+# LAYOUT UNITS
+include syn/units.mk
+UNIT ?=
+LAYOUT_CORES ?= 4
+UNIT_TOP := pmr_$(UNIT)
+UNIT_DIR := $(BUILD)/pnr/$(UNIT)
+UNIT_NETLIST := $(UNIT_DIR)/synth/$(UNIT_TOP).v
+UNIT_RESULTS := $(abspath $(UNIT_DIR))/results/ihp-sg13g2/$(UNIT)/base
+EQ_DIR := $(UNIT_DIR)/eq
 
 # ELABORATION
 # The macro enters as its port list alone, read as a trusted file. Empty
@@ -32,48 +42,95 @@ elab: $(MACRO_STUB)
 # SYNTHESIS
 $(SYNTH_NETLIST): $(RTL_FILES) $(INCLUDES) $(RTL_F) syn/pmr_top.sdc tools/synth.tcl
 	@mkdir -p $(SYNTH_DIR)
-	$(GATESYN) tools/synth.tcl $(SYNTH_DIR) $(RTL_F) syn/pmr_top.sdc \
-		$(STD_SLOW_LIB) $(MACRO_SLOW_LIB) -- $(TECH_LEF) $(STD_LEF) $(MACRO_LEF) \
+	$(GATESYN) tools/synth.tcl $(SYNTH_DIR) $(TOP) $(RTL_F) syn/pmr_top.sdc $(SYNTH_LIBS) \
 		2>&1 | tee $(SYNTH_DIR)/synth.log
 	@test -s $@
 
 synth: $(SYNTH_NETLIST)
 	@sed -n '/^cells /,/^peak memory/p' $(SYNTH_DIR)/synth.log
 
+ifneq ($(UNIT),)
+$(UNIT_NETLIST): $(RTL_FILES) $(INCLUDES) $(RTL_F) syn/pmr_top.sdc tools/synth.tcl
+	@mkdir -p $(@D)
+	$(GATESYN) tools/synth.tcl $(@D) $(UNIT_TOP) $(RTL_F) syn/pmr_top.sdc $(SYNTH_LIBS) \
+		> $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; exit 1; }
+	@test -s $@
+endif
+
 # PLACE AND ROUTE
 # The flow takes the synthesized netlist as it stands. Make is told that the
 # netlist and constraints it copies are old, so later calls do not redo them.
-ORFS_ARGS := -f $(FLOW_HOME)/Makefile \
+ORFS_ARGS = -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) \
-	WORK_HOME=$(abspath $(PNR_DIR)) \
+	UNIT=$(UNIT) \
+	WORK_HOME=$(abspath $(UNIT_DIR)) \
 	OPENROAD_EXE=$(LAYPNR) \
-	SYNTH_NETLIST_FILES=$(abspath $(SYNTH_NETLIST)) \
-	NUM_CORES=$(NPROC) \
-	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+	SYNTH_NETLIST_FILES=$(abspath $(UNIT_NETLIST)) \
+	NUM_CORES=$(LAYOUT_CORES) \
+	-o $(UNIT_RESULTS)/1_2_yosys.v -o $(UNIT_RESULTS)/1_2_yosys.sdc
 
-pnr: $(SYNTH_NETLIST)
+# Without UNIT every unit is laid out in turn, one at a time, and the run
+# fails if any of them does.
+ifeq ($(UNIT),)
+pnr:
+	@status=0; for unit in $(LAYOUT_UNITS); do \
+		$(MAKE) --no-print-directory pnr UNIT=$$unit || status=1; \
+	done; \
+	python3 syn/layout_check.py $(foreach unit,$(LAYOUT_UNITS),$(BUILD)/pnr/$(unit)) || status=1; \
+	exit $$status
+
+eqcheck:
+	@status=0; for unit in $(LAYOUT_UNITS); do \
+		$(MAKE) --no-print-directory eqcheck UNIT=$$unit || status=1; \
+	done; exit $$status
+else
+pnr: $(UNIT_NETLIST)
 	@test -n "$(LAYPNR)" || { echo "the router is not on PATH"; exit 1; }
-	@mkdir -p $(PNR_RESULTS)
-	cp -p $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
-	cp -p syn/pmr_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
-	cd $(PNR_DIR) && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) $(ORFS_ARGS) finish 2>&1 | tee flow.log
-	$(MAKE) eqcheck
+	@mkdir -p $(UNIT_RESULTS)
+	cp -p $(UNIT_NETLIST) $(UNIT_RESULTS)/1_2_yosys.v
+	cp -p syn/pmr_top.sdc $(UNIT_RESULTS)/1_2_yosys.sdc
+	cd $(UNIT_DIR) && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) $(ORFS_ARGS) finish > flow.log 2>&1 \
+		|| { tail -n 30 $(abspath $(UNIT_DIR))/flow.log; exit 1; }
+	cd $(UNIT_DIR) && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) $(ORFS_ARGS) run \
+		RUN_SCRIPT=$(abspath syn/layout_report.tcl) RUN_LOG_NAME_STEM=layout_report > report.log 2>&1 \
+		|| { tail -n 10 $(abspath $(UNIT_DIR))/report.log; exit 1; }
+	python3 syn/layout_check.py $(UNIT_DIR)
+	$(MAKE) --no-print-directory eqcheck UNIT=$(UNIT)
 
 # EQUIVALENCE OF THE ROUTED NETLIST
-# The checker refuses inputs in its working folder, so they go one folder below.
+# The checker refuses inputs in its working folder, so they go one folder
+# below. Only the clocks that the unit has are listed.
 eqcheck:
-	@test -s $(PNR_RESULTS)/6_final.v || { echo "no routed netlist, run make pnr"; exit 1; }
+	@test -s $(UNIT_RESULTS)/6_final.v || { echo "no routed netlist of $(UNIT), run make pnr UNIT=$(UNIT)"; exit 1; }
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	cp -r $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
-	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(UNIT_DIR)/synth/stages $(EQ_DIR)/in/stages
+	cp $(UNIT_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	cp $(STD_SLOW_LIB) $(EQ_DIR)/in/std.lib
 	cp $(MACRO_SLOW_LIB) $(EQ_DIR)/in/sram.lib
-	cp tools/eqcheck.yaml $(EQ_DIR)/job.yaml
-	$(GATESYN) ref --top $(TOP) --lib $(STD_SLOW_LIB) --lib $(MACRO_SLOW_LIB) \
+	clocks=$$(for clock in clk tone_clk; do \
+		grep -qE "^\s*input\s+$$clock\s*;" $(EQ_DIR)/in/net.v && printf "'%s', " $$clock; done); \
+	sed -e "s/'pmr_top'/'$(UNIT_TOP)'/" -e "s/^clock: .*/clock: [$${clocks%, }]/" \
+		tools/eqcheck.yaml > $(EQ_DIR)/job.yaml
+	$(GATESYN) ref --top $(UNIT_TOP) --lib $(STD_SLOW_LIB) --lib $(MACRO_SLOW_LIB) \
 		--findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(RTL_F)
-	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml 2>&1 | tee eqcheck.log
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+		status=$$?; tail -n 5 eqcheck.log; echo "eqcheck $(UNIT): exit $$status"; exit $$status
+endif
 
-.PHONY: elab synth pnr eqcheck
+# X-START OF THE NETLIST
+# The synthesized netlist starts from unknown values, with the kit's cell
+# models and no timing, and must leave reset with every control output known.
+XSTART_DIR := $(BUILD)/xstart
+
+xstart: $(SYNTH_NETLIST)
+	@mkdir -p $(XSTART_DIR)
+	$(POPPY) sim -nospecify --build-threads 2 +incdir+rtl/include \
+		$(STD_VERILOG)/sg13g2_stdcell.v $(STD_VERILOG)/sg13g2_udp.v $(SYNTH_NETLIST) \
+		$(SIM_FILES) dv/gate/pmr_xstart_tb.sv --top pmr_xstart_tb --seed 1 \
+		2>&1 | tee $(XSTART_DIR)/xstart.log
+	@grep -q '^PASS xstart' $(XSTART_DIR)/xstart.log
+
+.PHONY: elab synth pnr eqcheck xstart
 
 # EQUIVALENCE OF A MUTANT
 # A surviving mutant row is proved equivalent to the unit it changes, from
