@@ -118,5 +118,31 @@ mutants mutants-ci:
 # ELABORATION, SYNTHESIS AND LAYOUT
 include tools/tools.mk
 
+# GATE-LEVEL TEST
+# The synthesized netlist runs in the top-level harness, its cells modelled
+# from their Liberty functions. The bound checkers and the probe need nets of
+# the RTL, so a stub stands in for the probe and the test uses ports only.
+GATE_DIR := $(BUILD)/gate
+GATE_TEST ?= track_smoke
+GATE_CELLS := $(GATE_DIR)/pmr_top_cells.v
+STD_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
+
+$(GATE_CELLS): $(SYNTH_NETLIST)
+	@mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func $(STD_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib; \
+		read_liberty -lib $(SRAM_DIR)/lib/$(MACRO)_slow_1p08V_125C.lib; read_verilog $<; \
+		hierarchy -top $(TOP); flatten; opt_clean; write_verilog -noattr $@"
+
+$(GATE_DIR)/pmr_tb: $(GATE_CELLS) $(SIM_FILES) dv/gate/pmr_gate_probe.sv $(TOP_CPP) $(TOP_HEADERS)
+	$(VERILATOR) $(SIM_FLAGS) --top-module $(TOP) $(TB_INCLUDES) \
+		--Mdir $(GATE_DIR)/obj -o $(abspath $@) \
+		$(GATE_CELLS) $(SIM_FILES) dv/gate/pmr_gate_probe.sv $(TOP_CPP) > $(GATE_DIR)/build.log 2>&1 \
+		|| { tail -n 40 $(GATE_DIR)/build.log; exit 1; }
+
+gatesim: $(GATE_DIR)/pmr_tb
+	$(GATE_DIR)/pmr_tb --test $(GATE_TEST) --seed 1 --quick 2>&1 | tee $(GATE_DIR)/test.log
+
+.PHONY: gatesim
+
 clean:
 	rm -rf $(BUILD)
