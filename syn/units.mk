@@ -1,7 +1,8 @@
 # LAYOUT UNITS
 # The block is laid out one unit at a time, each from its own top module
-# (pmr_UNIT). Together they hold every module below pmr_top. The stepper and
-# its output stage are laid out once for their 13 identical instances.
+# (pmr_UNIT). Together they hold every module below pmr_top but the reset
+# synchronizers. The stepper and its output stage are laid out once for
+# their 13 identical instances. UNIT=top lays out the whole block.
 LAYOUT_UNITS := watchdog move_mux cal_ctrl boot_seq table apb_regs tone_mon \
 	cal_counter lin_builder pi_out stepper train_port wl_engine eye_trainer \
 	recovery drift_tracker

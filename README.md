@@ -95,7 +95,8 @@ reasons in `rtl/lint.vlt`), `make test` (unit and top-level tests, last line
 `N passed, M failed`), `make elab` (the elaboration check for latches, loops,
 undriven and multiply driven nets) and `make mutants-ci`. CI calls it through
 `.ci/run`, which installs the Debian packages it needs and checks that the
-tools are present. `make synth`, `make pnr` and `make mutants` run outside CI.
+tools are present. `make synth`, `make pnr`, `make eqcheck`, `make gatesim`,
+`make xstart` and `make mutants` run outside CI.
 The tools behind each target are listed in `tools/README.rst`.
 
 ## Layout
@@ -122,8 +123,76 @@ The tools behind each target are listed in `tools/README.rst`.
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
+| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.11 ns; 101,241 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
+| layout of the 16 units, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.20 ns (`tone_mon`, slow), worst hold slack +0.172 ns (`eye_trainer`, fast); figures per unit under Layout and sign-off | `make pnr` |
+| equivalence of each routed unit to its RTL | equivalent | 16 of 16 units equivalent | `make pnr`, `make eqcheck` |
+| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows | `make gatesim` |
+| synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
+
+## Layout and sign-off
+
+The block has about 101,000 cells, so `make pnr` lays it out unit by unit,
+from one flow configuration (`syn/config.mk`) and one SDC
+(`syn/pmr_top.sdc`). Each unit is a module directly below `pmr_top`. It is
+synthesized alone with that module as top, and the flow places and routes it
+at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners of IHP
+SG13G2. `make pnr UNIT=NAME` lays out one unit and checks it. The unit
+names are listed in `syn/units.mk`.
+
+The units hold every module below `pmr_top` but the reset synchronizers.
+Because the 13 steppers and output stages are identical, one `stepper` and
+one `pi_out` stand for all of them. The logic of `pmr_top` itself (three
+reset synchronizers and the selects of the command port, the table writes
+and the lookups) is in no unit. It is timed only by `make synth`, at full
+size.
+
+The SDC times clk at 80 MHz and tone_clk at 84 MHz, the top of the tone
+band. Every port has a maximum delay of 25 % and a minimum of 5 % of its
+clock period, on each side. A unit without a clock port keeps its port
+delays on a virtual clock of the same name, and the tone counter, which has
+no clk port, is timed on tone_clk alone. The two clocks are asynchronous
+groups, because every crossing goes through the synchronizers.
+
+A unit passes when `syn/layout_check.py` finds every net routed, no DRC
+violation left by the router, and no negative setup or hold slack at either
+corner. The flow repairs hold to a margin of 0.2 ns. The check fails on a
+missing report or a line it cannot read. The equivalence checker then proves
+the routed netlist of the unit equal to its RTL.
+
+| unit | modules | cells, synthesis | area, µm² | setup slack slow, ns | setup slack fast, ns | hold slack slow, ns | hold slack fast, ns | equivalence |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `cal_counter` | `pmr_cal_counter` (tone domain) | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
+| `cal_ctrl` | `pmr_cal_ctrl` | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
+| `tone_mon` | `pmr_tone_mon` | 2,447 | 41,985 | 3.200 | 6.844 | 0.386 | 0.201 | equivalent |
+| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 26,071 | 459,239 | 4.779 | 5.690 | 0.351 | 0.197 | equivalent |
+| `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
+| `move_mux` | `pmr_move_mux` | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
+| `stepper` | `pmr_stepper`, one of 13 | 529 | 11,922 | 3.652 | 5.174 | 0.407 | 0.198 | equivalent |
+| `pi_out` | `pmr_pi_out`, one of 13 | 50 | 1,843 | 7.240 | 8.485 | 0.483 | 0.202 | equivalent |
+| `train_port` | `pmr_train_port`, `pmr_match_count` | 2,768 | 54,446 | 4.386 | 5.474 | 0.339 | 0.197 | equivalent |
+| `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 4,394 | 81,018 | 6.758 | 8.262 | 0.400 | 0.197 | equivalent |
+| `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 6,682 | 123,203 | 4.734 | 5.622 | 0.315 | 0.172 | equivalent |
+| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 1,238 | 34,648 | 4.728 | 5.611 | 0.448 | 0.199 | equivalent |
+| `recovery` | `pmr_recovery` | 1,233 | 26,750 | 4.179 | 5.368 | 0.348 | 0.195 | equivalent |
+| `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
+| `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 4,523 | 108,476 | 3.872 | 5.255 | 0.442 | 0.203 | equivalent |
+| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 35,696 | 585,901 | 4.477 | 5.497 | 0.254 | 0.195 | equivalent |
+
+Areas are those of the placed standard cells and the macro. Every unit was
+routed with no unrouted net and no router DRC violation. Together the units
+hold 101,298 synthesized cells, counting the stepper and its output stage
+13 times.
+
+The synthesized netlist of the whole block is also simulated. `make
+gatesim` runs the top-level harness around it in Verilator, with each cell
+modelled from its Liberty function and no timing. The bound checkers and
+the probe need nets of the RTL, so they are left out and a stub declares
+the probe's calls; the test (`track_smoke`) uses the ports alone. `make
+xstart` runs the netlist four-state from unknown register values with the
+kit's cell models, releases the resets, and checks that `pi_update`,
+`pi_code`, `trn_req`, `trn_cmd`, `maint_req`, `init_done`, `irq`, `pready`
+and `pslverr` are known in every cycle from the last cycle of reset on.
 
 ## Known issues
 
@@ -191,7 +260,12 @@ The failing test runs are listed with their reasons in
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
-- Layout (`make pnr`), its timing at both corners and the equivalence check
-  of the routed netlist have not been run to the end, and the synthesized
-  netlist has not been simulated.
+- The logic of `pmr_top` itself is in no layout unit, so it is timed only by
+  synthesis. KLayout's DRC and LVS decks have not been run on the units, and
+  the units have not been joined into one layout.
+- The gate-level test is one test on one seed, without timing, on the
+  synthesized netlist rather than the routed ones. Tests that read the
+  probe cannot run on a netlist.
+- The equivalence check runs with its control rule off, so glitches on
+  clocks and resets and the clock crossings are not checked by it.
 - Line and branch coverage and formal proofs are not run yet.
