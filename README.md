@@ -124,8 +124,8 @@ The tools behind each target are listed in `tools/README.rst`.
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.11 ns; 101,241 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
-| layout of the 16 units, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.20 ns (`tone_mon`, slow), worst hold slack +0.172 ns (`eye_trainer`, fast); figures per unit under Layout and sign-off | `make pnr` |
-| equivalence of each routed unit to its RTL | equivalent | 16 of 16 units equivalent | `make pnr`, `make eqcheck` |
+| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.20 ns (`tone_mon`, slow), worst hold slack +0.146 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
+| equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
@@ -134,8 +134,8 @@ The tools behind each target are listed in `tools/README.rst`.
 
 The block has about 101,000 cells, so `make pnr` lays it out unit by unit,
 from one flow configuration (`syn/config.mk`) and one SDC
-(`syn/pmr_top.sdc`). Each unit is a module directly below `pmr_top`. It is
-synthesized alone with that module as top, and the flow places and routes it
+(`syn/pmr_top.sdc`). Each unit is a module directly below `pmr_top`, or the
+whole block. It is synthesized alone with that module as top, and the flow places and routes it
 at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners of IHP
 SG13G2. `make pnr UNIT=NAME` lays out one unit and checks it. The unit
 names are listed in `syn/units.mk`.
@@ -144,8 +144,8 @@ The units hold every module below `pmr_top` but the reset synchronizers.
 Because the 13 steppers and output stages are identical, one `stepper` and
 one `pi_out` stand for all of them. The logic of `pmr_top` itself (three
 reset synchronizers and the selects of the command port, the table writes
-and the lookups) is in no unit. It is timed only by `make synth`, at full
-size.
+and the lookups) is in no unit, so `make pnr` ends with the whole block
+(`top`) laid out at once.
 
 The SDC times clk at 80 MHz and tone_clk at 84 MHz, the top of the tone
 band. Every port has a maximum delay of 25 % and a minimum of 5 % of its
@@ -178,11 +178,12 @@ the routed netlist of the unit equal to its RTL.
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 4,523 | 108,476 | 3.872 | 5.255 | 0.442 | 0.203 | equivalent |
 | `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 35,696 | 585,901 | 4.477 | 5.497 | 0.254 | 0.195 | equivalent |
+| `top` | the whole block | 101,241 | 1,851,843 | 3.768 | 5.666 | 0.202 | 0.146 | equivalent |
 
 Areas are those of the placed standard cells and the macro. Every unit was
-routed with no unrouted net and no router DRC violation. Together the units
-hold 101,298 synthesized cells, counting the stepper and its output stage
-13 times.
+routed with no unrouted net and no router DRC violation. Without `top`, the
+units hold 101,298 synthesized cells, counting the stepper and its output
+stage 13 times.
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
@@ -260,9 +261,8 @@ The failing test runs are listed with their reasons in
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
-- The logic of `pmr_top` itself is in no layout unit, so it is timed only by
-  synthesis. KLayout's DRC and LVS decks have not been run on the units, and
-  the units have not been joined into one layout.
+- KLayout's DRC and LVS decks have not been run on any layout, only the
+  router's own DRC.
 - The gate-level test is one test on one seed, without timing, on the
   synthesized netlist rather than the routed ones. Tests that read the
   probe cannot run on a netlist.
