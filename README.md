@@ -135,9 +135,9 @@ The tools behind each target are listed in `tools/README.rst`.
 The block has about 101,000 cells, so `make pnr` lays it out unit by unit,
 from one flow configuration (`syn/config.mk`) and one SDC
 (`syn/pmr_top.sdc`). Each unit is a module directly below `pmr_top`, or the
-whole block. It is synthesized alone with that module as top, and the flow places and routes it
-at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners of IHP
-SG13G2. `make pnr UNIT=NAME` lays out one unit and checks it. The unit
+whole block. It is synthesized alone with that module as top, and the flow
+places and routes it at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C)
+corners of IHP SG13G2. `make pnr UNIT=NAME` lays out one unit and checks it. The unit
 names are listed in `syn/units.mk`.
 
 The units hold every module below `pmr_top` but the reset synchronizers.
