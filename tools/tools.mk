@@ -59,7 +59,9 @@ endif
 
 # PLACE AND ROUTE
 # The flow takes the synthesized netlist as it stands. Make is told that the
-# netlist and constraints it copies are old, so later calls do not redo them.
+# netlist and constraints it copies are old, so the flow does not synthesize
+# again. Every call starts the unit's flow afresh, because the flow does not
+# see a change of the netlist or of the settings.
 ORFS_ARGS = -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) \
 	UNIT=$(UNIT) \
@@ -86,6 +88,7 @@ eqcheck:
 else
 pnr: $(UNIT_NETLIST)
 	@test -n "$(LAYPNR)" || { echo "the router is not on PATH"; exit 1; }
+	rm -rf $(addprefix $(UNIT_DIR)/,logs objects reports results)
 	@mkdir -p $(UNIT_RESULTS)
 	cp -p $(UNIT_NETLIST) $(UNIT_RESULTS)/1_2_yosys.v
 	cp -p syn/pmr_top.sdc $(UNIT_RESULTS)/1_2_yosys.sdc
