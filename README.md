@@ -169,7 +169,7 @@ the routed netlist of the unit equal to its RTL.
 | `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
 | `move_mux` | `pmr_move_mux` | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
 | `stepper` | `pmr_stepper`, one of 13 | 529 | 11,922 | 3.652 | 5.174 | 0.407 | 0.198 | equivalent |
-| `pi_out` | `pmr_pi_out`, one of 13 | 50 | 1,843 | 7.240 | 8.485 | 0.483 | 0.202 | equivalent |
+| `pi_out` | `pmr_pi_out`, one of 13 | 50 | 1,825 | 7.225 | 8.473 | 0.494 | 0.206 | equivalent |
 | `train_port` | `pmr_train_port`, `pmr_match_count` | 2,768 | 54,446 | 4.386 | 5.474 | 0.339 | 0.197 | equivalent |
 | `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 4,394 | 81,018 | 6.758 | 8.262 | 0.400 | 0.197 | equivalent |
 | `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 6,682 | 123,203 | 4.734 | 5.622 | 0.315 | 0.172 | equivalent |
