@@ -122,12 +122,15 @@ include tools/tools.mk
 # The synthesized netlist runs in the top-level harness, its cells modelled
 # from their Liberty functions. The bound checkers and the probe need nets of
 # the RTL, so a stub stands in for the probe and the test uses ports only.
-GATE_DIR := $(BUILD)/gate
+# Another netlist of the whole block, such as the routed one, is given by
+# GATE_NETLIST.
+GATE_NETLIST ?= $(SYNTH_NETLIST)
+GATE_DIR := $(BUILD)/gate/$(notdir $(basename $(GATE_NETLIST)))
 GATE_TEST ?= track_smoke
 GATE_CELLS := $(GATE_DIR)/pmr_top_cells.v
 STD_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
 
-$(GATE_CELLS): $(SYNTH_NETLIST)
+$(GATE_CELLS): $(GATE_NETLIST)
 	@mkdir -p $(@D)
 	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func $(STD_LIB_DIR)/sg13g2_stdcell_slow_1p08V_125C.lib; \
 		read_liberty -lib $(SRAM_DIR)/lib/$(MACRO)_slow_1p08V_125C.lib; read_verilog $<; \

@@ -1037,6 +1037,32 @@ a clearing write of the same bits about 2,000 times per run. The run fails
 if it reaches too few of these races, writes during a boot, table reads,
 slave errors or falls of ``irq``.
 
+Netlist tests
+-------------
+
+The synthesized netlist of the whole block runs in the same harness.
+``make gatesim`` models every cell from its Liberty function, builds the
+harness around the netlist in Verilator and runs ``track_smoke`` (seed 1,
+quick). That is a boot that calibrates all 13 interpolators at 64 samples
+per code, levels the writes and trains both eyes, followed by 30 tracking
+windows on drifting eyes. The test reads ports and registers alone. The
+bound checkers and the calibration probe need nets of the RTL, which a flat
+netlist does not keep, so they are left out, and a stub declares the
+probe's DPI calls for the harness to link. Cells have no delay, and the
+flops start from random values as in every test. ``GATE_NETLIST`` names
+another netlist of the block. The routed netlist of the whole block
+(``build/pnr/top/results/ihp-sg13g2/top/base/6_final.v``) passes the same
+test.
+
+``make xstart`` runs the synthesized netlist four-state from unknown
+register values, with the kit's cell models and no timing. The bench holds
+``por_n``, ``rst_n`` and ``tone_rst_n`` low for eight cycles and releases
+them between clock edges. It requires ``pi_update``, ``pi_code``,
+``trn_req``, ``trn_cmd``, ``maint_req``, ``init_done``, ``irq``, ``pready``
+and ``pslverr`` to be known in the last cycle of reset and in each of the
+400 cycles after it. The inputs are held at zero, so no APB transfer or
+training command starts from unknown state in this bench.
+
 Not yet covered
 ---------------
 

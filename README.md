@@ -126,7 +126,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.11 ns; 101,241 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
 | layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.20 ns (`tone_mon`, slow), worst hold slack +0.146 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
 | equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
-| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows | `make gatesim` |
+| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
 
@@ -263,9 +263,8 @@ The failing test runs are listed with their reasons in
   outcomes of a cut request are clean.
 - KLayout's DRC and LVS decks have not been run on any layout, only the
   router's own DRC.
-- The gate-level test is one test on one seed, without timing, on the
-  synthesized netlist rather than the routed ones. Tests that read the
-  probe cannot run on a netlist.
+- The gate-level test is one test on one seed, without timing. Tests that
+  read the probe cannot run on a netlist.
 - The equivalence check runs with its control rule off, so glitches on
   clocks and resets and the clock crossings are not checked by it.
 - Line and branch coverage and formal proofs are not run yet.
