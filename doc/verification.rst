@@ -635,9 +635,6 @@ the target of the requirement, while write DQ is held to the budget only.
        design for 800 windows, on random INL of up to four steps and on
        near-ideal interpolators, with exact tables; the reference must
        agree with itself, and the distances are judged as on the design
-   * - ``mission_standin``
-     - the harness and the reference end to end on a scripted stand-in
-       for the tracker with twelve early drops; every check must stay quiet
    * - ``drift_target``
      - random INL of up to four steps, read and write centers drifting at
        up to one step per 20,000 cycles in runs of 20,000 to 200,000

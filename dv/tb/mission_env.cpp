@@ -161,8 +161,7 @@ BenchConfig MissionEnv::bench_config(uint64_t seed,
   return b;
 }
 
-MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
-                       Agent *front)
+MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config)
     : cfg(config),
       rng(seed * 29 + 11),
       bench(bench_config(seed, config)),
@@ -184,7 +183,6 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
   dram.fail_random = true;
   dram.randomize(cfg.rd_width_min, cfg.rd_width_max, cfg.wr_width_min,
                  cfg.wr_width_max);
-  if (front) bench.add_agent(front);
   bench.add_agent(&bank);
   bench.add_agent(&monitor);
   bench.add_agent(&steps);
@@ -425,10 +423,10 @@ void MissionEnv::check_boot() {
   read_cursor = ctrl.reads.size();
 }
 
-void MissionEnv::start_tracking(bool design_tracks) {
+void MissionEnv::start_tracking() {
   Bench &b = bench;
   b.apb_write(PMR_TRK_INTERVAL, cfg.interval);
-  b.apb_write(PMR_TRK_CFG, cfg.settings.trk_cfg(design_tracks, cfg.recover));
+  b.apb_write(PMR_TRK_CFG, cfg.settings.trk_cfg(true, cfg.recover));
   enabled_at = b.clk_cycles + 1;
   dram.start_drift(enabled_at);
   tracking = true;
@@ -486,7 +484,7 @@ void MissionEnv::run(uint64_t cycles, const std::function<bool()> &until) {
     }
     if (check_due && b.clk_cycles >= last_close + kReadDelay) {
       check_due = false;
-      if (registers) check_registers();
+      check_registers();
     }
     if (until && !watch.open() && until()) return;
   }

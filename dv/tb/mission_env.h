@@ -100,9 +100,7 @@ struct MissionConfig {
 
 class MissionEnv {
  public:
-  // front, when given, runs ahead of every model after each edge
-  MissionEnv(uint64_t seed, const MissionConfig &config,
-             Agent *front = nullptr);
+  MissionEnv(uint64_t seed, const MissionConfig &config);
 
   MissionConfig cfg;
   std::mt19937_64 rng;
@@ -120,8 +118,6 @@ class MissionEnv {
   track_ref::Tracker ref;
   DriftBudget budget;
 
-  // registers read back between windows; off for a stand-in tracker
-  bool registers = true;
   // STICKY bits that the test expects, beyond BOOT_DONE and WIN_DROP
   uint32_t sticky_allowed = 0;
   // windows seen, tracking windows checked, register checks made
@@ -148,9 +144,8 @@ class MissionEnv {
   // CTRL.BOOT, DONE, tables and trained codes read back and checked, and
   // the reference started on them
   bool boot();
-  // TRK_INTERVAL and TRK_CFG, with TRACK_EN unless a stand-in tracks
-  // instead of the design, and drift paths from this cycle
-  void start_tracking(bool design_tracks = true);
+  // TRK_INTERVAL and TRK_CFG with TRACK_EN, and drift paths from this cycle
+  void start_tracking();
   // runs with every window checked as it closes; stops early when until()
   // turns true between windows
   void run(uint64_t cycles, const std::function<bool()> &until = nullptr);

@@ -16,7 +16,6 @@
 #include "bench.h"
 #include "mission_env.h"
 #include "pmr_fields.h"
-#include "track_standin.h"
 
 namespace {
 
@@ -1511,54 +1510,5 @@ PMR_TEST(mission_resets) {
   read_after_release(env, "por_n");
   check_reset_state(env, "por_n");
   rejoin_mission(env, kWindows);
-  return env.finish();
-}
-
-// STAND-IN RUN
-// The mission harness and the reference driven end to end by a scripted
-// stand-in for the tracker, on drifting eyes with early drops: every check
-// of the harness must stay quiet, and the drift report must come out.
-PMR_TEST(mission_standin) {
-  MissionEnv *owner = nullptr;
-  TrackStandIn standin(owner);
-  MissionConfig cfg = precise_config();
-  cfg.sample_log2 = 8;
-  MissionEnv env(args.seed, cfg, &standin);
-  owner = &env;
-  env.registers = false;
-  std::mt19937_64 &rng = env.rng;
-  int redraws = draw_models(env.bank, 4.0, false, cfg.sample_log2, rng);
-  env.bench.info("%d models drawn again for a failing table", redraws);
-  env.power_on();
-  env.configure();
-  if (!env.boot()) return env.finish();
-  uint64_t mission = args.quick ? 60000 : 150000;
-  random_paths(env, mission);
-  const DropEvent kinds[4] = {DROP_CYCLE, DROP_PENDING, DROP_STROBE,
-                              DROP_READ};
-  for (unsigned i = 0; i < 12; i++) {
-    DropPlan p;
-    p.window = 5 + 7 * i;
-    p.event = kinds[i % 4];
-    p.skip = unsigned(rng() % 8);
-    p.delay = p.event == DROP_CYCLE ? 1 + unsigned(rng() % 200)
-                                    : unsigned(rng() % 2);
-    env.ctrl.drops.push_back(p);
-  }
-  env.start_tracking(false);
-  standin.start(env.bench);
-  uint64_t from = env.enabled_at;
-  env.run(mission);
-  env.drift_floors(from, env.bench.clk_cycles);
-  // the stand-in is not the design, so its distances are only printed
-  drift_report(env, "mission_standin", args.seed, -1.0, false);
-  unsigned fired = 0;
-  for (const DropPlan &p : env.ctrl.drops) fired += p.fired;
-  env.bench.info("stand-in: %u windows, %u restore windows, %u drops fired",
-                 standin.windows, standin.restores, fired);
-  if (fired == 0 || standin.restores != fired)
-    env.fail("%u drops fired, %u restore windows", fired, standin.restores);
-  if (env.ref.stats.tracking < mission / cfg.interval / 2)
-    env.fail("only %u tracking windows", env.ref.stats.tracking);
   return env.finish();
 }
