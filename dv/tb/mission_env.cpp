@@ -147,6 +147,58 @@ void WindowWatch::clk_after_edge(Bench &bench) {
   init_level = init;
 }
 
+// CHANNEL WATCH
+void ChannelWatch::start(uint64_t cycle) {
+  running = true;
+  from = cycle;
+  total = busy = 0;
+  rises.clear();
+}
+
+std::vector<size_t> ChannelWatch::late_rises(unsigned interval) const {
+  std::vector<size_t> late;
+  for (size_t i = 1; i < rises.size(); i++)
+    if (rises[i] != rises[i - 1] + std::max(1u, interval)) late.push_back(i);
+  return late;
+}
+
+void report_channel(Bench &bench, const ChannelWatch &channel,
+                    unsigned interval) {
+  std::vector<size_t> late = channel.late_rises(interval);
+  bench.info("maintenance took %.2f %% of the channel (%llu of %llu cycles "
+             "with maint_req or maint_ack high); %zu of %zu rises of "
+             "maint_req came one interval (%u cycles) after the one before",
+             100.0 * channel.share(),
+             (unsigned long long)channel.busy_cycles(),
+             (unsigned long long)channel.cycles(),
+             channel.rises.size() - 1 - late.size(),
+             channel.rises.empty() ? 0 : channel.rises.size() - 1, interval);
+  if (channel.rises.size() < 2)
+    bench.error("%zu rises of maint_req seen", channel.rises.size());
+  unsigned shown = 0;
+  for (size_t i : late)
+    if (shown++ < 5)
+      bench.error("maint_req rose at cycle %llu, %llu cycles after the rise "
+                  "before, interval %u",
+                  (unsigned long long)channel.rises[i],
+                  (unsigned long long)(channel.rises[i] - channel.rises[i - 1]),
+                  interval);
+  if (late.size() > shown)
+    bench.error("%zu more rises off the interval", late.size() - shown);
+}
+
+void ChannelWatch::clk_after_edge(Bench &bench) {
+  bool req = bench.top->maint_req;
+  bool ack = bench.top->maint_ack;
+  uint64_t now = bench.clk_cycles;
+  if (running && now >= from) {
+    total++;
+    if (req || ack) busy++;
+    if (req && !req_level) rises.push_back(now);
+  }
+  req_level = req;
+}
+
 // ENVIRONMENT
 BenchConfig MissionEnv::bench_config(uint64_t seed,
                                      const MissionConfig &config) {

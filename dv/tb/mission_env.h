@@ -84,6 +84,36 @@ class WindowWatch : public Agent {
   track_ref::WindowLog log;
 };
 
+// Share of the channel that maintenance takes from the cycle it is started:
+// cycles with maint_req or maint_ack high, in which the controller keeps its
+// own traffic away. Also keeps every rise of maint_req.
+class ChannelWatch : public Agent {
+ public:
+  void start(uint64_t cycle);
+  uint64_t cycles() const { return total; }
+  uint64_t busy_cycles() const { return busy; }
+  double share() const { return total ? double(busy) / double(total) : 0.0; }
+  std::vector<uint64_t> rises;
+
+  // rises that did not come exactly interval cycles after the one before,
+  // as indices into rises
+  std::vector<size_t> late_rises(unsigned interval) const;
+
+  void clk_after_edge(Bench &bench) override;
+
+ private:
+  bool running = false;
+  bool req_level = false;
+  uint64_t from = 0;
+  uint64_t total = 0;
+  uint64_t busy = 0;
+};
+
+// Prints the share of the channel that maintenance took and fails every
+// rise of maint_req that did not come one interval after the one before.
+void report_channel(Bench &bench, const ChannelWatch &channel,
+                    unsigned interval);
+
 struct MissionConfig {
   double tone_mhz = 77.3;  // 0 picks one that passes the tone checks
   int sample_log2 = 6;

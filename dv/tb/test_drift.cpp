@@ -1189,6 +1189,144 @@ PMR_TEST(drift_repeated_codes) {
   return env.finish();
 }
 
+// STILL EYES
+// Eyes that never drift, half of the centers placed half-way between the
+// phases of two neighbouring indices, the others at random. After the boot
+// no working code may move in 2,000 tracking windows. The boot runs with
+// sharp edges so that every trained code is one of the two nearest the
+// center, and the edges carry their jitter from the first window on.
+namespace {
+
+// true phase in steps of the raw code that index k of a table holds
+double index_phase(const PiBank &bank, const train_ref::Table &table, int pi,
+                   int k) {
+  int raw = table.valid ? table.code[k & 127] : (k & 127);
+  return dram::wrap(bank.code_phase(pi, raw) + bank.offset(pi));
+}
+
+// center of the gap between index k and the next index of another raw code
+double midpoint(const PiBank &bank, const train_ref::Table &table, int pi,
+                int k) {
+  int next = k + 1;
+  while (table.code[next & 127] == table.code[k & 127] && next < k + 4) next++;
+  double low = index_phase(bank, table, pi, k);
+  double high = index_phase(bank, table, pi, next);
+  return dram::wrap(low + dram::diff(high, low) / 2);
+}
+
+}  // namespace
+
+PMR_TEST(still_eyes) {
+  const unsigned kWindows = 2000;
+  MissionConfig cfg = precise_config();
+  MissionEnv env(args.seed, cfg);
+  unsigned windows = args.quick ? 200 : kWindows;
+  int redraws = draw_models(env.bank, 4.0, false, cfg.sample_log2, env.rng);
+  env.bench.info("random INL up to 4 steps, %d models drawn again", redraws);
+
+  // read centers half-way on even lanes, write centers on odd lanes
+  double ck = env.bank.offset(dram::kPiCkca) +
+              env.bank.code_phase(dram::kPiCkca, 0);
+  std::uniform_int_distribution<int> index(0, 127);
+  for (int l = 0; l < dram::kLanes; l++) {
+    DramLane &d = env.dram.lane[l];
+    d.rd_drift.clear();
+    d.wr_drift.clear();
+    for (int k = 0; k < 2; k++) {
+      int pi = k == 0 ? dram::pi_rdqs(l) : dram::pi_wdq(l);
+      train_ref::Table table =
+          to_train_table(noise_free_table(env.bank, pi, cfg.sample_log2));
+      if (!table.valid || (l + k) % 2) continue;
+      double center = midpoint(env.bank, table, pi, index(env.rng));
+      if (k == 0)
+        d.rd_center = center;
+      else
+        d.skew = dram::wrap(ck + 32 - center);
+    }
+  }
+
+  env.dram.edge_jitter = 0.0;
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  env.dram.edge_jitter = 1.0;
+
+  // where each center lies between the indices around it
+  int boot_index[PiBank::kPiNum];
+  int boot_code[PiBank::kPiNum];
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    boot_index[pi] = env.ref.work(pi);
+    boot_code[pi] = env.bank.taken_code(pi);
+  }
+  unsigned halfway = 0;
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int k = 0; k < 2; k++) {
+      int pi = k == 0 ? dram::pi_rdqs(l) : dram::pi_wdq(l);
+      if (!env.ref.owned(pi)) continue;
+      const train_ref::Table &t = env.tables[pi];
+      double center = k == 0 ? env.dram.rd_center_at(l, env.bench.clk_cycles)
+                             : env.dram.wr_center_at(l, env.bench.clk_cycles);
+      int w = boot_index[pi];
+      int low = dram::diff(center, index_phase(env.bank, t, pi, w)) >= 0 ? w
+                                                                       : w - 1;
+      int high = low + 1;
+      while (t.valid && t.code[high & 127] == t.code[low & 127] &&
+             high < low + 4)
+        high++;
+      double from = index_phase(env.bank, t, pi, low);
+      double gap = dram::diff(index_phase(env.bank, t, pi, high), from);
+      double share = gap > 0 ? dram::diff(center, from) / gap : 0.0;
+      bool half = std::fabs(share - 0.5) < 0.1;
+      halfway += half;
+      env.bench.info("lane %d %s pi %d: trained index %d, center %.2f of the "
+                     "way from index %d to %d (%.2f steps apart)%s",
+                     l, k == 0 ? "read DQS" : "write DQ", pi, w, share,
+                     low & 127, high & 127, gap, half ? ", half-way" : "");
+      if (share < 0 || share > 1)
+        env.fail("pi %d trained on index %d, which is not next to its eye "
+                 "center",
+                 pi, w);
+    }
+  if (halfway < 2)
+    env.fail("only %u centers half-way between two indices", halfway);
+
+  // every complete window must close on the codes of the boot
+  std::map<int, unsigned> moved;
+  env.on_window = [&](const track_ref::WindowLog &log) {
+    if (log.early() || env.ref.restore_due()) return;
+    unsigned n = env.ref.n() - 1;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+      int index_now = env.ref.work(pi);
+      bool code_moved = log.code_close[pi] != boot_code[pi];
+      bool index_moved = index_now != boot_index[pi];
+      if (!code_moved && !index_moved) continue;
+      if (moved[pi]++ < 3)
+        env.fail("window %u: pi %d (lane %d) closed on raw code %d, working "
+                 "index %d in the reference; the boot left index %d on raw "
+                 "code %d",
+                 n, pi, pi / 3, log.code_close[pi], index_now, boot_index[pi],
+                 boot_code[pi]);
+    }
+  };
+
+  env.start_tracking();
+  env.run(uint64_t(windows) * 3 * cfg.interval,
+          [&] { return env.ref.stats.tracking >= windows; });
+  for (const auto &entry : moved)
+    env.bench.info("pi %d moved off its boot code in %u windows", entry.first,
+                   entry.second);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    uint32_t work = env.bench.apb_read(PMR_WORK(pi));
+    if (int(PMR_WORK_INDEX(work)) != boot_index[pi])
+      env.fail("pi %d WORK index %u at the end, %d after the boot", pi,
+               PMR_WORK_INDEX(work), boot_index[pi]);
+  }
+  if (env.ref.stats.tracking < windows)
+    env.fail("%u tracking windows ran, %u wanted", env.ref.stats.tracking,
+             windows);
+  return env.finish();
+}
+
 // The longest window at reset settings with 40-step eyes, against 300
 // cycles. The lower bound of each window's content by the note is printed
 // with it: one step of a walk takes at least SETTLE + 1 cycles, a read at
@@ -1200,6 +1338,11 @@ PMR_TEST(window_budget) {
   cfg.rd_width_min = cfg.rd_width_max = 40;
   cfg.wr_width_min = cfg.wr_width_max = 40;
   MissionEnv env(args.seed, cfg);
+  // Grants come within 40 cycles, so that a window of 300 cycles leaves
+  // every rise of maint_req due on its interval.
+  env.ctrl.cfg.ack_long_prob = 0.0;
+  ChannelWatch channel;
+  env.bench.add_agent(&channel);
   uint64_t least = 0;
   env.on_window = [&](const track_ref::WindowLog &log) {
     if (log.early() || env.ref.restore_due()) return;
@@ -1245,6 +1388,7 @@ PMR_TEST(window_budget) {
     env.bench.info("lane %d: read eye %.2f steps, write eye %.2f steps", l,
                    env.dram.lane[l].rd_width, env.dram.lane[l].wr_width);
   env.start_tracking();
+  channel.start(env.enabled_at);
   env.run(args.quick ? 20000 : 40000);
 
   uint64_t longest = 0;
@@ -1256,6 +1400,7 @@ PMR_TEST(window_budget) {
                  "note's window content needs at least %llu",
                  (unsigned long long)longest, PMR_TRK_WIN_LEN_MAX(status),
                  (unsigned long long)kLimit, (unsigned long long)least);
+  report_channel(env.bench, channel, cfg.interval);
   if (env.ref.stats.tracking < 8)
     env.fail("only %u tracking windows ran", env.ref.stats.tracking);
   if (longest > kLimit)

@@ -12,6 +12,7 @@
 #include "../models/pi_model.h"
 #include "Vpmr_top.h"
 #include "bench.h"
+#include "mission_env.h"
 
 namespace {
 
@@ -293,10 +294,17 @@ PMR_TEST(track_drop) {
 // from the rise of maint_ack to the fall of maint_req.
 PMR_TEST(track_window_budget) {
   TrackEnv env(args.seed);
+  // Grants come within 40 cycles, so that a window of 300 cycles leaves
+  // every rise of maint_req due on its interval.
+  env.ctrl.cfg.ack_long_prob = 0.0;
+  ChannelWatch channel;
+  env.bench.add_agent(&channel);
   if (!env.boot()) return env.bench.errors();
   env.enable_tracking();
+  channel.start(env.bench.clk_cycles + 1);
   env.run_windows(args.quick ? 12 : 24);
   env.check_intervals();
+  report_channel(env.bench, channel, kInterval);
   std::vector<unsigned> sorted = env.maint.lengths;
   std::sort(sorted.begin(), sorted.end());
   env.bench.info("window lengths: shortest %u, median %u, longest %u cycles over %zu windows",
