@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -102,6 +103,11 @@ struct TestArgs {
   uint64_t seed = 1;
   std::string name;
   bool quick = false;  // shorter runs for smoke tests
+  // --set KEY=VALUE settings of a test that takes them; a key that the test
+  // never asks for fails the run
+  std::map<std::string, std::string> settings;
+  mutable std::map<std::string, bool> asked;
+  double number(const std::string &key, double fallback) const;
 };
 typedef int (*TestFn)(const TestArgs &);  // returns number of errors
 struct TestReg {

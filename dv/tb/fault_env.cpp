@@ -102,7 +102,8 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
       sram(train.bench),
       windows(train.ctrl),
       drift(train.dram),
-      steps(train.bench) {
+      steps(train.bench),
+      track_windows(train.bench) {
   // 128 samples, so that a table rarely needs a retry
   train.sample_log2 = 7;
   // a failing read returns random data, as the tracker's counts expect
@@ -113,6 +114,7 @@ FaultEnv::FaultEnv(uint64_t seed, const CtrlConfig &ctrl_config)
   bench.add_agent(&irq);
   bench.add_agent(&drift);
   bench.add_agent(&steps);
+  bench.add_agent(&track_windows);
   for (unsigned n = 0; n < recov_ref::kWatchdogs; n++)
     wdog[n] = PMR_WDOG_RESET(n);
   if (!sram.found()) fail("table SRAM model memory not found");
@@ -145,8 +147,16 @@ int FaultEnv::finish() {
   }
   if (isolated_lanes)
     bench.info("worst distance of a drifting isolated lane from its eye "
-               "center: %.2f steps",
-               worst_isolation);
+               "center: read DQS %.2f, write DQ %.2f steps",
+               worst_isolation_read, worst_isolation_write);
+  if (track_check) {
+    const track_ref::Tracker::Stats &t = track.stats;
+    bench.info("tracking reference: %u windows checked, %u moves, %u "
+               "dropped, %u restore, %u slot commands, %u problems",
+               t.tracking, t.moves, t.dropped, t.restores, t.slot_commands,
+               track_problems);
+    if (t.tracking == 0) fail("the tracking reference checked no window");
+  }
   return train.finish();
 }
 
@@ -178,8 +188,139 @@ void FaultEnv::start_mission() {
   end_isolation();
   clear_sticky(PMR_STK_ALL);
   train.ctrl.clear_log();
+  if (track_check) start_track_check();
   bench.apb_write(PMR_TRK_CFG, trk_cfg);
   sync_steps();
+}
+
+// TRACKING REFERENCE
+// Started from the tables and trained results that the training checks
+// have passed, and the working indices that the boot left.
+void FaultEnv::start_track_check() {
+  track = track_ref::Tracker();
+  track.settings.span = trk_cfg >> 4 & 0xFu;
+  track.settings.reads = trk_cfg >> 8 & 0xFu;
+  track.settings.edge_set = trk_cfg >> 12 & 0xFu;
+  track.settings.hyst = trk_cfg >> 16 & 0xFFu;
+  track.settings.acc = trk_cfg >> 24 & 0xFu;
+  track.settings.retry_span = retry.span_wide;
+  track.tables = train.tables;
+  track_ref::LaneSetup lanes[dram::kLanes];
+  for (int l = 0; l < dram::kLanes; l++) {
+    uint32_t rd = bench.apb_read(PMR_LANE_RD(l));
+    uint32_t wr = bench.apb_read(PMR_LANE_WR(l));
+    lanes[l] = {bool(wr & PMR_LANE_RD_OK), bool(wr & PMR_LANE_WR_OK),
+                int(PMR_LANE_RD_LEFT(rd)),  int(PMR_LANE_RD_RIGHT(rd)),
+                int(PMR_LANE_WR_LEFT(wr)),  int(PMR_LANE_WR_RIGHT(wr))};
+  }
+  int work[PiBank::kPiNum];
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) work[pi] = working(pi);
+  track.start(lanes, work);
+  track_windows.done.clear();
+  track_cmd = track_read = 0;
+  track_left = track_dropped = 0;
+  for (Rejoin &r : rejoins) r = Rejoin();
+}
+
+void FaultEnv::track_follow(int lane, bool on) {
+  track.follow(lane, on);
+  uint32_t bit = 1u << lane;
+  track_left = on ? track_left & ~bit : track_left | bit;
+  track_dropped &= ~bit;
+  rejoins[lane] = Rejoin();
+  track.slots = track_left != 0;
+}
+
+// A lane taken out comes back once it has left tracking and been tracked
+// again, which only a passed retrain does. The reference arms it in the
+// first window prepared after that, from the results of the retrain, whose
+// centers are the new working indices. Polls bound the cycle at which the
+// lane came back, and a window that opened between the two polls is checked
+// both ways, the one that agrees being kept.
+void FaultEnv::track_rejoin(uint32_t lane_state) {
+  for (int l = 0; l < dram::kLanes; l++) {
+    uint32_t bit = 1u << l;
+    Rejoin &r = rejoins[l];
+    if (!(track_left & bit) || r.pending) continue;
+    if (!PMR_LANE_TRACKED(lane_state, l)) {
+      track_dropped |= bit;
+      r.after = bench.clk_cycles;
+      continue;
+    }
+    if (!(track_dropped & bit)) continue;
+    uint32_t rd = bench.apb_read(PMR_LANE_RD(l));
+    uint32_t wr = bench.apb_read(PMR_LANE_WR(l));
+    r.setup = {bool(wr & PMR_LANE_RD_OK), bool(wr & PMR_LANE_WR_OK),
+               int(PMR_LANE_RD_LEFT(rd)),  int(PMR_LANE_RD_RIGHT(rd)),
+               int(PMR_LANE_WR_LEFT(wr)),  int(PMR_LANE_WR_RIGHT(wr))};
+    r.work[0] = working(lane_pi(l, 0));
+    r.work[1] = int(PMR_LANE_WR_CENTER(wr));
+    r.work[2] = int(PMR_LANE_RD_CENTER(rd));
+    r.by = bench.clk_cycles;
+    r.pending = true;
+  }
+}
+
+void FaultEnv::apply_rejoin(track_ref::Tracker &tracker, int l) {
+  const Rejoin &r = rejoins[l];
+  tracker.rejoin(l, r.setup, r.work);
+  tracker.slots = false;
+  for (int k = 0; k < dram::kLanes; k++)
+    tracker.slots = tracker.slots || !tracker.followed(k);
+}
+
+void FaultEnv::track_window(track_ref::WindowLog &log) {
+  std::vector<const CmdRecord *> outside;
+  collect_window(train.ctrl, track_cmd, track_read, log, outside);
+  for (const CmdRecord *c : outside)
+    fail("command 0x%02x taken at cycle %llu outside every window", c->cmd,
+         (unsigned long long)c->cycle);
+  if (!log.grant) return;
+
+  // lanes back from a retrain, settled or still open for this window
+  uint32_t open = 0;
+  for (int l = 0; l < dram::kLanes; l++) {
+    Rejoin &r = rejoins[l];
+    if (!r.pending || log.open <= r.after) continue;
+    if (log.open > r.by) {
+      bench.info("tracking reference: lane %d back from its retrain, read "
+                 "%d..%d write %d..%d, working %d %d %d",
+                 l, r.setup.rd_left, r.setup.rd_right, r.setup.wr_left,
+                 r.setup.wr_right, r.work[0], r.work[1], r.work[2]);
+      apply_rejoin(track, l);
+      track_follow(l, true);
+    } else {
+      open |= 1u << l;
+    }
+  }
+  std::vector<std::string> problems;
+  if (open) {
+    track_ref::Tracker joined = track;
+    for (int l = 0; l < dram::kLanes; l++)
+      if (open >> l & 1u) apply_rejoin(joined, l);
+    std::vector<std::string> joined_problems;
+    track_ref::Tracker before = track;
+    before.window(log, problems);
+    joined.window(log, joined_problems);
+    if (joined_problems.empty() || !problems.empty()) {
+      track = joined;
+      problems = joined_problems;
+      for (int l = 0; l < dram::kLanes; l++)
+        if (open >> l & 1u) {
+          rejoins[l].pending = false;
+          track_left &= ~(1u << l);
+          track_dropped &= ~(1u << l);
+        }
+    } else {
+      track = before;
+    }
+  } else {
+    track.window(log, problems);
+  }
+  for (const std::string &text : problems)
+    if (track_problems++ < 12)
+      fail("tracking reference, window at cycle %llu: %s",
+           (unsigned long long)log.open, text.c_str());
 }
 
 // STEP CHECK
@@ -230,6 +371,14 @@ Poll FaultEnv::poll() {
     if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
   last = p;
   follow_tracked(p.lane_state);
+  if (track_check) {
+    track_rejoin(p.lane_state);
+    while (!track_windows.done.empty()) {
+      track_ref::WindowLog log = track_windows.done.front();
+      track_windows.done.erase(track_windows.done.begin());
+      track_window(log);
+    }
+  }
   if (on_poll) on_poll(p);
   while (windows_seen < ended) {
     windows_seen++;
@@ -369,6 +518,9 @@ void FaultEnv::check_centered(int l, const char *when) {
 // ISOLATION
 void FaultEnv::mark_isolation(unsigned fault_lanes) {
   isolated_lanes = ~fault_lanes & 0xFu;
+  if (track_check)
+    for (int l = 0; l < dram::kLanes; l++)
+      if (fault_lanes >> l & 1u) track_follow(l, false);
   isolation_tracked = isolated_lanes;
   isolation_reported = 0;
   isolation_cycle = bench.clk_cycles;
@@ -397,9 +549,18 @@ void FaultEnv::watch_isolation(unsigned window) {
       int index = working(pi);
       bool still = drift.rate[l] == 0.0;
       double off = still ? 0.0 : center_distance(pi, index);
-      worst_isolation = std::max(worst_isolation, std::fabs(off));
+      double bound = k == 2 ? drift_bound : drift_bound_write;
+      double &worst = k == 2 ? worst_isolation_read : worst_isolation_write;
+      worst = std::max(worst, std::fabs(off));
+      if (track_check && track.owned(pi) && !track.save_open(pi) &&
+          index != track.work(pi) && !(track_reported >> pi & 1u)) {
+        track_reported |= 1u << pi;
+        fail("window %u: pi %d of lane %d on working index %d, the tracking "
+             "reference has %d",
+             window, pi, l, index, track.work(pi));
+      }
       bool bad = still ? index != isolation_index[pi]
-                       : std::fabs(off) > drift_bound;
+                       : std::fabs(off) > bound;
       if (!bad || (isolation_reported >> pi & 1u)) continue;
       isolation_reported |= 1u << pi;
       if (still)
@@ -408,8 +569,8 @@ void FaultEnv::watch_isolation(unsigned window) {
              window, pi, l, index, isolation_index[pi]);
       else
         fail("window %u: pi %d of lane %d on index %d, %.2f steps from its "
-             "drifting eye center",
-             window, pi, l, index, off);
+             "drifting eye center, above %.2f",
+             window, pi, l, index, off, bound);
     }
   }
 }
@@ -435,11 +596,13 @@ void FaultEnv::check_isolation(const char *when) {
         continue;
       }
       double off = center_distance(pi, index);
-      worst_isolation = std::max(worst_isolation, std::fabs(off));
-      if (std::fabs(off) > drift_bound)
+      double bound = k == 2 ? drift_bound : drift_bound_write;
+      double &worst = k == 2 ? worst_isolation_read : worst_isolation_write;
+      worst = std::max(worst, std::fabs(off));
+      if (std::fabs(off) > bound)
         fail("%s: pi %d of lane %d on index %d, %.2f steps from its "
-             "drifting eye center",
-             when, pi, l, index, off);
+             "drifting eye center, above %.2f",
+             when, pi, l, index, off, bound);
     }
   }
   if (unsigned n = codes.moves(dram::kPiCkca, isolation_cycle, now))

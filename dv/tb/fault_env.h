@@ -8,6 +8,7 @@
 
 #include "../ref/recov_ref.h"
 #include "bench.h"
+#include "mission_env.h"
 #include "../../sw/pmr_regs.h"
 #include "sram_inject.h"
 #include "train_env.h"
@@ -126,9 +127,19 @@ class FaultEnv {
   uint32_t irq_en = 0;
   uint32_t lost_limit = PMR_LOST_LIMIT_RESET;
   // distance in steps that a drifting lane outside a fault may keep from its
-  // eye center; the isolation test holds it to one step, the others only
-  // catch a lane dragged off its eye
+  // eye center, read DQS and write DQ; the isolation test holds read DQS to
+  // the drift target, the others only catch a lane dragged off its eye
   double drift_bound = 3.0;
+  double drift_bound_write = 3.0;
+
+  // TRACKING REFERENCE
+  // Set before the mission starts, it checks every window of the lanes
+  // outside a fault against the tracking reference, from the boot on. A
+  // lane leaves it at mark_isolation and comes back once a retrain of it
+  // has passed.
+  bool track_check = false;
+  track_ref::Tracker track;
+  WindowWatch track_windows;
 
   void fail(const char *fmt, ...);
   int finish();
@@ -193,6 +204,24 @@ class FaultEnv {
 
  private:
   void step_to_poll();
+  void start_track_check();
+  void track_window(track_ref::WindowLog &log);
+  void track_rejoin(uint32_t lane_state);
+  void track_follow(int lane, bool on);
+  struct Rejoin {
+    bool pending = false;
+    uint64_t after = 0;  // last poll that saw the lane out of tracking
+    uint64_t by = 0;     // first poll that saw it tracked again
+    track_ref::LaneSetup setup;
+    int work[3] = {};
+  };
+  Rejoin rejoins[dram::kLanes];
+  void apply_rejoin(track_ref::Tracker &tracker, int lane);
+  size_t track_cmd = 0;
+  size_t track_read = 0;
+  unsigned track_problems = 0;
+  uint32_t track_left = 0;     // lanes taken out of the reference
+  uint32_t track_dropped = 0;  // of those, lanes seen out of tracking since
   void follow_tracked(uint32_t lane_state);
   uint32_t steps_tracked = 0;
   std::vector<std::string> messages;
@@ -201,7 +230,9 @@ class FaultEnv {
   unsigned isolation_tracked = 0;
   uint32_t isolation_reported = 0;  // interpolators already failed
   int isolation_index[PiBank::kPiNum] = {};
-  double worst_isolation = 0.0;
+  double worst_isolation_read = 0.0;
+  double worst_isolation_write = 0.0;
+  uint32_t track_reported = 0;  // interpolators off the tracking reference
   unsigned windows_seen = 0;
 };
 

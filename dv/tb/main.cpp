@@ -24,7 +24,8 @@ const uint64_t kDefaultWatchdog = 400000000ull;
 
 int usage() {
   std::fprintf(stderr,
-               "usage: pmr_tb --test NAME --seed N [--quick]\n"
+               "usage: pmr_tb --test NAME --seed N [--quick] "
+               "[--set KEY=VALUE ...]\n"
                "       pmr_tb --list\n");
   return 1;
 }
@@ -33,6 +34,20 @@ int usage() {
 
 TestReg::TestReg(const char *name, TestFn fn) {
   registry().push_back({name, fn});
+}
+
+double TestArgs::number(const std::string &key, double fallback) const {
+  asked[key] = true;
+  auto found = settings.find(key);
+  if (found == settings.end()) return fallback;
+  char *end = nullptr;
+  double value = std::strtod(found->second.c_str(), &end);
+  if (end == found->second.c_str() || *end != '\0') {
+    std::printf("ERROR setting %s=%s is not a number\n", key.c_str(),
+                found->second.c_str());
+    std::exit(1);
+  }
+  return value;
 }
 
 int main(int argc, char **argv) {
@@ -47,6 +62,11 @@ int main(int argc, char **argv) {
       args.name = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
       args.seed = std::strtoull(argv[++i], nullptr, 0);
+    } else if (!std::strcmp(argv[i], "--set") && i + 1 < argc) {
+      std::string item = argv[++i];
+      size_t equal = item.find('=');
+      if (equal == std::string::npos || equal == 0) return usage();
+      args.settings[item.substr(0, equal)] = item.substr(equal + 1);
     } else {
       return usage();
     }
@@ -79,6 +99,13 @@ int main(int argc, char **argv) {
     std::printf("ERROR exception: %s\n", problem.what());
     errors = 1;
   }
+
+  for (const auto &setting : args.settings)
+    if (!args.asked.count(setting.first)) {
+      std::printf("ERROR setting %s is not taken by test %s\n",
+                  setting.first.c_str(), args.name.c_str());
+      errors++;
+    }
 
   if (static_cast<unsigned>(errors) < pmr_total_errors())
     errors = static_cast<int>(pmr_total_errors());

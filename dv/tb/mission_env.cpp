@@ -542,13 +542,14 @@ void MissionEnv::run(uint64_t cycles, const std::function<bool()> &until) {
   }
 }
 
-void MissionEnv::collect(track_ref::WindowLog &log) {
+void collect_window(const CtrlModel &ctrl, size_t &cmd_cursor,
+                    size_t &read_cursor, track_ref::WindowLog &log,
+                    std::vector<const CmdRecord *> &outside) {
   while (cmd_cursor < ctrl.cmds.size() &&
          ctrl.cmds[cmd_cursor].cycle <= log.close) {
     const CmdRecord &c = ctrl.cmds[cmd_cursor++];
     if (c.cycle < log.open) {
-      fail("command 0x%02x taken at cycle %llu outside every window", c.cmd,
-           (unsigned long long)c.cycle);
+      outside.push_back(&c);
       continue;
     }
     track_ref::Command out;
@@ -574,6 +575,14 @@ void MissionEnv::collect(track_ref::WindowLog &log) {
     }
     log.commands.push_back(out);
   }
+}
+
+void MissionEnv::collect(track_ref::WindowLog &log) {
+  std::vector<const CmdRecord *> outside;
+  collect_window(ctrl, cmd_cursor, read_cursor, log, outside);
+  for (const CmdRecord *c : outside)
+    fail("command 0x%02x taken at cycle %llu outside every window", c->cmd,
+         (unsigned long long)c->cycle);
 }
 
 void MissionEnv::process(track_ref::WindowLog &log) {

@@ -114,6 +114,13 @@ class ChannelWatch : public Agent {
 void report_channel(Bench &bench, const ChannelWatch &channel,
                     unsigned interval);
 
+// Commands of the controller log up to the close of a window, with the
+// bursts of its reads. Commands taken before the window opened are passed
+// back in outside.
+void collect_window(const CtrlModel &ctrl, size_t &cmd_cursor,
+                    size_t &read_cursor, track_ref::WindowLog &log,
+                    std::vector<const CmdRecord *> &outside);
+
 struct MissionConfig {
   double tone_mhz = 77.3;  // 0 picks one that passes the tone checks
   int sample_log2 = 6;

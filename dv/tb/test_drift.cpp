@@ -1267,12 +1267,12 @@ PMR_TEST(still_eyes) {
       double center = k == 0 ? env.dram.rd_center_at(l, env.bench.clk_cycles)
                              : env.dram.wr_center_at(l, env.bench.clk_cycles);
       int w = boot_index[pi];
-      int low = dram::diff(center, index_phase(env.bank, t, pi, w)) >= 0 ? w
-                                                                       : w - 1;
-      int high = low + 1;
-      while (t.valid && t.code[high & 127] == t.code[low & 127] &&
-             high < low + 4)
-        high++;
+      auto same = [&](int k) { return t.valid && t.code[k & 127] == t.code[w]; };
+      int low = w, high = w;
+      if (dram::diff(center, index_phase(env.bank, t, pi, w)) >= 0)
+        do high++; while (same(high) && high < w + 4);
+      else
+        do low--; while (same(low) && low > w - 4);
       double from = index_phase(env.bank, t, pi, low);
       double gap = dram::diff(index_phase(env.bank, t, pi, high), from);
       double share = gap > 0 ? dram::diff(center, from) / gap : 0.0;
@@ -1335,6 +1335,7 @@ PMR_TEST(still_eyes) {
 PMR_TEST(window_budget) {
   const uint64_t kLimit = 300;
   MissionConfig cfg;
+  cfg.settle = PMR_SETTLE_RESET;
   cfg.rd_width_min = cfg.rd_width_max = 40;
   cfg.wr_width_min = cfg.wr_width_max = 40;
   MissionEnv env(args.seed, cfg);

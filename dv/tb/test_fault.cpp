@@ -659,21 +659,28 @@ PMR_TEST(fault_second_lane) {
 
 // ISOLATION
 // Still eyes on the other lanes first, so that none of their working codes
-// may move, then drifting ones, which must stay within a step of their
-// drift. The second fault stays and falls back.
+// may move, then drifting ones through a retrain and through a fallback.
+// Read DQS of a drifting lane must stay within the drift target, one step
+// of its eye center, and write DQ within the half-gap floor of the ideal
+// interpolators plus the budget of the design note. Every window of the
+// lanes outside the fault is checked against the tracking reference.
 PMR_TEST(fault_isolation) {
   FaultEnv env(args.seed);
   Bench &b = env.bench;
   env.drift_bound = 1.0;
+  env.drift_bound_write = 0.5 + DriftBudget().total(false);
+  env.track_check = true;
   Mission m(env);
   m.start(0);
-  for (int run = 0; run < 2; run++) {
+  for (int run = 0; run < 3; run++) {
     int lane = int(b.rng() % dram::kLanes);
     for (int l = 0; l < dram::kLanes; l++)
-      env.drift.rate[l] = run == 1 && l != lane ? kDriftStepsPerCycle : 0.0;
+      env.drift.rate[l] = run > 0 && l != lane ? kDriftStepsPerCycle : 0.0;
     LaneFault f = random_stuck(b, lane, int(b.rng() & 1));
+    b.info("run %d: lane %d, other eyes %s, fault %s", run, lane,
+           run > 0 ? "drifting" : "still", run < 2 ? "removed" : "kept");
     if (!m.detect(f, "stuck bit")) break;
-    if (run == 0) {
+    if (run < 2) {
       remove(env, f);
       expect_retrained(env, m, lane);
     } else {
@@ -815,6 +822,16 @@ PMR_TEST(fault_parity) {
     m.exact_retrain = false;
     if (m.recover(first) != Mission::OUTCOME_RETRAINED)
       env.fail("retrain: lane %d did not pass after one parity error", first);
+    // the drift target holds for the lane as it comes back
+    int index = env.working(rdqs);
+    double off = env.center_distance(rdqs, index);
+    b.info("retrain: lane %d back on read DQS index %d, %.2f steps from its "
+           "drifting eye center",
+           first, index, off);
+    if (std::fabs(off) > 1.0)
+      env.fail("retrain: lane %d back on read DQS index %d, %.2f steps from "
+               "its drifting eye center, above one step",
+               first, index, off);
     uint32_t parity = b.apb_read(PMR_PARITY_PI);
     if (!(env.first_seen[bit_index(PMR_STK_PARITY)]) || parity != (1u << rdqs))
       env.fail("retrain: PARITY_PI 0x%04x, expected 0x%04x", parity,
