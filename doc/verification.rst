@@ -468,9 +468,13 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
      - ``fault_isolation`` 1, 2
      - run 0: the other eyes stand still and no working code of another
        lane moves from the injection to the end of the retrain. Run 1: the
-       other eyes drift, the fault stays, and every other working code stays
-       within one step of its eye center through the fallback and ten
-       windows after it.
+       other eyes drift and the fault is removed once flagged, so the lane
+       is retrained. Run 2: the other eyes drift and the fault stays, so
+       the lane falls back. In runs 1 and 2 the read DQS of every other lane
+       stays within one step of its eye center, and write DQ within the
+       half-gap floor plus the budget of the design note (1.54 steps),
+       through the retrain or fallback and ten windows after it. Every
+       window of the other lanes is checked by the tracking reference.
    * - a fault that never clears
      - ``fault_permanent`` 1
      - one fallback, no retrain in 30 windows, none ten windows after the
@@ -480,7 +484,9 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
      - ``fault_parity`` 1
      - every entry of a read DQS table corrupted until the first
        ``PARITY``, between windows (a tracking lookup), then in the read eye
-       of a retrain (a retrain lookup, which must be retried and pass), then
+       of a retrain (a retrain lookup, which must be retried and pass, and
+       bring the lane back with its read DQS within one step of its
+       drifting eye center), then
        from the last attempt of a retrain that falls back (the fallback walk
        needs no lookup and must reach the last-good codes)
    * - a controller that never grants
@@ -535,7 +541,19 @@ tracking and comes back from its ``WORK`` registers. The working indices of
 the lanes outside a fault are read at the end of every window while those
 lanes stay tracked. With still eyes they must not move from the injection
 on, and with drifting eyes they must stay within the test's bound of the
-eye center (one step in ``fault_isolation``, three elsewhere).
+eye center (one step for read DQS in ``fault_isolation``, three
+elsewhere).
+
+In ``fault_isolation`` the tracking reference runs from the boot on, from
+the tables, trained edges and working indices that the training checks
+passed. Each window is taken from the ports and checked as in the tracking
+tests below, with the commands after the tracker's own left to the slot.
+A faulty lane leaves the reference at its injection and comes back once a
+retrain of it has passed, armed from ``LANE_RD`` and ``LANE_WR`` with their
+centers as working indices. The polls bound the cycle at which it came
+back, so a window that opened between the two polls is checked both ways
+and the reading that agrees is kept. The working index of every lane that
+the reference follows must equal the reference's after every window.
 
 Tracking tests
 --------------
@@ -651,10 +669,26 @@ the target of the requirement, while write DQ is held to the budget only.
      - two or three repeated raw codes at the read and write centers and
        0.5, 1 and 1.5 steps off them, the centers drifting four steps up,
        eight down and four up again
+   * - ``still_eyes``
+     - eyes that never drift on random INL of up to four steps, half of
+       the read and write centers half-way between the phases of two
+       neighbouring indices; 2,000 tracking windows on each of three seeds
+       in which no working code of any lane may move. A move fails naming
+       the interpolator, the window and both indices. The boot runs with
+       sharp edges so that every trained index is next to its center, and
+       the jitter is 1.0 step from the first window on. A run takes about
+       55 seconds.
    * - ``window_budget``
-     - the longest window at reset settings with 40-step eyes against 300
-       cycles, with the shortest length that the window content of the
-       note allows
+     - the longest window at reset settings (``SETTLE`` included) with
+       40-step eyes against 300 cycles, with the shortest length that the
+       window content of the note allows. Grants come within 40 cycles, so
+       every rise of ``maint_req`` must come one ``WINDOW_INTERVAL`` after
+       the one before. The share of cycles with ``maint_req`` or
+       ``maint_ack`` high is printed as the channel time that maintenance
+       takes.
+   * - ``track_window_budget``
+     - the same budget, rise rule and share on ideal interpolators with
+       windows counted from the ports alone
    * - ``maint_ack_drop``
      - sixteen early drops at random cycles, between a code change and its
        strobe, after a strobe with steps to come and with a read in
@@ -1044,10 +1078,10 @@ Not yet covered
   repeat the first difference.
 * Early drops are placed at random points, sixteen per run, not swept over
   every cycle of a walk.
-* The fault tests do not run the tracking reference. The moves of the
-  other lanes are held to one step a window, to no move of a working code
-  with still eyes and to one step from the center with drifting eyes, but
-  they are not compared with the tracker's decisions.
+* Only ``fault_isolation`` runs the tracking reference among the fault
+  tests. The others hold the moves of the other lanes to one step a
+  window, to no move of a working code with still eyes and to three steps
+  from the center with drifting eyes.
 
 Line and branch coverage and formal proofs are not run yet.
 

@@ -371,6 +371,7 @@ Poll FaultEnv::poll() {
     if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
   last = p;
   follow_tracked(p.lane_state);
+  if (!track_check) track_windows.done.clear();
   if (track_check) {
     track_rejoin(p.lane_state);
     while (!track_windows.done.empty()) {
