@@ -71,7 +71,7 @@ $(foreach d,$(sort $(dir $(wildcard dv/unit/*/unit.mk))),$(eval $(call load_unit
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 UNIT_TBS := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/$(u)_tb)
 
-.PHONY: ci lint test elab mutants mutants-ci synth pnr clean units
+.PHONY: ci lint test elab mutants mutants-ci synth pnr clean units track-loop
 
 ci: lint test elab mutants-ci
 
@@ -104,6 +104,20 @@ test: $(TOP_TB) $(BUILD)/unit/units.txt
 	python3 dv/run_tests.py --jobs $(NPROC) --top $(TOP_TB) \
 		--units $(BUILD)/unit/units.txt --logs $(BUILD)/tests \
 		--known dv/tests/known_issues.list $(filter-out %/known_issues.list,$(wildcard dv/tests/*.list))
+
+# CLOSED-LOOP TRACKING
+# The tracking reference on the models, without the design, on the seeds of
+# LOOP_SEEDS and with the settings of LOOP_SET, KEY=VALUE words that the
+# test track_loop lists (for example LOOP_SET="hyst=64 acc=6"). Prints the
+# result lines of each seed and fails when a seed fails.
+LOOP_SEEDS ?= 1 2 3
+LOOP_SET ?=
+
+track-loop: $(TOP_TB)
+	@status=0; for seed in $(LOOP_SEEDS); do \
+		out=$$($(TOP_TB) --test track_loop --seed $$seed $(addprefix --set ,$(LOOP_SET))) || status=1; \
+		echo "$$out" | grep -E 'settings:|RESULT|^ERROR|^PASS|^FAIL' | sed -e 's/^INFO  @0 ns: //'; \
+	done; exit $$status
 
 # MUTANTS
 # Each row runs in a copy of the tree under build/mutants, built from the

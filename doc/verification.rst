@@ -652,7 +652,14 @@ the target of the requirement, while write DQ is held to the budget only.
      - the reference's own plans run against the models without the
        design for 800 windows, on random INL of up to four steps and on
        near-ideal interpolators, with exact tables; the reference must
-       agree with itself, and the distances are judged as on the design
+       agree with itself, and the distances are judged as on the design.
+       With still eyes (``drift=0``) any move of a working index after
+       the first 16 windows fails. ``make track-loop`` runs it on the seeds
+       of ``LOOP_SEEDS`` with the settings of ``LOOP_SET`` (the ``TRK_CFG``
+       fields, the window period, the drift rate, the run length, the INL,
+       centers half-way between indices, the edge jitter), and prints one
+       result line per seed and model set: the worst distance of read DQS
+       and write DQ, its excess over the floor, and the windows with a move
    * - ``drift_target``
      - random INL of up to four steps, read and write centers drifting at
        up to one step per 20,000 cycles in runs of 20,000 to 200,000

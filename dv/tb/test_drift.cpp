@@ -787,11 +787,34 @@ namespace {
 const double kDriftRate = 1.0 / 20000;  // steps per cycle, at most
 }  // namespace
 
+// EYE CENTERS BETWEEN INDICES
+namespace {
+
+// true phase in steps of the raw code that index k of a table holds
+double index_phase(const PiBank &bank, const train_ref::Table &table, int pi,
+                   int k) {
+  int raw = table.valid ? table.code[k & 127] : (k & 127);
+  return dram::wrap(bank.code_phase(pi, raw) + bank.offset(pi));
+}
+
+// center of the gap between index k and the next index of another raw code
+double midpoint(const PiBank &bank, const train_ref::Table &table, int pi,
+                int k) {
+  int next = k + 1;
+  while (table.code[next & 127] == table.code[k & 127] && next < k + 4) next++;
+  double low = index_phase(bank, table, pi, k);
+  double high = index_phase(bank, table, pi, next);
+  return dram::wrap(low + dram::diff(high, low) / 2);
+}
+
+}  // namespace
+
 // TRACKER REFERENCE IN CLOSED LOOP
 // The reference plans each window, the models answer its commands at the
 // planned codes with no design in the loop, and the reference then checks
 // the window it planned. This shows what the rules of the note achieve on a
-// drifting eye and that the reference follows its own plan.
+// drifting eye and that the reference follows its own plan. Windows take no
+// time here, one every period cycles.
 namespace {
 
 class ModelLoop {
@@ -803,11 +826,14 @@ class ModelLoop {
   unsigned problems = 0;
   unsigned settle = 16;  // windows before the distances count
   double worst[dram::kLanes][2] = {};  // read DQS, write DQ
+  unsigned moved[dram::kLanes][2] = {};  // windows that moved a working index
+  int work_before[track_ref::kPiNum] = {};
 
   void window(uint64_t cycle) {
     using namespace track_ref;
     bench.clk_cycles = cycle;
     measure();
+    for (int pi = 0; pi < kPiNum; pi++) work_before[pi] = ref.work(pi);
     Plan p = ref.preview();
     WindowLog log;
     log.open = log.grant = cycle;
@@ -860,6 +886,11 @@ class ModelLoop {
     ref.window(log, found);
     for (auto &text : found)
       if (problems++ < 10) bench.error("reference: %s", text.c_str());
+    if (ref.n() > settle)
+      for (int l = 0; l < kLanes; l++) {
+        moved[l][0] += ref.work(pi_rdqs(l)) != work_before[pi_rdqs(l)];
+        moved[l][1] += ref.work(pi_wdq(l)) != work_before[pi_wdq(l)];
+      }
     measure();
   }
 
@@ -884,6 +915,20 @@ class ModelLoop {
 
 }  // namespace
 
+// Settings, all optional, with --set KEY=VALUE:
+//   span, reads, edges, hyst, acc       TRK_CFG fields as written
+//   period       cycles from one window to the next (1000)
+//   drift        cycles per step of the fastest drift, 0 for still eyes
+//                (20000)
+//   cycles       length of the run after the first window (800000)
+//   inl          INL of the random models in steps (4)
+//   ideal        1 to run the near-ideal models as well (1)
+//   halfway      1 to start every eye center half-way between two indices
+//   jitter       eye edge jitter in steps rms (1)
+//   judge        0 to print the results without judging them (1)
+// With still eyes a run fails on any move of a working index after the
+// first 16 windows; otherwise on a distance above the floor plus the budget
+// of the design note, and a near-ideal read DQS also above one step.
 PMR_TEST(track_loop) {
   BenchConfig config;
   config.seed = args.seed;
@@ -891,14 +936,38 @@ PMR_TEST(track_loop) {
   PiBank bank(bench, args.seed * 3 + 1);
   DramModel dram(bench, bank, args.seed * 5 + 2);
   std::mt19937_64 rng(args.seed);
-  const uint64_t kMission = args.quick ? 200000 : 800000;
-  const unsigned kInterval = 1000;
+  track_ref::Settings settings;
+  settings.span = unsigned(args.number("span", settings.span));
+  settings.reads = unsigned(args.number("reads", settings.reads));
+  settings.edge_set = unsigned(args.number("edges", settings.edge_set));
+  settings.hyst = unsigned(args.number("hyst", settings.hyst));
+  settings.acc = unsigned(args.number("acc", settings.acc));
+  const uint64_t kPeriod = uint64_t(args.number("period", 1000));
+  const double drift_cycles = args.number("drift", 20000);
+  const uint64_t kMission =
+      uint64_t(args.number("cycles", args.quick ? 200000 : 800000));
+  const double inl = args.number("inl", 4.0);
+  const bool with_ideal = args.number("ideal", 1) != 0;
+  const bool halfway = args.number("halfway", 0) != 0;
+  dram.edge_jitter = args.number("jitter", 1.0);
+  const bool judge = args.number("judge", 1) != 0;
+  const bool still = drift_cycles == 0;
   const int kLog2n = 10;
   DriftBudget budget;
+  budget.hysteresis = 0.03 * settings.hyst / 32.0;
+  bench.info("settings: SPAN %u TRK_READS %u EDGE_SET 0x%x HYST %u ACC %u, a "
+             "window every %llu cycles, drift %s, %llu cycles",
+             settings.span, settings.reads, settings.edge_set, settings.hyst,
+             settings.acc, (unsigned long long)kPeriod,
+             still ? "none" : ("one step per " +
+                               std::to_string(uint64_t(drift_cycles)) +
+                               " cycles").c_str(),
+             (unsigned long long)kMission);
 
-  for (int run = 0; run < 2; run++) {
-    bool near_ideal = run == 1;
-    int redraws = draw_models(bank, near_ideal ? 0.1 : 4.0, near_ideal,
+  std::vector<bool> runs = {false};
+  if (with_ideal) runs.push_back(true);
+  for (bool near_ideal : runs) {
+    int redraws = draw_models(bank, near_ideal ? 0.1 : inl, near_ideal,
                               kLog2n, rng);
     for (int pi = 0; pi < PiBank::kPiNum; pi++) bank.hold(pi, 0);
     dram.randomize(16, 40, 16, 40);
@@ -909,13 +978,29 @@ PMR_TEST(track_loop) {
 
     // tables from noise-free counts, eyes from the noise-free rule
     track_ref::Tracker ref;
+    ref.settings = settings;
     ref.tables.resize(PiBank::kPiNum);
     for (int pi = 0; pi < PiBank::kPiNum; pi++)
       ref.tables[pi] = to_train_table(noise_free_table(bank, pi, kLog2n));
+    if (halfway) {
+      double ck = bank.phase_steps(dram::kPiCkca);
+      std::uniform_int_distribution<int> index(0, 127);
+      for (int l = 0; l < dram::kLanes; l++) {
+        DramLane &d = dram.lane[l];
+        d.rd_center = midpoint(bank, ref.tables[dram::pi_rdqs(l)],
+                               dram::pi_rdqs(l), index(rng));
+        double wr = midpoint(bank, ref.tables[dram::pi_wdq(l)],
+                             dram::pi_wdq(l), index(rng));
+        d.skew = dram::wrap(ck + 32 - wr);
+      }
+    }
     train_ref::TrainConfig cfg;
     bench.clk_cycles = 0;
+    double jitter = dram.edge_jitter;
+    dram.edge_jitter = 0.0;
     train_ref::Prediction trained =
         train_ref::predict_ideal(cfg, ref.tables, bank, dram);
+    dram.edge_jitter = jitter;
     track_ref::LaneSetup lanes[dram::kLanes];
     int work[PiBank::kPiNum] = {};
     for (int l = 0; l < dram::kLanes; l++) {
@@ -932,36 +1017,49 @@ PMR_TEST(track_loop) {
     // drift from the first window on
     for (int l = 0; l < dram::kLanes; l++) {
       DramLane &d = dram.lane[l];
-      d.rd_drift.origin = d.wr_drift.origin = kInterval;
-      d.rd_drift.randomize(rng, kMission, kDriftRate, 20000, 200000);
-      d.wr_drift.randomize(rng, kMission, kDriftRate, 20000, 200000);
+      d.rd_drift.clear();
+      d.wr_drift.clear();
+      d.rd_drift.origin = d.wr_drift.origin = kPeriod;
+      if (still) continue;
+      d.rd_drift.randomize(rng, kMission, 1.0 / drift_cycles, 20000, 200000);
+      d.wr_drift.randomize(rng, kMission, 1.0 / drift_cycles, 20000, 200000);
     }
     ModelLoop loop(bench, bank, dram, ref);
-    for (uint64_t t = kInterval; t <= kMission; t += kInterval) loop.window(t);
+    unsigned windows = 0;
+    for (uint64_t t = kPeriod; t <= kMission + kPeriod; t += kPeriod) {
+      loop.window(t);
+      windows++;
+    }
 
     // the same judgement as the drift tests on the design
-    const char *label = near_ideal ? "near-ideal" : "INL up to 4 steps";
+    const char *label = near_ideal ? "near-ideal" : "random INL";
     double ck = bank.phase_steps(dram::kPiCkca);
+    double worst_excess[2] = {-9, -9}, worst_distance[2] = {0, 0};
+    unsigned moves[2] = {0, 0};
     for (int l = 0; l < dram::kLanes; l++) {
       const DramLane &d = dram.lane[l];
       double floors[2] = {
           path_floor(bank, dram::pi_rdqs(l), d.rd_center, d.rd_drift,
-                     kInterval, kMission),
+                     kPeriod, kMission + kPeriod),
           path_floor(bank, dram::pi_wdq(l), dram.wr_center(l, ck), d.wr_drift,
-                     kInterval, kMission)};
+                     kPeriod, kMission + kPeriod)};
       for (int k = 0; k < 2; k++) {
         const char *name = k == 0 ? "read DQS" : "write DQ";
         double worst = loop.worst[l][k];
         double bound = floors[k] + budget.total(k == 0);
         if (near_ideal && k == 0) bound = std::min(bound, 1.0);
-        bench.info("%s lane %d %s: worst %.3f step, floor %.3f, bound %.3f",
-                   label, l, name, worst, floors[k], bound);
-        if (worst > 1.0)
-          bench.info("MISS track_loop seed %llu %s lane %d %s: %.3f step, "
-                     "floor %.3f",
-                     (unsigned long long)args.seed, label, l, name, worst,
-                     floors[k]);
-        if (worst > bound)
+        worst_excess[k] = std::max(worst_excess[k], worst - floors[k]);
+        worst_distance[k] = std::max(worst_distance[k], worst);
+        moves[k] += loop.moved[l][k];
+        bench.info("%s lane %d %s: worst %.3f step, floor %.3f, bound %.3f, "
+                   "moves in %u windows",
+                   label, l, name, worst, floors[k], bound, loop.moved[l][k]);
+        if (!judge) continue;
+        if (still && loop.moved[l][k])
+          bench.error("%s lane %d %s: the working index moved in %u windows "
+                      "of still eyes",
+                      label, l, name, loop.moved[l][k]);
+        if (!still && worst > bound)
           bench.error("%s lane %d %s: the note's rules leave it %.3f step "
                       "from the eye center, above %.3f",
                       label, l, name, worst, bound);
@@ -973,6 +1071,12 @@ PMR_TEST(track_loop) {
                "neighbour within HYST",
                label, redraws, s.tracking, s.moves, s.probes[0], s.probes[1],
                s.probes[2], s.probes[3], s.center_fails, s.held);
+    bench.info("RESULT track_loop seed %llu %s: read DQS worst %.3f step "
+               "(%.3f over its floor), write DQ worst %.3f (%.3f over), "
+               "windows with a move read %u write %u of %u",
+               (unsigned long long)args.seed, label, worst_distance[0],
+               worst_excess[0], worst_distance[1], worst_excess[1], moves[0],
+               moves[1], windows);
   }
   return bench.errors();
 }
@@ -1195,27 +1299,6 @@ PMR_TEST(drift_repeated_codes) {
 // no working code may move in 2,000 tracking windows. The boot runs with
 // sharp edges so that every trained code is one of the two nearest the
 // center, and the edges carry their jitter from the first window on.
-namespace {
-
-// true phase in steps of the raw code that index k of a table holds
-double index_phase(const PiBank &bank, const train_ref::Table &table, int pi,
-                   int k) {
-  int raw = table.valid ? table.code[k & 127] : (k & 127);
-  return dram::wrap(bank.code_phase(pi, raw) + bank.offset(pi));
-}
-
-// center of the gap between index k and the next index of another raw code
-double midpoint(const PiBank &bank, const train_ref::Table &table, int pi,
-                int k) {
-  int next = k + 1;
-  while (table.code[next & 127] == table.code[k & 127] && next < k + 4) next++;
-  double low = index_phase(bank, table, pi, k);
-  double high = index_phase(bank, table, pi, next);
-  return dram::wrap(low + dram::diff(high, low) / 2);
-}
-
-}  // namespace
-
 PMR_TEST(still_eyes) {
   const unsigned kWindows = 2000;
   MissionConfig cfg = precise_config();

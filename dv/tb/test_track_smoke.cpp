@@ -103,6 +103,8 @@ class TrackEnv {
     bench.add_agent(&ctrl);
     bench.add_agent(&maint);
     pmr_set_watchdog(20000000);
+    // SETTLE is left at its reset value
+    ctrl.cfg.settle = PMR_SETTLE_RESET;
     // 40-step eyes, failing bursts of random data
     dram.randomize(40, 40, 40, 40);
     dram.fail_random = true;
