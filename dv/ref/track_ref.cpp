@@ -11,6 +11,8 @@ namespace {
 
 const int kOpPatWrite = 7;
 const int kOpPatRead = 8;
+const int kOpPrbWrite = 9;
+const int kOpPrbRead = 10;
 const int kOpWlEnter = 1;
 const int kOpWlExit = 3;
 const int kOpMprEnter = 4;
@@ -41,18 +43,25 @@ int walk_step(int from, int to) {
   return mod128(from + (up <= 64 ? 1 : -1));
 }
 
-// the rotation of edges by n mod 4
+// the rotation of edges by n mod 8
 bool rotation_names(unsigned n, int edge) {
-  switch (n % 4) {
+  switch (n % 8) {
     case 0:
-      return edge == RD_LEFT || edge == WR_LEFT;
+    case 2:
+    case 4:
+      return edge == RD_LEFT;
     case 1:
     case 3:
+    case 5:
       return edge == RD_RIGHT;
+    case 6:
+      return edge == WR_LEFT;
     default:
-      return edge == RD_LEFT || edge == WR_RIGHT;
+      return edge == WR_RIGHT;
   }
 }
+
+int log2_of(int reads) { return reads >= 4 ? 2 : reads >= 2 ? 1 : 0; }
 
 }  // namespace
 
@@ -63,16 +72,25 @@ int Settings::span_used(bool widened) const {
 }
 
 int Settings::reads_used() const {
-  return int(std::min(2u, std::max(1u, reads)));
+  unsigned r = reads & 0xFu;
+  return r >= 4 ? 4 : r >= 2 ? 2 : 1;
 }
 
+int Settings::write_reads_used() const { return std::min(2, reads_used()); }
+
 int Settings::acc_used() const { return int(std::min(8u, std::max(1u, acc))); }
+
+int Settings::persist_used() const {
+  return int(std::min(8u, std::max(1u, persist)));
+}
 
 uint32_t Settings::trk_cfg(bool track_en, bool recover_en) const {
   return (track_en ? 1u : 0u) | (recover_en ? 2u : 0u) | (span & 0xFu) << 4 |
          (reads & 0xFu) << 8 | (edge_set & 0xFu) << 12 | (hyst & 0xFFu) << 16 |
-         (acc & 0xFu) << 24;
+         (acc & 0xFu) << 24 | (persist & 0xFu) << 28;
 }
+
+bool write_window(unsigned n) { return n % 8 >= 6; }
 
 // PHASE ARITHMETIC
 int mod128(int value) { return ((value % 128) + 128) % 128; }
@@ -107,21 +125,28 @@ int probe_points(int estimate, int span, bool left, int points[kMaxPoints]) {
   return m;
 }
 
+int64_t point_count(int matches, int arrived, int reads) {
+  if (arrived <= 0) return 0;
+  // U(r) = 4096 R / r rounded to nearest
+  int64_t scale = (2 * 4096 * int64_t(reads) + arrived) / (2 * arrived);
+  int64_t corrected = std::max<int64_t>(0, 2 * int64_t(matches) - 64 * arrived);
+  return (corrected * scale + 2048) >> 12;
+}
+
 int window_estimate(const int *phases, const int *matches, int count,
                     int reads, bool left, const int *arrived) {
   int d = left ? 1 : -1;
   std::vector<int64_t> g(count);
-  for (int i = 0; i < count; i++) {
-    int64_t got = arrived ? arrived[i] : reads;
-    int64_t corrected = 2 * int64_t(matches[i]) - 64 * got;
-    g[i] = got ? std::max<int64_t>(0, corrected) * (reads / got) : 0;
-  }
+  for (int i = 0; i < count; i++)
+    g[i] = point_count(matches[i], arrived ? arrived[i] : reads, reads);
   int64_t area = 0;
   for (int i = 0; i + 1 < count; i++)
     area += (g[i] + g[i + 1]) * d * sd(phases[i + 1] - phases[i]);
-  int s = 6 + reads;
+  int s = 7 + log2_of(reads);
   int64_t shift = shift_down(area + (int64_t(1) << (s - 1)), s);
-  return wrap16(phases[count - 1] - d * shift);
+  // the probe extended two steps at both ends, passing inside, failing out
+  int64_t tail = 8 * (64 * int64_t(reads) - g[0] - g[count - 1]) / reads;
+  return wrap16(phases[count - 1] - d * shift + d * tail);
 }
 
 int64_t q_of(int count) {
@@ -172,6 +197,19 @@ Decision decide(const train_ref::Table &table, int work, int left, int right,
   d.move = std::abs(d.center - d.distance) + hyst < std::abs(d.center);
   d.target = d.move ? mod128(work + d.direction) : mod128(work);
   return d;
+}
+
+bool persist(bool wanted, int direction, int k, int &wanted_direction,
+             int &count) {
+  if (!wanted) {
+    count = wanted_direction = 0;
+    return false;
+  }
+  count = wanted_direction == direction ? count + 1 : 1;
+  wanted_direction = direction;
+  if (count < k) return false;
+  count = wanted_direction = 0;
+  return true;
 }
 
 int edge_field(int estimate, int work) {
@@ -225,6 +263,7 @@ void Tracker::start(const LaneSetup lanes[kLanes], const int work[kPiNum]) {
   for (int pi = 0; pi < kPiNum; pi++) {
     work_index[pi] = good_index[pi] = mod128(work[pi]);
     open_save[pi] = false;
+    wanted_direction[pi] = wanted_count[pi] = 0;
   }
   window_n = 0;
   restore_next = false;
@@ -251,6 +290,7 @@ void Tracker::rejoin(int lane, const LaneSetup &results, const int work[3]) {
   for (int k = 0; k < 3; k++) {
     work_index[3 * lane + k] = good_index[3 * lane + k] = mod128(work[k]);
     open_save[3 * lane + k] = false;
+    wanted_direction[3 * lane + k] = wanted_count[3 * lane + k] = 0;
   }
 }
 
@@ -282,8 +322,10 @@ Plan Tracker::prepare() {
   Plan p;
   p.n = window_n;
   p.pattern = int(window_n % 4);
+  p.write = write_window(window_n);
   int span = settings.span_used(false);
-  int reads = settings.reads_used();
+  int reads = p.write ? settings.write_reads_used() : settings.reads_used();
+  p.per_point = reads;
 
   for (int l = 0; l < kLanes; l++) {
     bool tracked = lane_tracked(l);
@@ -309,6 +351,8 @@ Plan Tracker::prepare() {
         estimates[l][WR_RIGHT] = wrap16(int64_t(p) + half + 256);
       }
       for (int e = 0; e < kEdgeNum; e++) history[l][e].clear();
+      for (int k = 0; k < 3; k++)
+        wanted_direction[3 * l + k] = wanted_count[3 * l + k] = 0;
       lane_armed[l] = true;
       edge_valid[l] = true;
     }
@@ -331,8 +375,15 @@ Plan Tracker::prepare() {
       p.decision[pi] = decide(tables[pi], work_index[pi], left, right,
                               int(settings.hyst));
       p.decided[pi] = true;
-      p.moved[pi] = p.decision[pi].target;
-      const Decision &d = p.decision[pi];
+      Decision &d = p.decision[pi];
+
+      p.wanted[pi] = d.move;
+      if (!persist(d.move, d.direction, settings.persist_used(),
+                   wanted_direction[pi], wanted_count[pi])) {
+        d.move = false;
+        d.target = mod128(work_index[pi]);
+      }
+      p.moved[pi] = d.target;
       if (std::abs(d.distance) <= int(settings.hyst) && std::abs(d.center) > 512)
         stats.held++;
     }
@@ -358,12 +409,12 @@ Plan Tracker::prepare() {
   for (int k = 0; k < p.read_steps; k++)
     for (int r = 0; r < reads; r++)
       p.commands.push_back(uint8_t(kOpPatRead | c << 4));
-  for (int k = 0; k < p.write_steps; k++) {
-    uint8_t w = uint8_t((p.pattern + 1 + k) % 4);
-    p.commands.push_back(uint8_t(kOpPatWrite | w << 4));
-    for (int r = 0; r < reads; r++)
-      p.commands.push_back(uint8_t(kOpPatRead | w << 4));
-  }
+  for (int k = 0; k < p.write_steps; k++)
+    for (int j = 0; j < reads; j++)
+      p.commands.push_back(uint8_t(kOpPrbWrite | (k * reads + j) << 4));
+  for (int k = 0; k < p.write_steps; k++)
+    for (int j = 0; j < reads; j++)
+      p.commands.push_back(uint8_t(kOpPrbRead | (k * reads + j) << 4));
   return p;
 }
 
@@ -374,22 +425,21 @@ Plan Tracker::preview() const {
 
 void Tracker::expected_codes(const Plan &p, const bool passed[kLanes],
                              size_t index, int codes[kPiNum]) const {
-  int reads = settings.reads_used();
-  size_t read_end = 2 + size_t(p.read_steps) * reads;
-  size_t write_end = read_end + size_t(p.write_steps) * (1 + reads);
-  enum { CENTER, READ, WRITE, SLOT } step;
+  size_t per = size_t(p.per_point);
+  int steps = p.write ? p.write_steps : p.read_steps;
+  size_t probe_end = 2 + size_t(steps) * per;
+  size_t back_end = probe_end + (p.write ? size_t(steps) * per : 0);
+  enum { CENTER, PROBE, HOME } step;
   int k = 0;
   if (index < 2) {
     step = CENTER;
-  } else if (index < read_end) {
-    step = READ;
-    k = int(index - 2) / reads;
-  } else if (index < write_end) {
-    step = WRITE;
-    k = int(index - read_end) / (1 + reads);
+  } else if (index < probe_end) {
+    step = PROBE;
+    k = int((index - 2) / per);
   } else {
-    step = SLOT;
+    step = HOME;  // read-back of a write window, then the slot
   }
+  (void)back_end;
 
   for (int pi = 0; pi < kPiNum; pi++) {
     int l = pi / 3;
@@ -407,21 +457,19 @@ void Tracker::expected_codes(const Plan &p, const bool passed[kLanes],
     int e = -1;
     for (int edge = 0; edge < kEdgeNum; edge++)
       if (is_read_edge(edge) == read && p.probed[l][edge]) e = edge;
-    auto point = [&](int step_k) {
-      int m = p.count[l][e];
-      return code_of(pi, p.points[l][e][m - 1 - std::min(step_k, m - 1)]);
-    };
     switch (step) {
       case CENTER:
         codes[pi] = moved;
         break;
-      case READ:
-        codes[pi] = e < 0 ? moved : read ? point(k) : point(0);
+      case PROBE:
+        if (e < 0) {
+          codes[pi] = moved;
+        } else {
+          int m = p.count[l][e];
+          codes[pi] = code_of(pi, p.points[l][e][m - 1 - std::min(k, m - 1)]);
+        }
         break;
-      case WRITE:
-        codes[pi] = read ? work : e < 0 ? moved : point(k);
-        break;
-      case SLOT:
+      case HOME:
         codes[pi] = work;
         break;
     }
@@ -591,7 +639,6 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
 
   Plan p = prepare();
   last_plan = p;
-  int reads = settings.reads_used();
 
   // COMMANDS
   size_t own = p.commands.size();
@@ -697,7 +744,8 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
 
   // ESTIMATES
   unsigned slot = window_n % kSlots;
-  size_t read_end = 2 + size_t(p.read_steps) * reads;
+  int per = p.per_point;
+  size_t back_start = 2 + size_t(p.write_steps) * per;
   for (int l = 0; l < kLanes; l++)
     for (int e = 0; e < kEdgeNum; e++) {
       bool tracked = is_read_edge(e) ? p.rd_tracked[l] : p.wr_tracked[l];
@@ -713,16 +761,15 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
           phases[i] = ph(tables[edge_pi(l, e)], p.points[l][e][i]);
           matches[i] = 0;
           arrived[i] = 0;
-          for (int r = 0; r < reads; r++) {
-            size_t at = is_read_edge(e) ? 2 + size_t(k) * reads + r
-                                        : read_end + size_t(k) * (1 + reads) +
-                                              1 + r;
+          for (int r = 0; r < per; r++) {
+            size_t at = is_read_edge(e) ? 2 + size_t(k) * per + r
+                                        : back_start + size_t(k) * per + r;
             matches[i] += dq_matches(log.commands[at], l);
             arrived[i] += log.commands[at].matched[l];
           }
           lost = lost || arrived[i] == 0;
         }
-        h.slot[slot] = window_estimate(phases, matches, m, reads,
+        h.slot[slot] = window_estimate(phases, matches, m, per,
                                        is_left_edge(e), arrived);
         h.valid[slot] = !lost;
         stats.probes[e]++;

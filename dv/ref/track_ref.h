@@ -26,20 +26,26 @@ inline int edge_pi(int lane, int edge) {
   return is_read_edge(edge) ? pi_rdqs(lane) : pi_wdq(lane);
 }
 
-// TRK_CFG fields and RETRY_CFG.SPAN as written
+// TRK_CFG fields and RETRY_CFG.SPAN as written, at their reset values
 struct Settings {
-  unsigned span = 3;
+  unsigned span = 1;
   unsigned retry_span = 4;
-  unsigned reads = 2;
+  unsigned reads = 4;
   unsigned edge_set = 0xF;
   unsigned hyst = 32;
   unsigned acc = 4;
+  unsigned persist = 1;
 
   int span_used(bool widened) const;
-  int reads_used() const;
+  int reads_used() const;        // R
+  int write_reads_used() const;  // R', probe words of a write point
   int acc_used() const;
+  int persist_used() const;  // K
   uint32_t trk_cfg(bool track_en, bool recover_en) const;
 };
+
+// a read window probes read edges, a write window write edges
+bool write_window(unsigned n);
 
 // PHASE ARITHMETIC
 int mod128(int value);
@@ -53,9 +59,11 @@ int probe_points(int estimate, int span, bool left, int points[kMaxPoints]);
 
 // W_e from the phases and match counts of the points, outside first. With
 // arrived given, a point counts only its reads whose burst came, in the
-// scale of all its reads.
+// scale of all its reads. reads is R, or R' for a write edge.
 int window_estimate(const int *phases, const int *matches, int count,
                     int reads, bool left, const int *arrived = nullptr);
+// chance-corrected count G of one point, r of its R reads arrived
+int64_t point_count(int matches, int arrived, int reads);
 
 int64_t q_of(int count);  // 2^16 / count rounded, count 1 to 8
 
@@ -75,6 +83,13 @@ struct Decision {
   bool move = false;
   int target = 0;  // W + s when moving, else W
 };
+// The move rule alone: move and target tell whether a move is wanted.
+
+// Persistence of one interpolator: counts the decisions in a row that want
+// a move in one direction. Returns true when the move is made, after which
+// the count and the direction are cleared.
+bool persist(bool wanted, int direction, int k, int &wanted_direction,
+             int &count);
 Decision decide(const train_ref::Table &table, int work, int left, int right,
                 int hyst);
 
@@ -130,6 +145,7 @@ struct LaneSetup {
 struct Plan {
   unsigned n = 0;
   int pattern = 0;  // c
+  bool write = false;  // a write window
   bool rd_tracked[kLanes] = {};
   bool wr_tracked[kLanes] = {};
   bool decided[kPiNum] = {};
@@ -139,8 +155,10 @@ struct Plan {
   bool probed[kLanes][kEdgeNum] = {};
   int count[kLanes][kEdgeNum] = {};
   int points[kLanes][kEdgeNum][kMaxPoints] = {};
-  int read_steps = 0;
-  int write_steps = 0;
+  int read_steps = 0;   // probe points of a read window
+  int write_steps = 0;  // probe points of a write window
+  int per_point = 0;    // commands of a point, R or R'
+  bool wanted[kPiNum] = {};  // the move rule wants a move
   std::vector<uint8_t> commands;
 };
 
@@ -217,6 +235,8 @@ class Tracker {
   bool lane_armed[kLanes] = {};
   int estimates[kLanes][kEdgeNum] = {};
   History history[kLanes][kEdgeNum];
+  int wanted_direction[kPiNum] = {};  // persistence, 0 for none
+  int wanted_count[kPiNum] = {};
   bool edge_valid[kLanes] = {true, true, true, true};
   uint32_t edge_register[kLanes] = {};
   unsigned window_n = 0;

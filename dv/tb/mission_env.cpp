@@ -245,7 +245,7 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config)
   // windows
   trace = std::getenv("PMR_TRACE") != nullptr;
   ref.settings = cfg.settings;
-  budget.hysteresis = 0.03 * cfg.settings.hyst / 32.0;
+  budget.follow(cfg.settings);
   pmr_set_watchdog(cfg.watchdog);
 }
 

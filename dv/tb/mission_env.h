@@ -24,15 +24,21 @@
 // the upper total of the note.
 struct DriftBudget {
   double hysteresis = 0.03;
-  double lag_read = 0.075;
-  double lag_write = 0.1;
+  double lag_read = 0.125;
+  double lag_write = 0.33;
   double delay = 0.05;
-  double noise_read = 0.28;
-  double noise_write = 0.56;
+  double persistence = 0.0;  // 0.05 (K - 1)
+  double noise_read = 0.35;
+  double noise_write = 0.50;
   double uneven = 0.3;
   double total(bool read) const {
     return hysteresis + (read ? lag_read + noise_read : lag_write + noise_write) +
-           delay + uneven;
+           delay + persistence + uneven;
+  }
+  // the terms that follow the settings
+  void follow(const track_ref::Settings &settings) {
+    hysteresis = 0.03 * settings.hyst / 32.0;
+    persistence = 0.05 * (settings.persist_used() - 1);
   }
 };
 

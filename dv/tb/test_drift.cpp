@@ -689,6 +689,75 @@ PMR_TEST(track_rules) {
            2050);
   }
 
+  // end term: every point fails, every point passes, three of four reads
+  {
+    int x[2] = {5120, 5632};
+    int m[2] = {128, 128};
+    expect("all fail, one step past the innermost",
+           window_estimate(x, m, 2, 4, true), 6144);
+  }
+  {
+    int x[2] = {10240, 9728};
+    int m[2] = {256, 256};
+    expect("all pass, one step outside the outermost",
+           window_estimate(x, m, 2, 4, false), 10752);
+  }
+  {
+    int x[2] = {5120, 5632};
+    int m[2] = {150, 220};
+    int arrived[2] = {3, 4};
+    expect("G of three reads of four", point_count(150, 3, 4), 144);
+    expect("three reads of four",
+           window_estimate(x, m, 2, 4, true, arrived), 5160);
+  }
+  {
+    int x[2] = {5120, 5632};
+    int m[2] = {80, 100};
+    expect("two reads with an end term", window_estimate(x, m, 2, 2, true),
+           5520);
+  }
+
+  // settings as they act
+  Settings set;
+  for (unsigned r : {0u, 1u, 2u, 3u, 4u, 5u, 15u}) {
+    set.reads = r;
+    int want = r >= 4 ? 4 : r >= 2 ? 2 : 1;
+    expect("TRK_READS acts as", set.reads_used(), want);
+    expect("write reads", set.write_reads_used(), std::min(want, 2));
+  }
+  set.persist = 0;
+  expect("PERSIST 0", set.persist_used(), 1);
+  set.persist = 9;
+  expect("PERSIST 9", set.persist_used(), 8);
+  expect("reset TRK_CFG", Settings().trk_cfg(false, true), 0x1420F412);
+  expect("window 5 reads", write_window(5), 0);
+  expect("window 6 writes", write_window(6), 1);
+  expect("window 7 writes", write_window(7), 1);
+  expect("window 8 reads", write_window(8), 0);
+  expect("window 14 writes", write_window(14), 1);
+
+  // persistence of K = 3
+  {
+    int direction = 0, count = 0;
+    expect("first wanted", persist(true, 1, 3, direction, count), 0);
+    expect("second wanted", persist(true, 1, 3, direction, count), 0);
+    expect("count of two", count, 2);
+    expect("third wanted moves", persist(true, 1, 3, direction, count), 1);
+    expect("count cleared by the move", count, 0);
+    expect("direction cleared by the move", direction, 0);
+    persist(true, 1, 3, direction, count);
+    persist(true, 1, 3, direction, count);
+    expect("the other way restarts", persist(true, -1, 3, direction, count),
+           0);
+    expect("count restarted", count, 1);
+    expect("direction taken", direction, -1);
+    persist(true, -1, 3, direction, count);
+    expect("no move wanted clears", persist(false, -1, 3, direction, count),
+           0);
+    expect("count cleared", count, 0);
+    expect("K of 1 moves at once", persist(true, -1, 1, direction, count), 1);
+  }
+
   // accumulation
   History h;
   h.slot[5] = 1100;
@@ -829,6 +898,9 @@ class ModelLoop {
   unsigned moved[dram::kLanes][2] = {};  // windows that moved a working index
   int work_before[track_ref::kPiNum] = {};
 
+  static const int kProbeWrite = 9;
+  static const int kProbeRead = 10;
+
   void window(uint64_t cycle) {
     using namespace track_ref;
     bench.clk_cycles = cycle;
@@ -865,6 +937,23 @@ class ModelLoop {
       for (int pi = 0; pi < kPiNum; pi++) c.codes[pi] = current[pi];
       if (c.opcode() == ctrl::kPatWrite)
         for (int l = 0; l < kLanes; l++) dram.pat_write(dram.begin(l), c.select());
+      // A probe word is written through the training location and read
+      // back at once, on the read DQS code of the write. The read-back of
+      // the window then returns it.
+      if (c.opcode() == kProbeWrite)
+        for (int l = 0; l < kLanes; l++) {
+          dram.pat_write(dram.begin(l), c.select() & 3);
+          probe[l][c.select()] = dram.pat_read(dram.begin(l));
+        }
+      if (c.opcode() == kProbeRead) {
+        c.read = true;
+        c.retired = at + 1;
+        for (int l = 0; l < kLanes; l++) {
+          c.matched[l] = true;
+          c.dq[l] = probe[l][c.select()].dq;
+          c.dqs[l] = probe[l][c.select()].dqs;
+        }
+      }
       if (c.opcode() == ctrl::kPatRead) {
         c.read = true;
         c.retired = at + 1;
@@ -899,6 +988,7 @@ class ModelLoop {
   PiBank &bank;
   DramModel &dram;
   track_ref::Tracker &ref;
+  Burst probe[dram::kLanes][16];
 
   void measure() {
     if (ref.n() < settle) return;
@@ -916,7 +1006,7 @@ class ModelLoop {
 }  // namespace
 
 // Settings, all optional, with --set KEY=VALUE:
-//   span, reads, edges, hyst, acc       TRK_CFG fields as written
+//   span, reads, edges, hyst, acc, persist   TRK_CFG fields as written
 //   period       cycles from one window to the next (1000)
 //   drift        cycles per step of the fastest drift, 0 for still eyes
 //                (20000)
@@ -942,6 +1032,7 @@ PMR_TEST(track_loop) {
   settings.edge_set = unsigned(args.number("edges", settings.edge_set));
   settings.hyst = unsigned(args.number("hyst", settings.hyst));
   settings.acc = unsigned(args.number("acc", settings.acc));
+  settings.persist = unsigned(args.number("persist", settings.persist));
   const uint64_t kPeriod = uint64_t(args.number("period", 1000));
   const double drift_cycles = args.number("drift", 20000);
   const uint64_t kMission =
@@ -954,11 +1045,11 @@ PMR_TEST(track_loop) {
   const bool still = drift_cycles == 0;
   const int kLog2n = 10;
   DriftBudget budget;
-  budget.hysteresis = 0.03 * settings.hyst / 32.0;
-  bench.info("settings: SPAN %u TRK_READS %u EDGE_SET 0x%x HYST %u ACC %u, a "
-             "window every %llu cycles, drift %s, %llu cycles",
+  budget.follow(settings);
+  bench.info("settings: SPAN %u TRK_READS %u EDGE_SET 0x%x HYST %u ACC %u "
+             "PERSIST %u, a window every %llu cycles, drift %s, %llu cycles",
              settings.span, settings.reads, settings.edge_set, settings.hyst,
-             settings.acc, (unsigned long long)kPeriod,
+             settings.acc, settings.persist, (unsigned long long)kPeriod,
              still ? "none" : ("one step per " +
                                std::to_string(uint64_t(drift_cycles)) +
                                " cycles").c_str(),
@@ -1106,11 +1197,12 @@ void drift_report(MissionEnv &env, const char *label, uint64_t seed,
                   double read_limit, bool judged = true) {
   const DriftBudget &b = env.budget;
   env.bench.info("budget above the floor: hysteresis %.3f + lag %.3f (read) "
-                 "or %.3f (write) + decision delay %.3f + estimate noise "
-                 "%.3f (read) or %.3f (write) + uneven probe points %.3f = "
-                 "%.3f or %.3f step",
-                 b.hysteresis, b.lag_read, b.lag_write, b.delay, b.noise_read,
-                 b.noise_write, b.uneven, b.total(true), b.total(false));
+                 "or %.3f (write) + decision delay %.3f + persistence %.3f + "
+                 "estimate noise %.3f (read) or %.3f (write) + uneven probe "
+                 "points %.3f = %.3f or %.3f step",
+                 b.hysteresis, b.lag_read, b.lag_write, b.delay, b.persistence,
+                 b.noise_read, b.noise_write, b.uneven, b.total(true),
+                 b.total(false));
   static const char *names[2] = {"read DQS", "write DQ"};
   for (int l = 0; l < dram::kLanes; l++)
     for (int k = 0; k < 2; k++) {
