@@ -571,9 +571,11 @@ tracking reference starts from is taken from the design unchecked.
 
 Each tracking window is checked for these.
 
-* The command list: a PAT_WRITE and a PAT_READ of pattern n mod 4, the read
-  probes and the write probes with their patterns, in that order. Commands
-  after the tracker's own are allowed only while a lane is in a retrain.
+* The command list: a PAT_WRITE and a PAT_READ of pattern n mod 4, then in
+  a read window the PAT_READs of the read probes, and in a write window the
+  PRB_WRITEs of the write probes followed by the PRB_READs of the read-back,
+  each with its probe word. Commands after the tracker's own are allowed
+  only while a lane is in a retrain.
 * The raw code of all 13 interpolators at every command: the decided moves,
   the probe points of every edge probed, the returns, and no change on
   write DQS, CK/CA or an untracked interpolator.
@@ -582,7 +584,10 @@ Each tracking window is checked for these.
   complete window leaves each interpolator on its working code.
 * The center-check verdict of each lane, the saves that follow it and the
   fault rule, then the window estimates from the match counts of the probe
-  reads, the accumulation, and the estimates that the next window uses.
+  reads (the read-back of the probe words for a write edge), the
+  accumulation, and the estimates that the next window uses. The
+  persistence count and direction of every tracked interpolator are kept
+  by the reference, so a decision that does not yet move is checked too.
 * A restore window sends only the exits of the modes left open and walks
   the tracker's interpolators to their working codes.
 
@@ -607,7 +612,7 @@ several steps from the drifting center. Each distance is printed with the
 half-gap floor of the model along the drift path and the bound, and every
 one over a step is listed as a miss. A distance fails
 above the floor plus the budget of the design note, section Drift tracking,
-which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
+which is 0.855 step for read DQS and 1.21 for write DQ at reset settings.
 
 .. list-table::
    :header-rows: 1
@@ -619,14 +624,17 @@ which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
      - 0.03
      - 0.03
    * - lag
-     - 0.075
-     - 0.1
+     - 0.125
+     - 0.33
    * - decision delay
      - 0.05
      - 0.05
+   * - persistence
+     - 0.05 (K - 1)
+     - 0.05 (K - 1)
    * - estimate noise
-     - 0.28
-     - 0.56
+     - 0.35
+     - 0.50
    * - uneven probe points
      - 0.3
      - 0.3
@@ -634,7 +642,8 @@ which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
 The uneven term is taken at its largest, for raw gaps of up to three steps,
 also on near-ideal interpolators, because the note gives no figure between
 an even interpolator and that case. The hysteresis term scales with
-``HYST``. On near-ideal interpolators a read DQS also fails above one step,
+``HYST`` and the persistence term with ``PERSIST``. On near-ideal
+interpolators a read DQS also fails above one step,
 the target of the requirement, while write DQ is held to the budget only.
 
 .. list-table::
@@ -644,14 +653,19 @@ the target of the requirement, while write DQ is held to the budget only.
      - what it shows
    * - ``track_rules``
      - the tracking reference against cases worked by hand: phases,
-       probe points across the wrap, window estimates with one and two
-       reads and rounding toward minus infinity, accumulation, decisions
-       with hysteresis, repeated codes, neighbours within ``HYST`` or behind
-       the working phase, and the wrap, ``TRK_EDGE`` fields
+       probe points across the wrap, window estimates with one, two and
+       four reads, three of four reads arrived, the end term with every
+       point failing or passing, and rounding toward minus infinity,
+       accumulation, decisions with hysteresis, repeated codes, neighbours
+       within ``HYST`` or behind the working phase, and the wrap, the limits
+       of ``TRK_READS`` and ``PERSIST``, the kind of window by n mod 8,
+       persistence over three decisions, ``TRK_EDGE`` fields
    * - ``track_loop``
      - the reference's own plans run against the models without the
        design for 800 windows, on random INL of up to four steps and on
-       near-ideal interpolators, with exact tables; the reference must
+       near-ideal interpolators, with exact tables. A probe word is written
+       and read back at once, on the read DQS code of the write. The
+       reference must
        agree with itself, and the distances are judged as on the design.
        With still eyes (``drift=0``) any move of a working index after
        the first 16 windows fails. ``make track-loop`` runs it on the seeds
