@@ -1524,13 +1524,13 @@ PMR_TEST(window_budget) {
     if (log.early() || env.ref.restore_due()) return;
     const track_ref::Plan &p = env.ref.plan();
     const CtrlConfig &c = env.ctrl.cfg;
-    uint64_t step = cfg.settle + 1;
-    int reads = cfg.settings.reads_used();
+    uint64_t step = std::max(cfg.settle, 2u) + 1;
+    int per = p.per_point;
     auto walk = [](int from, int to) {
       int up = (to - from) & 0x7F;
       return uint64_t(up <= 64 ? up : 128 - up);
     };
-    uint64_t out = 0, back = 0, write_back = 0, moves = 0;
+    uint64_t out = 0, back = 0, moves = 0;
     for (int l = 0; l < dram::kLanes; l++)
       for (int e = 0; e < track_ref::kEdgeNum; e++) {
         if (!p.probed[l][e]) continue;
@@ -1541,20 +1541,17 @@ PMR_TEST(window_budget) {
         int first = t.code[p.points[l][e][m - 1]];
         int last = t.code[p.points[l][e][0]];
         out = std::max(out, walk(moved, first));
-        uint64_t home = walk(last, moved);
-        if (track_ref::is_read_edge(e))
-          back = std::max(back, home);
-        else
-          write_back = std::max(write_back, home);
+        back = std::max(back, walk(last, moved));
       }
     for (int pi = 0; pi < track_ref::kPiNum; pi++)
       if (p.decided[pi] && p.moved[pi] != p.work[pi]) moves = 1;
+    int points = p.write ? p.write_steps : p.read_steps;
     uint64_t cycles = moves * step + 2 + c.lat_min + out * step;
-    cycles += p.read_steps * (reads + c.lat_min) +
-              (p.read_steps ? p.read_steps - 1 : 0) * step + back * step;
-    cycles += p.write_steps * (1 + c.wr_lat + reads + c.lat_min) +
-              (p.write_steps ? p.write_steps - 1 : 0) * step +
-              write_back * step;
+    if (points) cycles += (points - 1) * step + back * step;
+    if (p.write)
+      cycles += points * (per + c.wr_lat) + points * per + c.lat_min;
+    else
+      cycles += points * (per + c.lat_min);
     least = std::max(least, cycles);
   };
   env.power_on();
