@@ -29,7 +29,8 @@ module pmr_train_checker (
   logic taken_read;
 
   assign taken_read = trn_req && trn_gnt &&
-      ((trn_cmd[3:0] == 4'd2) || (trn_cmd[3:0] == 4'd5) || (trn_cmd[3:0] == 4'd8));
+      ((trn_cmd[3:0] == 4'd2) || (trn_cmd[3:0] == 4'd5) || (trn_cmd[3:0] == 4'd8) ||
+       (trn_cmd[3:0] == 4'd10));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
