@@ -1613,7 +1613,8 @@ PMR_TEST(maint_ack_drop) {
     p.event = kinds[i % 4];
     switch (p.event) {
       case DROP_CYCLE:
-        p.delay = 1 + unsigned(rng() % 400);
+        // within the 300 cycles that a window may last
+        p.delay = 1 + unsigned(rng() % 250);
         break;
       case DROP_PENDING:
         p.skip = unsigned(rng() % 24);
