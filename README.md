@@ -117,9 +117,9 @@ The tools behind each target are listed in `tools/README.rst`.
 | write leveling and both eyes | at most 300,000 cycles | 28,262 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
-| drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.16 step (floor 0.83), 1.15 and 1.04 on three seeds, each within its floor plus the design note's budget; near-ideal interpolators: worst read DQS 0.95 step | `make test`, `drift_target`, `drift_target_ideal` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 878 cycles (858 on ideal interpolators) | `make test`, `window_budget`, `track_window_budget` |
-| channel time taken by maintenance | none given | 62 % at reset settings with 40-step eyes (61 % on ideal interpolators) | `make test`, `window_budget`, `track_window_budget` |
+| drift tracking | read DQS within one step of the eye center | random models with up to 4 steps INL: worst read DQS 1.01, 0.97 and 1.09 step on three seeds (floors 0.70, 0.62, 0.82), each within its floor plus the design note's budget; write DQ 2.21 steps on seed 3, above its floor 0.93 plus the budget; near-ideal interpolators: worst read DQS 0.93 step | `make test`, `drift_target`, `drift_target_ideal` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 320 cycles (303 on ideal interpolators); every rise of `maint_req` one `TRK_INTERVAL` after the one before | `make test`, `window_budget`, `track_window_budget` |
+| channel time taken by maintenance | none given | 30 % at reset settings with 40-step eyes and a window every 1,000 cycles | `make test`, `window_budget`, `track_window_budget` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
@@ -131,40 +131,39 @@ The tools behind each target are listed in `tools/README.rst`.
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported apart.
 
-- The window length target is missed. At reset settings with a 40-step
-  eye the longest window lasts 878 cycles against 300 (`window_budget`).
-  The walks of one read edge alone take 44 codes, and the rotation puts a
-  write edge into every second window. The design note (Drift tracking, Window length) derives the
-  figure. Two schedules were tried; the second moved the preparation of a
-  window ahead of its request.
-- Windows that probe a write edge outlast the gap to the next request, so
-  at reset settings 18 of 35 rises of `maint_req` come later than one
-  `TRK_INTERVAL` after the one before (`window_budget`).
+- The window length target is missed by a few cycles. At reset settings
+  with a 40-step eye the longest window lasts 320 cycles against 300
+  (`window_budget`), and 303 on ideal interpolators (`track_window_budget`).
+- Write DQ can fall behind its drifting eye: 2.21 steps in `drift_target`
+  seed 3, above its floor plus the write budget, and 2.1 to 3.0 steps in
+  `drift_wrap`, where the trained write DQ starts up to 8.5 steps from the
+  center and is still catching up after 32 windows. A write edge is probed
+  once in eight windows, and with a span of 1 an edge outside its two
+  points moves one step per probe.
 - The drift target is met on near-ideal interpolators (read DQS within
   0.95 step) but not on every random model with up to 4 steps of INL,
   where read DQS reached 1.16 step. Every run stays within its model's
   half-gap floor plus the budget of the design note (`drift_target`).
 - The fault recovery target is not met in every run. While another lane
-  is retrained or falls back, tracked lanes on drifting eyes lag by up to
-  1.77 steps against one (`fault_isolation`), because windows with a
+  is retrained or falls back, tracked lanes on drifting eyes reach 1.74
+  steps (read DQS) and 2.38 (write DQ) from their centers, against one step
+  for read DQS (`fault_isolation`). Every window of these lanes agrees with
+  the tracking reference. The text below gives the cause found before the
+  current windows and slices: windows with a
   retrain slot last longer: every slice walks the lane out to its points
   and back to its last-good codes. Slices are bounded at 900 cycles in
   mission. A shorter bound made a retrain so long that its own eye drifted
   away during the sweep (at 300 cycles a retrain took about 214 windows),
   and slices of eight points without a bound gave 1.14 steps but a longer
   slot. The design note, section Pause and resume, compares the settings.
-- In `fault_parity` seed 1 a retrain retried after a lookup parity error
-  brings the lane back with its read DQS 1.61 steps from its drifting eye
-  center.
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the tests that require the codes of
   still lanes never to move see one-index moves (`still_eyes`,
-  `fault_isolation`, `wdog_gnt`). This happens to an interpolator whose
-  eye center lies about
-  half-way between two indices, where the hysteresis leaves a dead band of
-  1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
-  leaves the estimates unchanged. A wider dead band or more averaging of
-  the write edges would cost tracking lag; neither is built.
+  `fault_isolation`). This happens to an interpolator whose eye center
+  lies about half-way between two indices. No setting of `HYST` and
+  `PERSIST` holds such a lane and keeps the drift target (design note,
+  Drift tracking, Hysteresis and still eyes); `make track-loop` measures
+  each setting.
 - The recovery bound of the interface note grew from 130 to 1,026 windows
   at reset settings with the time-bounded slices.
 - Among the fault tests only `fault_isolation` compares the moves of the
