@@ -148,14 +148,8 @@ The failing test runs are listed with their reasons in
   is retrained or falls back, tracked lanes on drifting eyes reach 1.74
   steps (read DQS) and 2.38 (write DQ) from their centers, against one step
   for read DQS (`fault_isolation`). Every window of these lanes agrees with
-  the tracking reference. The text below gives the cause found before the
-  current windows and slices: windows with a
-  retrain slot last longer: every slice walks the lane out to its points
-  and back to its last-good codes. Slices are bounded at 900 cycles in
-  mission. A shorter bound made a retrain so long that its own eye drifted
-  away during the sweep (at 300 cycles a retrain took about 214 windows),
-  and slices of eight points without a bound gave 1.14 steps but a longer
-  slot. The design note, section Pause and resume, compares the settings.
+  the tracking reference, so the lag comes from the spacing of the windows
+  and the rules, not from a wrong move.
 - With its eye standing still, a tracked lane's working index can move by
   one index on estimate noise, so the tests that require the codes of
   still lanes never to move see one-index moves (`still_eyes`,
