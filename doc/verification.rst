@@ -710,8 +710,9 @@ the target of the requirement, while write DQ is held to the budget only.
        in which no working code of any lane may move. A move fails naming
        the interpolator, the window and both indices. The boot runs with
        sharp edges so that every trained index is next to its center, and
-       the jitter is 1.0 step from the first window on. A run takes about
-       55 seconds.
+       the jitter is 1.0 step from the first window on. Windows are
+       requested every 500 cycles, because still eyes need no drift
+       interval, and a run takes about 35 seconds.
    * - ``window_budget``
      - the longest window at reset settings (``SETTLE`` included) with
        40-step eyes against 300 cycles, with the shortest length that the

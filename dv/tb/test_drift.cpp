@@ -1394,6 +1394,9 @@ PMR_TEST(drift_repeated_codes) {
 PMR_TEST(still_eyes) {
   const unsigned kWindows = 2000;
   MissionConfig cfg = precise_config();
+  // Still eyes do not need the drift interval, and a shorter one halves the
+  // run time.
+  cfg.interval = 500;
   MissionEnv env(args.seed, cfg);
   unsigned windows = args.quick ? 200 : kWindows;
   int redraws = draw_models(env.bank, 4.0, false, cfg.sample_log2, env.rng);
