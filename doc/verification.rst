@@ -485,7 +485,8 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
        is retrained. Run 2: the other eyes drift and the fault stays, so
        the lane falls back. In runs 1 and 2 the read DQS of every other lane
        stays within one step of its eye center, and write DQ within the
-       half-gap floor plus the budget of the design note (1.54 steps),
+       half-gap floor of the ideal interpolators plus the write budget of
+       the design note (1.71 steps at reset settings),
        through the retrain or fallback and ten windows after it. Every
        window of the other lanes is checked by the tracking reference.
    * - a fault that never clears
