@@ -198,14 +198,15 @@ module pmr_track_lane (
   // PROBE INDICES
   // Step v visits b + S - v on a left edge and b - S + 1 + v on a right
   // edge, the innermost point first.
-  wire [CODE_W-1:0] span_index;
-  wire [CODE_W-1:0] visit_index;
-  reg  [CODE_W-1:0] item_visit_index;
-  wire [CODE_W-1:0] rd_visit_index;
-  wire [CODE_W-1:0] wr_visit_index;
+  wire [ CODE_W-1:0] span_index;
+  wire [ CODE_W-1:0] visit_index;
+  wire [POINT_W-1:0] est_visit;  // point of the window estimate
+  reg  [ CODE_W-1:0] item_visit_index;
+  wire [ CODE_W-1:0] rd_visit_index;
+  wire [ CODE_W-1:0] wr_visit_index;
 
   assign span_index = {{(CODE_W - SPAN_W) {1'b0}}, span_q};
-  assign visit_index = {{(CODE_W - POINT_W) {1'b0}}, visit};
+  assign visit_index = {{(CODE_W - POINT_W) {1'b0}}, est_visit};
   assign rd_visit_index = rd_right_q ? rd_base_q - span_index + 1'b1 + visit_index :
       rd_base_q + span_index - visit_index;
   assign wr_visit_index = wr_right_q ? wr_base_q - span_index + 1'b1 + visit_index :
@@ -498,9 +499,15 @@ module pmr_track_lane (
   end
 
   // PERSISTENCE
-  // A move is made once the same move has been wanted in cfg_persist
-  // decisions in a row. The count restarts after every move, and also when
-  // a parity error holds the lane at that point.
+  // An interpolator is decided only once after each window that gave one
+  // of its edges a new slot, so a count of K stands for K estimates. A move
+  // is made once the same move has been wanted in cfg_persist decisions in
+  // a row. The count restarts after every move, and also when a parity
+  // error holds the lane at that point.
+  reg rd_new_q;
+  reg wr_new_q;
+  wire slot_rd;
+  wire slot_wr;
   reg [PERSIST_W-1:0] rd_count_q;
   reg [PERSIST_W-1:0] wr_count_q;
   reg rd_dir_q;
@@ -510,8 +517,8 @@ module pmr_track_lane (
   wire [PERSIST_W-1:0] rd_count_next;
   wire [PERSIST_W-1:0] wr_count_next;
 
-  assign rd_want = rd_tracked && rd_better;
-  assign wr_want = wr_tracked && wr_better;
+  assign rd_want = rd_tracked && rd_better && rd_new_q;
+  assign wr_want = wr_tracked && wr_better && wr_new_q;
   assign rd_count_next = !rd_want ? {PERSIST_W{1'b0}} :
       (rd_count_q != {PERSIST_W{1'b0}} && rd_dir_q == rd_up_q) ? rd_count_q + 1'b1 :
       {{(PERSIST_W - 1) {1'b0}}, 1'b1};
@@ -533,10 +540,27 @@ module pmr_track_lane (
       rd_dir_q   <= 1'b0;
       wr_dir_q   <= 1'b0;
     end else if (decide) begin
-      rd_count_q <= rd_reach ? {PERSIST_W{1'b0}} : rd_count_next;
-      wr_count_q <= wr_reach ? {PERSIST_W{1'b0}} : wr_count_next;
-      rd_dir_q   <= rd_up_q;
-      wr_dir_q   <= wr_up_q;
+      if (rd_new_q || !rd_tracked) begin
+        rd_count_q <= rd_reach ? {PERSIST_W{1'b0}} : rd_count_next;
+        rd_dir_q   <= rd_up_q;
+      end
+      if (wr_new_q || !wr_tracked) begin
+        wr_count_q <= wr_reach ? {PERSIST_W{1'b0}} : wr_count_next;
+        wr_dir_q   <= wr_up_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_new_q <= 1'b0;
+      wr_new_q <= 1'b0;
+    end else if (arm || decide) begin
+      rd_new_q <= 1'b0;
+      wr_new_q <= 1'b0;
+    end else begin
+      rd_new_q <= rd_new_q || slot_rd;
+      wr_new_q <= wr_new_q || slot_wr;
     end
   end
 
@@ -570,8 +594,8 @@ module pmr_track_lane (
       .wr_probe      (wr_probe_q),
       .rd_visit_index(rd_visit_index),
       .wr_visit_index(wr_visit_index),
-      .rd_point_res  (rd_res_q[visit]),
-      .wr_point_res  (wr_res_q[visit]),
+      .rd_point_res  (rd_res_q[est_visit]),
+      .wr_point_res  (wr_res_q[est_visit]),
       .plan_start    (plan_start),
       .point_clear   (point_clear),
       .collect       (collect),
@@ -587,7 +611,8 @@ module pmr_track_lane (
       .rd_est        (rd_est),
       .wr_est        (wr_est),
       .rd_est_valid  (rd_est_valid),
-      .wr_est_valid  (wr_est_valid)
+      .wr_est_valid  (wr_est_valid),
+      .est_visit     (est_visit)
   );
 
   // ACCUMULATION
@@ -621,6 +646,8 @@ module pmr_track_lane (
       .est_we      (est_we),
       .est_edge    (est_edge),
       .est_value   (est_value),
+      .slot_rd     (slot_rd),
+      .slot_wr     (slot_wr),
       .trk_edge    (trk_edge)
   );
 

@@ -187,12 +187,11 @@ module pmr_track_seq (
   localparam ST_RDRAIN = 5'd12;
   localparam ST_RNEXT = 5'd13;
   localparam ST_RSTEP = 5'd14;
-  localparam ST_RRET = 5'd15;  // step 6, read DQS
   localparam ST_WCMD = 5'd16;  // step 5, write window
   localparam ST_WDRAIN = 5'd17;
   localparam ST_WNEXT = 5'd18;
   localparam ST_WSTEP = 5'd19;
-  localparam ST_WRET = 5'd20;  // step 6, write DQ
+  localparam ST_WRET = 5'd20;  // step 6
   localparam ST_BCMD = 5'd21;  // step 7
   localparam ST_BDRAIN = 5'd22;
   localparam ST_SLOT = 5'd23;  // error supervisor's slot
@@ -208,12 +207,11 @@ module pmr_track_seq (
   localparam BATCH_MOVE = 3'd1;
   localparam BATCH_OUT = 3'd2;
   localparam BATCH_RSTEP = 3'd3;
-  localparam BATCH_RRET = 3'd4;
+  localparam BATCH_RET = 3'd4;
   localparam BATCH_WSTEP = 3'd5;
-  localparam BATCH_WRET = 3'd6;
   localparam BATCH_ALL = 3'd7;
 
-  localparam ISSUE_W = 3;  // commands of a burst, up to four
+  localparam ISSUE_W = 5;  // commands of a burst, up to sixteen read-backs
   localparam PAT_SEL_W = 2;
 
   reg [STATE_W-1:0] state_q;
@@ -230,7 +228,8 @@ module pmr_track_seq (
 
   // STEP CONDITIONS
   wire step_end;
-  wire write_window;  // n mod 8 is 6 or 7
+  wire write_window;  // n mod 8 is 3 or 7
+  wire read_right;
   wire window_state;
   wire closing_state;  // restore, abort and close steps run to their end
   wire any_rd_probe;
@@ -242,7 +241,10 @@ module pmr_track_seq (
   integer lane_index;
 
   assign step_end = !moves_busy && all_settled && tp_idle;
-  assign write_window = number_q[2:1] == 2'b11;
+  // Rotation: read left in 0, 2 and 5, read right in 1, 4 and 6, write
+  // left in 3 and write right in 7.
+  assign write_window = number_q[1:0] == 2'b11;
+  assign read_right = (number_q == 3'd1) || (number_q == 3'd4) || (number_q == 3'd6);
   assign window_state = (state_q >= ST_MOVE) && (state_q <= ST_SLOT);
   assign closing_state = (state_q == ST_CLOSE) || (state_q >= ST_REXIT);
   assign any_rd_probe = |rd_probe;
@@ -275,16 +277,19 @@ module pmr_track_seq (
   wire cmd_fire;
   wire burst_last;
   wire [ISSUE_W-1:0] words_issue;
+  wire [ISSUE_W-1:0] words_total;  // read-backs of a write window
   wire [TRN_PAT_W-1:0] center_sel;
   wire [TRN_PAT_W-1:0] word_sel;
 
   assign cmd_state = (state_q == ST_CENTER) || (state_q == ST_RCMD) || (state_q == ST_WCMD) ||
       (state_q == ST_BCMD) || (state_q == ST_REXIT);
   assign reads_issue = {{(ISSUE_W - TRK_READS_W) {1'b0}}, reads_q};
-  assign words_issue = (reads_q > 3'd2) ? 3'd2 : reads_issue;
+  assign words_issue = (reads_q > 3'd2) ? 5'd2 : reads_issue;
+  assign words_total = (words_issue == 5'd2) ? {wr_count_max, 1'b0} : {1'b0, wr_count_max};
   assign center_sel = {{(TRN_PAT_W - PAT_SEL_W) {1'b0}}, number_q[PAT_SEL_W-1:0]};
   // Probe word visit*R' + issued, with R' of 1 or 2
-  assign word_sel = (words_issue == 3'd2) ? {visit_q, issued_q[0]} : {1'b0, visit_q};
+  assign word_sel = (state_q == ST_BCMD) ? issued_q[TRN_PAT_W-1:0] :
+      (words_issue == 5'd2) ? {visit_q, issued_q[0]} : {1'b0, visit_q};
   assign cmd_exit_left = want_mpr_q || want_wl_q;
 
   always @(*) begin
@@ -293,7 +298,7 @@ module pmr_track_seq (
     cmd_sel = center_sel;
     case (state_q)
       ST_CENTER: begin
-        cmd_total = 3'd2;
+        cmd_total = 5'd2;
         cmd_op = (issued_q == {ISSUE_W{1'b0}}) ? OP_PAT_WRITE : OP_PAT_READ;
       end
       ST_WCMD: begin
@@ -302,7 +307,7 @@ module pmr_track_seq (
         cmd_sel = word_sel;
       end
       ST_BCMD: begin
-        cmd_total = words_issue;
+        cmd_total = words_total;
         cmd_op = OP_PRB_READ;
         cmd_sel = word_sel;
       end
@@ -410,9 +415,12 @@ module pmr_track_seq (
             begin_pulse = 1'b1;
             clear_pulse = 1'b1;
             state_d = ST_RCMD;
+          end else if (any_wr_probe) begin
+            clear_pulse = 1'b1;
+            state_d = ST_WCMD;
           end else begin
-            batch   = BATCH_RRET;
-            state_d = ST_RRET;
+            batch   = BATCH_RET;
+            state_d = ST_WRET;
           end
         end
       end
@@ -428,8 +436,8 @@ module pmr_track_seq (
             state_d = ST_RNEXT;
           end else begin
             end_pulse = 1'b1;
-            batch = BATCH_RRET;
-            state_d = ST_RRET;
+            batch = BATCH_RET;
+            state_d = ST_WRET;
           end
         end
       end
@@ -443,17 +451,6 @@ module pmr_track_seq (
           state_d = ST_RCMD;
         end
       end
-      ST_RRET: begin
-        if (step_end) begin
-          if (any_wr_probe) begin
-            clear_pulse = 1'b1;
-            state_d = ST_WCMD;
-          end else begin
-            batch   = BATCH_WRET;
-            state_d = ST_WRET;
-          end
-        end
-      end
       ST_WCMD: begin
         if (burst_last) begin
           state_d = ST_WDRAIN;
@@ -464,7 +461,7 @@ module pmr_track_seq (
           if (wr_more) begin
             state_d = ST_WNEXT;
           end else begin
-            batch   = BATCH_WRET;
+            batch   = BATCH_RET;
             state_d = ST_WRET;
           end
         end
@@ -496,17 +493,13 @@ module pmr_track_seq (
           state_d = ST_BDRAIN;
         end
       end
+      // The lanes take the points of the read-back by counting their own
+      // results, so the reads of all points go out back to back.
       ST_BDRAIN: begin
         if (tp_idle) begin
-          done_pulse  = 1'b1;
-          clear_pulse = 1'b1;
-          if (wr_more) begin
-            state_d = ST_BCMD;
-          end else begin
-            end_pulse = 1'b1;
-            slot_pulse = win_slot_req;
-            state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
-          end
+          end_pulse = 1'b1;
+          slot_pulse = win_slot_req;
+          state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
         end
       end
       ST_SLOT: begin
@@ -604,11 +597,10 @@ module pmr_track_seq (
                    (state_d == ST_SLOT || state_d == ST_CLOSE)) begin
         completed_q <= 1'b1;
       end
-      if (plan_pulse || (state_q == ST_RRET && state_d != ST_RRET) ||
+      if (plan_pulse || (state_q == ST_OUT && state_d == ST_WCMD) ||
           (state_q == ST_WRET && state_d == ST_BCMD)) begin
         visit_q <= {POINT_W{1'b0}};
-      end else if (state_d == ST_RNEXT || state_d == ST_WNEXT ||
-                   (state_q == ST_BDRAIN && state_d == ST_BCMD)) begin
+      end else if (state_d == ST_RNEXT || state_d == ST_WNEXT) begin
         visit_q <= visit_q + 1'b1;
       end
       if (clear_pulse) begin
@@ -660,11 +652,9 @@ module pmr_track_seq (
           target[(PI_PER_LANE*lane+PI_OFS_RDQS)*CODE_W+:CODE_W] = rd_point_code[lane*CODE_W+:CODE_W];
           target[(PI_PER_LANE*lane+PI_OFS_WDQ)*CODE_W+:CODE_W] = wr_point_code[lane*CODE_W+:CODE_W];
         end
-        BATCH_RRET: begin
+        BATCH_RET: begin
           mask[PI_PER_LANE*lane+PI_OFS_RDQS] = rd_tracked[lane];
-        end
-        BATCH_WRET: begin
-          mask[PI_PER_LANE*lane+PI_OFS_WDQ] = wr_tracked[lane];
+          mask[PI_PER_LANE*lane+PI_OFS_WDQ]  = wr_tracked[lane];
         end
         default: begin
         end
@@ -752,10 +742,10 @@ module pmr_track_seq (
   assign disarm = (state_q == ST_OFF) ? {LANE_NUM{1'b1}} :
       arm_pulse ? (track_on ? armed & ~rc_track_lanes : {LANE_NUM{1'b1}}) : {LANE_NUM{1'b0}};
   assign plan_start = plan_pulse;
-  assign plan_rd_right = number_q[0];
-  assign plan_rd_want = !write_window && cfg_edge_set[number_q[0]?EDGE_RD_RIGHT : EDGE_RD_LEFT];
-  assign plan_wr_right = number_q[0];
-  assign plan_wr_want = write_window && cfg_edge_set[number_q[0]?EDGE_WR_RIGHT : EDGE_WR_LEFT];
+  assign plan_rd_right = read_right;
+  assign plan_rd_want = !write_window && cfg_edge_set[read_right?EDGE_RD_RIGHT : EDGE_RD_LEFT];
+  assign plan_wr_right = number_q[2];
+  assign plan_wr_want = write_window && cfg_edge_set[number_q[2]?EDGE_WR_RIGHT : EDGE_WR_LEFT];
   assign fetch_start = plan_pulse;
   assign visit = visit_q;
   assign point_clear = clear_pulse;
