@@ -486,7 +486,7 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
        the lane falls back. In runs 1 and 2 the read DQS of every other lane
        stays within one step of its eye center, and write DQ within the
        half-gap floor of the ideal interpolators plus the write budget of
-       the design note (1.71 steps at reset settings),
+       the design note (1.63 steps at reset settings),
        through the retrain or fallback and ten windows after it. Every
        window of the other lanes is checked by the tracking reference.
    * - a fault that never clears
@@ -626,7 +626,7 @@ several steps from the drifting center. Each distance is printed with the
 half-gap floor of the model along the drift path and the bound, and every
 one over a step is listed as a miss. A distance fails
 above the floor plus the budget of the design note, section Drift tracking,
-which is 0.855 step for read DQS and 1.21 for write DQ at reset settings.
+which is 0.79 step for read DQS and 1.13 for write DQ at reset settings.
 
 .. list-table::
    :header-rows: 1
@@ -638,8 +638,8 @@ which is 0.855 step for read DQS and 1.21 for write DQ at reset settings.
      - 0.03
      - 0.03
    * - lag
-     - 0.125
-     - 0.33
+     - 0.1
+     - 0.25
    * - decision delay
      - 0.05
      - 0.05
@@ -647,7 +647,7 @@ which is 0.855 step for read DQS and 1.21 for write DQ at reset settings.
      - 0.05 (K - 1)
      - 0.05 (K - 1)
    * - estimate noise
-     - 0.35
+     - 0.31
      - 0.50
    * - uneven probe points
      - 0.3

@@ -48,13 +48,13 @@ bool rotation_names(unsigned n, int edge) {
   switch (n % 8) {
     case 0:
     case 2:
-    case 4:
+    case 5:
       return edge == RD_LEFT;
     case 1:
-    case 3:
-    case 5:
-      return edge == RD_RIGHT;
+    case 4:
     case 6:
+      return edge == RD_RIGHT;
+    case 3:
       return edge == WR_LEFT;
     default:
       return edge == WR_RIGHT;
@@ -90,7 +90,7 @@ uint32_t Settings::trk_cfg(bool track_en, bool recover_en) const {
          (acc & 0xFu) << 24 | (persist & 0xFu) << 28;
 }
 
-bool write_window(unsigned n) { return n % 8 >= 6; }
+bool write_window(unsigned n) { return n % 8 == 3 || n % 8 == 7; }
 
 // PHASE ARITHMETIC
 int mod128(int value) { return ((value % 128) + 128) % 128; }
@@ -134,7 +134,8 @@ int64_t point_count(int matches, int arrived, int reads) {
 }
 
 int window_estimate(const int *phases, const int *matches, int count,
-                    int reads, bool left, const int *arrived) {
+                    int reads, bool left, const int *arrived,
+                    const int *indices) {
   int d = left ? 1 : -1;
   std::vector<int64_t> g(count);
   for (int i = 0; i < count; i++)
@@ -146,7 +147,18 @@ int window_estimate(const int *phases, const int *matches, int count,
   int64_t shift = shift_down(area + (int64_t(1) << (s - 1)), s);
   // the probe extended two steps at both ends, passing inside, failing out
   int64_t tail = 8 * (64 * int64_t(reads) - g[0] - g[count - 1]) / reads;
-  return wrap16(phases[count - 1] - d * shift + d * tail);
+  int estimate = wrap16(phases[count - 1] - d * shift + d * tail);
+  if (!indices) return estimate;
+
+  // end points held against their grid points
+  int inner = wrap16(512 * int64_t(mod128(indices[count - 1])) + 256 * d);
+  int outer = wrap16(512 * int64_t(mod128(indices[0])) - 256 * d);
+  if (g[count - 1] < 8 * reads) {
+    if (d * sd(estimate - inner) < 0) estimate = inner;
+  } else if (g[0] > 56 * reads) {
+    if (d * sd(estimate - outer) > 0) estimate = outer;
+  }
+  return estimate;
 }
 
 int64_t q_of(int count) {
@@ -202,13 +214,13 @@ Decision decide(const train_ref::Table &table, int work, int left, int right,
 bool persist(bool wanted, int direction, int k, int &wanted_direction,
              int &count) {
   if (!wanted) {
-    count = wanted_direction = 0;
+    count = 0;
     return false;
   }
   count = wanted_direction == direction ? count + 1 : 1;
   wanted_direction = direction;
   if (count < k) return false;
-  count = wanted_direction = 0;
+  count = 0;
   return true;
 }
 
@@ -264,6 +276,7 @@ void Tracker::start(const LaneSetup lanes[kLanes], const int work[kPiNum]) {
     work_index[pi] = good_index[pi] = mod128(work[pi]);
     open_save[pi] = false;
     wanted_direction[pi] = wanted_count[pi] = 0;
+    fresh[pi] = false;
   }
   window_n = 0;
   restore_next = false;
@@ -291,6 +304,7 @@ void Tracker::rejoin(int lane, const LaneSetup &results, const int work[3]) {
     work_index[3 * lane + k] = good_index[3 * lane + k] = mod128(work[k]);
     open_save[3 * lane + k] = false;
     wanted_direction[3 * lane + k] = wanted_count[3 * lane + k] = 0;
+    fresh[3 * lane + k] = false;
   }
 }
 
@@ -351,8 +365,10 @@ Plan Tracker::prepare() {
         estimates[l][WR_RIGHT] = wrap16(int64_t(p) + half + 256);
       }
       for (int e = 0; e < kEdgeNum; e++) history[l][e].clear();
-      for (int k = 0; k < 3; k++)
+      for (int k = 0; k < 3; k++) {
         wanted_direction[3 * l + k] = wanted_count[3 * l + k] = 0;
+        fresh[3 * l + k] = false;
+      }
       lane_armed[l] = true;
       edge_valid[l] = true;
     }
@@ -368,14 +384,27 @@ Plan Tracker::prepare() {
   for (int l = 0; l < kLanes; l++)
     for (int read = 0; read < 2; read++) {
       bool tracked = read ? p.rd_tracked[l] : p.wr_tracked[l];
-      if (!tracked) continue;
       int pi = read ? pi_rdqs(l) : pi_wdq(l);
+      if (!tracked) {
+        wanted_count[pi] = 0;
+        fresh[pi] = false;
+        continue;
+      }
       int left = estimates[l][read ? RD_LEFT : WR_LEFT];
       int right = estimates[l][read ? RD_RIGHT : WR_RIGHT];
       p.decision[pi] = decide(tables[pi], work_index[pi], left, right,
                               int(settings.hyst));
       p.decided[pi] = true;
       Decision &d = p.decision[pi];
+
+      // decided only after a new valid slot of one of its edges
+      if (!fresh[pi]) {
+        d.move = false;
+        d.target = mod128(work_index[pi]);
+        p.moved[pi] = d.target;
+        continue;
+      }
+      fresh[pi] = false;
 
       p.wanted[pi] = d.move;
       if (!persist(d.move, d.direction, settings.persist_used(),
@@ -770,8 +799,10 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
           lost = lost || arrived[i] == 0;
         }
         h.slot[slot] = window_estimate(phases, matches, m, per,
-                                       is_left_edge(e), arrived);
+                                       is_left_edge(e), arrived,
+                                       p.points[l][e]);
         h.valid[slot] = !lost;
+        if (!lost) fresh[edge_pi(l, e)] = true;
         stats.probes[e]++;
       }
       estimates[l][e] =

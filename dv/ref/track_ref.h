@@ -60,8 +60,11 @@ int probe_points(int estimate, int span, bool left, int points[kMaxPoints]);
 // W_e from the phases and match counts of the points, outside first. With
 // arrived given, a point counts only its reads whose burst came, in the
 // scale of all its reads. reads is R, or R' for a write edge.
+// With indices given (the point indices, outside first), the end points
+// hold the estimate against their grid points.
 int window_estimate(const int *phases, const int *matches, int count,
-                    int reads, bool left, const int *arrived = nullptr);
+                    int reads, bool left, const int *arrived = nullptr,
+                    const int *indices = nullptr);
 // chance-corrected count G of one point, r of its R reads arrived
 int64_t point_count(int matches, int arrived, int reads);
 
@@ -85,9 +88,9 @@ struct Decision {
 };
 // The move rule alone: move and target tell whether a move is wanted.
 
-// Persistence of one interpolator: counts the decisions in a row that want
-// a move in one direction. Returns true when the move is made, after which
-// the count and the direction are cleared.
+// Persistence of one decided interpolator: counts the decisions in a row
+// that want a move in one direction. Returns true when the move is made,
+// after which the count is cleared.
 bool persist(bool wanted, int direction, int k, int &wanted_direction,
              int &count);
 Decision decide(const train_ref::Table &table, int work, int left, int right,
@@ -237,6 +240,7 @@ class Tracker {
   History history[kLanes][kEdgeNum];
   int wanted_direction[kPiNum] = {};  // persistence, 0 for none
   int wanted_count[kPiNum] = {};
+  bool fresh[kPiNum] = {};  // a valid slot of its edges since its decision
   bool edge_valid[kLanes] = {true, true, true, true};
   uint32_t edge_register[kLanes] = {};
   unsigned window_n = 0;

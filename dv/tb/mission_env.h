@@ -24,11 +24,11 @@
 // the upper total of the note.
 struct DriftBudget {
   double hysteresis = 0.03;
-  double lag_read = 0.125;
-  double lag_write = 0.33;
+  double lag_read = 0.1;
+  double lag_write = 0.25;
   double delay = 0.05;
   double persistence = 0.0;  // 0.05 (K - 1)
-  double noise_read = 0.35;
+  double noise_read = 0.31;
   double noise_write = 0.50;
   double uneven = 0.3;
   double total(bool read) const {

@@ -717,6 +717,29 @@ PMR_TEST(track_rules) {
            5520);
   }
 
+  // end points held against their grid points
+  {
+    // innermost raw code far below its grid point, every point failing
+    int x[2] = {5120, 5200};
+    int m[2] = {128, 128};
+    int index[2] = {10, 11};
+    expect("failing inside held at its grid point",
+           window_estimate(x, m, 2, 4, true, nullptr, index), 5888);
+    expect("without indices nothing is held",
+           window_estimate(x, m, 2, 4, true), 5712);
+  }
+  {
+    // right edge, outermost raw code far inside its grid point, all passing
+    int x[2] = {10300, 10240};
+    int m[2] = {256, 256};
+    int index[2] = {21, 20};
+    expect("passing outside held at its grid point",
+           window_estimate(x, m, 2, 4, false, nullptr, index), 11008);
+    int even[2] = {10752, 10240};
+    expect("passing outside beyond its grid point is kept",
+           window_estimate(even, m, 2, 4, false, nullptr, index), 11264);
+  }
+
   // settings as they act
   Settings set;
   for (unsigned r : {0u, 1u, 2u, 3u, 4u, 5u, 15u}) {
@@ -730,11 +753,12 @@ PMR_TEST(track_rules) {
   set.persist = 9;
   expect("PERSIST 9", set.persist_used(), 8);
   expect("reset TRK_CFG", Settings().trk_cfg(false, true), 0x1420F412);
-  expect("window 5 reads", write_window(5), 0);
-  expect("window 6 writes", write_window(6), 1);
+  expect("window 2 reads", write_window(2), 0);
+  expect("window 3 writes", write_window(3), 1);
+  expect("window 6 reads", write_window(6), 0);
   expect("window 7 writes", write_window(7), 1);
-  expect("window 8 reads", write_window(8), 0);
-  expect("window 14 writes", write_window(14), 1);
+  expect("window 11 writes", write_window(11), 1);
+  expect("window 12 reads", write_window(12), 0);
 
   // persistence of K = 3
   {
@@ -744,7 +768,7 @@ PMR_TEST(track_rules) {
     expect("count of two", count, 2);
     expect("third wanted moves", persist(true, 1, 3, direction, count), 1);
     expect("count cleared by the move", count, 0);
-    expect("direction cleared by the move", direction, 0);
+    expect("direction kept by the move", direction, 1);
     persist(true, 1, 3, direction, count);
     persist(true, 1, 3, direction, count);
     expect("the other way restarts", persist(true, -1, 3, direction, count),
@@ -755,6 +779,7 @@ PMR_TEST(track_rules) {
     expect("no move wanted clears", persist(false, -1, 3, direction, count),
            0);
     expect("count cleared", count, 0);
+    expect("direction kept", direction, -1);
     expect("K of 1 moves at once", persist(true, -1, 1, direction, count), 1);
   }
 
