@@ -600,8 +600,10 @@ Each tracking window is checked for these.
   fault rule, then the window estimates from the match counts of the probe
   reads (the read-back of the probe words for a write edge), the
   accumulation, and the estimates that the next window uses. The
-  persistence count and direction of every tracked interpolator are kept
-  by the reference, so a decision that does not yet move is checked too.
+  reference keeps for every tracked interpolator whether a new valid slot
+  of its edges came since its last decision, and its persistence count and
+  direction, so a window that decides nothing and a decision that does not
+  yet move are checked too.
 * A restore window sends only the exits of the modes left open and walks
   the tracker's interpolators to their working codes.
 
@@ -673,7 +675,8 @@ the target of the requirement, while write DQ is held to the budget only.
        accumulation, decisions with hysteresis, repeated codes, neighbours
        within ``HYST`` or behind the working phase, and the wrap, the limits
        of ``TRK_READS`` and ``PERSIST``, the kind of window by n mod 8,
-       persistence over three decisions, ``TRK_EDGE`` fields
+       end points held against their grid points, persistence over three
+       decisions, ``TRK_EDGE`` fields
    * - ``track_loop``
      - the reference's own plans run against the models without the
        design for 800 windows, on random INL of up to four steps and on
