@@ -120,7 +120,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | walk rate with the window open | one code every SETTLE + 2 cycles | 6 cycles per code at SETTLE 4 (64 codes in 390 cycles); 3 cycles at SETTLE 0 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | drift tracking | read DQS within one step of the eye center | near-ideal interpolators: worst read DQS 0.89, 0.85 and 0.82 step on seeds 1 to 3; random models with up to 4 steps INL: worst read DQS 1.13 step (floor 0.57), 0.95 and 1.12 on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target_ideal`, `drift_target` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 299, 300 and 297 cycles on seeds 1 to 3; 290 over 24 windows | `make test`, `window_budget`, `track_window_budget` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 302 cycles (seed 1); 290 over 24 windows on ideal interpolators | `make test`, `window_budget`, `track_window_budget` |
 | window rate | a window every `TRK_INTERVAL` cycles (1,000) | every rise one interval after the one before, no rise held | `make test`, `track_window_budget` |
 | still eyes | a still eye never moves its lane's code | not met at reset settings: still half-way eyes move on estimate noise | `make test`, `fault_resets`, `still_eyes` |
 | channel time taken by maintenance | none given | 29 % at reset settings with 40-step eyes and a window every 1,000 cycles | `make test`, `window_budget`, `track_window_budget` |
@@ -135,10 +135,10 @@ The tools behind each target are listed in `tools/README.rst`.
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported apart.
 
-- The window length target is met with no margin. The longest case of the
-  design note (Drift tracking, Window length) is 302 cycles, a read window
-  with a move in step 1, the probe base one index outward and every
-  latency at its largest, and `window_budget` measures 297 to 300 cycles.
+- The window length target is missed by two cycles. The longest case of
+  the design note (Drift tracking, Window length) is 302 cycles, a read
+  window with a move in step 1, the probe base one index outward and every
+  latency at its largest, and `window_budget` seed 1 measures 302 cycles.
   A retry window at `RETRY_CFG.SPAN` 4 takes about 610 cycles, and the
   interface note limits the requirement to windows at `TRK_CFG.SPAN`.
 - The drift target is met on near-ideal interpolators (read DQS within
