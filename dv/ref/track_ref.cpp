@@ -135,7 +135,7 @@ int64_t point_count(int matches, int arrived, int reads) {
 
 int window_estimate(const int *phases, const int *matches, int count,
                     int reads, bool left, const int *arrived,
-                    const int *indices) {
+                    const int *indices, int reach) {
   int d = left ? 1 : -1;
   std::vector<int64_t> g(count);
   for (int i = 0; i < count; i++)
@@ -151,8 +151,8 @@ int window_estimate(const int *phases, const int *matches, int count,
   if (!indices) return estimate;
 
   // end points held against their grid points
-  int inner = wrap16(512 * int64_t(mod128(indices[count - 1])) + 256 * d);
-  int outer = wrap16(512 * int64_t(mod128(indices[0])) - 256 * d);
+  int inner = wrap16(512 * int64_t(mod128(indices[count - 1])) + reach * d);
+  int outer = wrap16(512 * int64_t(mod128(indices[0])) - reach * d);
   if (g[count - 1] < 8 * reads) {
     if (d * sd(estimate - inner) < 0) estimate = inner;
   } else if (g[0] > 56 * reads) {
@@ -800,7 +800,8 @@ void Tracker::window(const WindowLog &log, std::vector<std::string> &problems) {
         }
         h.slot[slot] = window_estimate(phases, matches, m, per,
                                        is_left_edge(e), arrived,
-                                       p.points[l][e]);
+                                       p.points[l][e],
+                                       is_read_edge(e) ? 512 : 1024);
         h.valid[slot] = !lost;
         if (!lost) fresh[edge_pi(l, e)] = true;
         stats.probes[e]++;

@@ -61,10 +61,11 @@ int probe_points(int estimate, int span, bool left, int points[kMaxPoints]);
 // arrived given, a point counts only its reads whose burst came, in the
 // scale of all its reads. reads is R, or R' for a write edge.
 // With indices given (the point indices, outside first), the end points
-// hold the estimate against their grid points.
+// hold the estimate against their grid points, reach past them (512 for a
+// read edge, 1024 for a write edge).
 int window_estimate(const int *phases, const int *matches, int count,
                     int reads, bool left, const int *arrived = nullptr,
-                    const int *indices = nullptr);
+                    const int *indices = nullptr, int reach = 512);
 // chance-corrected count G of one point, r of its R reads arrived
 int64_t point_count(int matches, int arrived, int reads);
 

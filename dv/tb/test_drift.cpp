@@ -723,8 +723,10 @@ PMR_TEST(track_rules) {
     int x[2] = {5120, 5200};
     int m[2] = {128, 128};
     int index[2] = {10, 11};
-    expect("failing inside held at its grid point",
-           window_estimate(x, m, 2, 4, true, nullptr, index), 5888);
+    expect("failing inside held a step past its grid point",
+           window_estimate(x, m, 2, 4, true, nullptr, index), 6144);
+    expect("a write edge is held two steps past it",
+           window_estimate(x, m, 2, 4, true, nullptr, index, 1024), 6656);
     expect("without indices nothing is held",
            window_estimate(x, m, 2, 4, true), 5712);
   }
@@ -733,11 +735,16 @@ PMR_TEST(track_rules) {
     int x[2] = {10300, 10240};
     int m[2] = {256, 256};
     int index[2] = {21, 20};
-    expect("passing outside held at its grid point",
-           window_estimate(x, m, 2, 4, false, nullptr, index), 11008);
+    expect("passing outside held a step past its grid point",
+           window_estimate(x, m, 2, 4, false, nullptr, index), 11264);
+    int beyond[2] = {11000, 10240};
+    expect("passing outside beyond the hold is kept",
+           window_estimate(beyond, m, 2, 4, false, nullptr, index), 11512);
     int even[2] = {10752, 10240};
-    expect("passing outside beyond its grid point is kept",
-           window_estimate(even, m, 2, 4, false, nullptr, index), 11264);
+    int two[2] = {128, 128};
+    expect("a passing write edge of two reads is held two steps out",
+           window_estimate(even, two, 2, 2, false, nullptr, index, 1024),
+           11776);
   }
 
   // settings as they act
