@@ -1126,6 +1126,10 @@ Not yet covered
   repeat the first difference.
 * Early drops are placed at random points, sixteen per run, not swept over
   every cycle of a walk.
+* The mission harness follows one calibration sweep per boot. A boot
+  whose short calibration fails a table and retries it makes a second
+  sweep, which the probe reports as results after the end of the sweep
+  (``mission_resets`` seed 1, listed as a known issue).
 * Only ``fault_isolation`` runs the tracking reference among the fault
   tests. The others hold the moves of the other lanes to one step a
   window, to no move of a working code with still eyes and to three steps
