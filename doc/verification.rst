@@ -1126,10 +1126,12 @@ Not yet covered
   repeat the first difference.
 * Early drops are placed at random points, sixteen per run, not swept over
   every cycle of a walk.
-* The mission harness follows one calibration sweep per boot. A boot
-  whose short calibration fails a table and retries it makes a second
-  sweep, which the probe reports as results after the end of the sweep
-  (``mission_resets`` seed 1, listed as a known issue).
+* A boot in the mission tests whose short calibration fails a table and
+  retries it is followed by the probe sweep by sweep. Tables that passed
+  the first sweep are checked on its counts, and the others on the last
+  sweep at the widened sample count. After two or more retries those
+  others are not checked, because the probe keeps only the first and the
+  last sweep.
 * Only ``fault_isolation`` runs the tracking reference among the fault
   tests. The others hold the moves of the other lanes to one step a
   window, to no move of a working code with still eyes and to three steps

@@ -296,6 +296,7 @@ void CalProbe::clear() {
   armed = true;
   results = 0;
   counts = 0;
+  sweep_count = 1;
   worst = 0.0;
   for (int pi = 0; pi < kPiNum; pi++)
     for (int c = 0; c < kCodeNum; c++) {
@@ -333,6 +334,21 @@ void CalProbe::result(int pi, int code, int xor_value, int early_value) {
 }
 
 void CalProbe::count_end() {
+  // the first count of a retried sweep
+  if (armed && follow_retries && counts >= kCodeNum &&
+      results >= kPiNum * kCodeNum) {
+    if (sweep_count == 1)
+      for (int p = 0; p < kPiNum; p++)
+        for (int c = 0; c < kCodeNum; c++) {
+          first_xor[p][c] = xor_count[p][c];
+          first_early[p][c] = early_count[p][c];
+        }
+    sweep_count++;
+    results = 0;
+    counts = 0;
+    for (int p = 0; p < kPiNum; p++)
+      for (int c = 0; c < kCodeNum; c++) taken_code[p][c] = -1;
+  }
   if (!armed || !bank || counts >= kCodeNum) return;
   for (int pi = 0; pi < kPiNum; pi++)
     taken_code[pi][counts] = bank->taken_code(pi);

@@ -114,6 +114,14 @@ class CalProbe {
   uint32_t xor_count[kPiNum][kCodeNum];
   uint32_t early_count[kPiNum][kCodeNum];
 
+  // With follow_retries set, a sweep that starts again after a complete one
+  // (a calibration retry) is collected anew, and the counts of the first
+  // sweep are kept in first_xor and first_early.
+  bool follow_retries = false;
+  int sweeps() const { return sweep_count; }
+  uint32_t first_xor[kPiNum][kCodeNum];
+  uint32_t first_early[kPiNum][kCodeNum];
+
   void result(int pi, int code, int xor_value, int early_value);
   // end of one count of the sweep: the codes it was taken at
   void count_end();
@@ -124,6 +132,7 @@ class CalProbe {
   bool armed = false;
   int results = 0;
   int counts = 0;
+  int sweep_count = 0;
   int taken_code[kPiNum][kCodeNum];
   double worst = 0.0;
 };

@@ -224,6 +224,7 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config)
       ctrl(bench, dram, CtrlConfig(), seed * 7 + 3),
       watch(bench),
       probe(bench, &bank) {
+  probe.follow_retries = true;
   cal.sample_log2 = cfg.sample_log2;
   cal.qmax = cfg.qmax;
   // the training reference follows RETRY_CFG at its reset values and the
@@ -387,12 +388,37 @@ void MissionEnv::read_tables() {
   // the verdict and every entry come from the calibration reference on the
   // counts that the probe saw. The tone is chosen to pass its checks.
   table_fail = false;
+  calibration_retried = probe.sweeps() > 1;
   if (!probe.complete()) return;
   int log2n = calref::effective_log2(cfg.sample_log2);
+  // A retry sweeps every interpolator at SAMPLE_LOG2 + 1 and writes only
+  // the tables that failed, so a table that passed the first sweep is
+  // checked on its counts. The others are checked on the last sweep when
+  // there was one retry, and skipped after more, whose middle sweeps the
+  // probe does not keep.
+  int wide = calref::effective_log2(std::min(cfg.sample_log2 + 1, 15));
+  if (calibration_retried)
+    bench.info("calibration retried: %d sweeps", probe.sweeps());
   for (int pi = 0; pi < PiBank::kPiNum; pi++) {
     calref::Table want;
-    calref::build_table(probe.xor_count[pi], probe.early_count[pi], log2n, 64,
-                        want);
+    if (calibration_retried) {
+      calref::build_table(probe.first_xor[pi], probe.first_early[pi], log2n,
+                          64, want);
+      if (!want.checks_ok()) {
+        table_fail = true;
+        if (probe.sweeps() > 2) {
+          bench.info("pi %d table not checked: failed the first sweep, and "
+                     "%d sweeps ran",
+                     pi, probe.sweeps());
+          continue;
+        }
+        calref::build_table(probe.xor_count[pi], probe.early_count[pi], wide,
+                            64, want);
+      }
+    } else {
+      calref::build_table(probe.xor_count[pi], probe.early_count[pi], log2n,
+                          64, want);
+    }
     bool ok = want.checks_ok();
     table_fail = table_fail || !ok;
     if (ok != tables[pi].valid) {
@@ -819,6 +845,7 @@ void MissionEnv::check_registers() {
   // sticky bits
   uint32_t allowed = PMR_STK_BOOT_DONE | sticky_allowed;
   if (table_fail) allowed |= PMR_STK_TABLE_FAIL;
+  if (calibration_retried) allowed |= PMR_STK_RETRY;
   if (ref.stats.dropped || ref.stats.restores) allowed |= PMR_STK_WIN_DROP;
   if (sticky & ~allowed & ~sticky_seen)
     fail_as("STICKY", "STICKY 0x%04x, expected bits 0x%04x only", sticky, allowed);

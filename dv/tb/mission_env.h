@@ -212,6 +212,7 @@ class MissionEnv {
   bool check_due = false;
   uint32_t sticky_seen = 0;
   bool table_fail = false;  // the calibration reference fails a table
+  bool calibration_retried = false;
   std::map<std::string, unsigned> kinds;
   std::vector<std::string> messages;
 
