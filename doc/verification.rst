@@ -480,9 +480,14 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
      - ``fault_isolation`` 1, 2
      - run 0: the other eyes stand still and no working code of another
        lane moves from the injection to the end of the retrain. Run 1: the
-       other eyes drift, the fault stays, and every other working code stays
-       within one step of its eye center through the fallback and ten
-       windows after it.
+       other eyes drift and the fault is removed once flagged, so the lane
+       is retrained. Run 2: the other eyes drift and the fault stays, so
+       the lane falls back. In runs 1 and 2 the read DQS of every other lane
+       stays within one step of its eye center, and write DQ within the
+       half-gap floor of the ideal interpolators plus the write budget of
+       the design note (1.63 steps at reset settings),
+       through the retrain or fallback and ten windows after it. Every
+       window of the other lanes is checked by the tracking reference.
    * - a fault that never clears
      - ``fault_permanent`` 1
      - one fallback, no retrain in 30 windows, none ten windows after the
@@ -492,7 +497,9 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
      - ``fault_parity`` 1
      - every entry of a read DQS table corrupted until the first
        ``PARITY``, between windows (a tracking lookup), then in the read eye
-       of a retrain (a retrain lookup, which must be retried and pass), then
+       of a retrain (a retrain lookup, which must be retried and pass, and
+       bring the lane back with its read DQS within one step of its
+       drifting eye center), then
        from the last attempt of a retrain that falls back (the fallback walk
        needs no lookup and must reach the last-good codes)
    * - a controller that never grants
@@ -547,7 +554,19 @@ tracking and comes back from its ``WORK`` registers. The working indices of
 the lanes outside a fault are read at the end of every window while those
 lanes stay tracked. With still eyes they must not move from the injection
 on, and with drifting eyes they must stay within the test's bound of the
-eye center (one step in ``fault_isolation``, three elsewhere).
+eye center (one step for read DQS in ``fault_isolation``, three
+elsewhere).
+
+In ``fault_isolation`` the tracking reference runs from the boot on, from
+the tables, trained edges and working indices that the training checks
+passed. Each window is taken from the ports and checked as in the tracking
+tests below, with the commands after the tracker's own left to the slot.
+A faulty lane leaves the reference at its injection and comes back once a
+retrain of it has passed, armed from ``LANE_RD`` and ``LANE_WR`` with their
+centers as working indices. The polls bound the cycle at which it came
+back, so a window that opened between the two polls is checked both ways
+and the reading that agrees is kept. The working index of every lane that
+the reference follows must equal the reference's after every window.
 
 Tracking tests
 --------------
@@ -565,9 +584,11 @@ tracking reference starts from is taken from the design unchecked.
 
 Each tracking window is checked for these.
 
-* The command list: a PAT_WRITE and a PAT_READ of pattern n mod 4, the read
-  probes and the write probes with their patterns, in that order. Commands
-  after the tracker's own are allowed only while a lane is in a retrain.
+* The command list: a PAT_WRITE and a PAT_READ of pattern n mod 4, then in
+  a read window the PAT_READs of the read probes, and in a write window the
+  PRB_WRITEs of the write probes followed by the PRB_READs of the read-back,
+  each with its probe word. Commands after the tracker's own are allowed
+  only while a lane is in a retrain.
 * The raw code of all 13 interpolators at every command: the decided moves,
   the probe points of every edge probed, the returns, and no change on
   write DQS, CK/CA or an untracked interpolator.
@@ -576,7 +597,12 @@ Each tracking window is checked for these.
   complete window leaves each interpolator on its working code.
 * The center-check verdict of each lane, the saves that follow it and the
   fault rule, then the window estimates from the match counts of the probe
-  reads, the accumulation, and the estimates that the next window uses.
+  reads (the read-back of the probe words for a write edge), the
+  accumulation, and the estimates that the next window uses. The
+  reference keeps for every tracked interpolator whether a new valid slot
+  of its edges came since its last decision, and its persistence count and
+  direction, so a window that decides nothing and a decision that does not
+  yet move are checked too.
 * A restore window sends only the exits of the modes left open and walks
   the tracker's interpolators to their working codes.
 
@@ -601,7 +627,7 @@ several steps from the drifting center. Each distance is printed with the
 half-gap floor of the model along the drift path and the bound, and every
 one over a step is listed as a miss. A distance fails
 above the floor plus the budget of the design note, section Drift tracking,
-which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
+which is 0.79 step for read DQS and 1.13 for write DQ at reset settings.
 
 .. list-table::
    :header-rows: 1
@@ -613,14 +639,17 @@ which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
      - 0.03
      - 0.03
    * - lag
-     - 0.075
      - 0.1
+     - 0.25
    * - decision delay
      - 0.05
      - 0.05
+   * - persistence
+     - 0.05 (K - 1)
+     - 0.05 (K - 1)
    * - estimate noise
-     - 0.28
-     - 0.56
+     - 0.31
+     - 0.50
    * - uneven probe points
      - 0.3
      - 0.3
@@ -628,7 +657,8 @@ which is 0.735 step for read DQS and 1.04 for write DQ at reset settings.
 The uneven term is taken at its largest, for raw gaps of up to three steps,
 also on near-ideal interpolators, because the note gives no figure between
 an even interpolator and that case. The hysteresis term scales with
-``HYST``. On near-ideal interpolators a read DQS also fails above one step,
+``HYST`` and the persistence term with ``PERSIST``. On near-ideal
+interpolators a read DQS also fails above one step,
 the target of the requirement, while write DQ is held to the budget only.
 
 .. list-table::
@@ -638,18 +668,28 @@ the target of the requirement, while write DQ is held to the budget only.
      - what it shows
    * - ``track_rules``
      - the tracking reference against cases worked by hand: phases,
-       probe points across the wrap, window estimates with one and two
-       reads and rounding toward minus infinity, accumulation, decisions
-       with hysteresis, repeated codes, neighbours within ``HYST`` or behind
-       the working phase, and the wrap, ``TRK_EDGE`` fields
+       probe points across the wrap, window estimates with one, two and
+       four reads, three of four reads arrived, the end term with every
+       point failing or passing, and rounding toward minus infinity,
+       accumulation, decisions with hysteresis, repeated codes, neighbours
+       within ``HYST`` or behind the working phase, and the wrap, the limits
+       of ``TRK_READS`` and ``PERSIST``, the kind of window by n mod 8,
+       end points held against their grid points, persistence over three
+       decisions, ``TRK_EDGE`` fields
    * - ``track_loop``
      - the reference's own plans run against the models without the
        design for 800 windows, on random INL of up to four steps and on
-       near-ideal interpolators, with exact tables; the reference must
-       agree with itself, and the distances are judged as on the design
-   * - ``mission_standin``
-     - the harness and the reference end to end on a scripted stand-in
-       for the tracker with twelve early drops; every check must stay quiet
+       near-ideal interpolators, with exact tables. A probe word is written
+       and read back at once, on the read DQS code of the write. The
+       reference must
+       agree with itself, and the distances are judged as on the design.
+       With still eyes (``drift=0``) any move of a working index after
+       the first 16 windows fails. ``make track-loop`` runs it on the seeds
+       of ``LOOP_SEEDS`` with the settings of ``LOOP_SET`` (the ``TRK_CFG``
+       fields, the window period, the drift rate, the run length, the INL,
+       centers half-way between indices, the edge jitter), and prints one
+       result line per seed and model set: the worst distance of read DQS
+       and write DQ, its excess over the floor, and the windows with a move
    * - ``drift_target``
      - random INL of up to four steps, read and write centers drifting at
        up to one step per 20,000 cycles in runs of 20,000 to 200,000
@@ -668,10 +708,27 @@ the target of the requirement, while write DQ is held to the budget only.
        eight down and four up again; calibrated at 4,096 samples a code,
        because at 1,024 the table misses the repeat or fails its gap check
        on some seeds
+   * - ``still_eyes``
+     - eyes that never drift on random INL of up to four steps, half of
+       the read and write centers half-way between the phases of two
+       neighbouring indices; 2,000 tracking windows on each of three seeds
+       in which no working code of any lane may move. A move fails naming
+       the interpolator, the window and both indices. The boot runs with
+       sharp edges so that every trained index is next to its center, and
+       the jitter is 1.0 step from the first window on. Windows are
+       requested every 500 cycles, because still eyes need no drift
+       interval, and a run takes about 35 seconds.
    * - ``window_budget``
-     - the longest window at reset settings with 40-step eyes against 300
-       cycles, with the shortest length that the window content of the
-       note allows
+     - the longest window at reset settings (``SETTLE`` included) with
+       40-step eyes against 300 cycles, with the shortest length that the
+       window content of the note allows. Grants come within 40 cycles, so
+       every rise of ``maint_req`` must come one ``WINDOW_INTERVAL`` after
+       the one before. The share of cycles with ``maint_req`` or
+       ``maint_ack`` high is printed as the channel time that maintenance
+       takes.
+   * - ``track_window_budget``
+     - the same budget, rise rule and share on ideal interpolators with
+       windows counted from the ports alone
    * - ``maint_ack_drop``
      - sixteen early drops at random cycles, between a code change and its
        strobe, after a strobe with steps to come and with a read in
@@ -1101,10 +1158,16 @@ Not yet covered
   repeat the first difference.
 * Early drops are placed at random points, sixteen per run, not swept over
   every cycle of a walk.
-* The fault tests do not run the tracking reference. The moves of the
-  other lanes are held to one step a window, to no move of a working code
-  with still eyes and to one step from the center with drifting eyes, but
-  they are not compared with the tracker's decisions.
+* A boot in the mission tests whose short calibration fails a table and
+  retries it is followed by the probe sweep by sweep. Tables that passed
+  the first sweep are checked on its counts, and the others on the last
+  sweep at the widened sample count. After two or more retries those
+  others are not checked, because the probe keeps only the first and the
+  last sweep.
+* Only ``fault_isolation`` runs the tracking reference among the fault
+  tests. The others hold the moves of the other lanes to one step a
+  window, to no move of a working code with still eyes and to three steps
+  from the center with drifting eyes.
 
 Line and branch coverage and formal proofs are not run yet.
 

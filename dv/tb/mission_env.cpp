@@ -147,6 +147,58 @@ void WindowWatch::clk_after_edge(Bench &bench) {
   init_level = init;
 }
 
+// CHANNEL WATCH
+void ChannelWatch::start(uint64_t cycle) {
+  running = true;
+  from = cycle;
+  total = busy = 0;
+  rises.clear();
+}
+
+std::vector<size_t> ChannelWatch::late_rises(unsigned interval) const {
+  std::vector<size_t> late;
+  for (size_t i = 1; i < rises.size(); i++)
+    if (rises[i] != rises[i - 1] + std::max(1u, interval)) late.push_back(i);
+  return late;
+}
+
+void report_channel(Bench &bench, const ChannelWatch &channel,
+                    unsigned interval) {
+  std::vector<size_t> late = channel.late_rises(interval);
+  bench.info("maintenance took %.2f %% of the channel (%llu of %llu cycles "
+             "with maint_req or maint_ack high); %zu of %zu rises of "
+             "maint_req came one interval (%u cycles) after the one before",
+             100.0 * channel.share(),
+             (unsigned long long)channel.busy_cycles(),
+             (unsigned long long)channel.cycles(),
+             channel.rises.size() - 1 - late.size(),
+             channel.rises.empty() ? 0 : channel.rises.size() - 1, interval);
+  if (channel.rises.size() < 2)
+    bench.error("%zu rises of maint_req seen", channel.rises.size());
+  unsigned shown = 0;
+  for (size_t i : late)
+    if (shown++ < 5)
+      bench.error("maint_req rose at cycle %llu, %llu cycles after the rise "
+                  "before, interval %u",
+                  (unsigned long long)channel.rises[i],
+                  (unsigned long long)(channel.rises[i] - channel.rises[i - 1]),
+                  interval);
+  if (late.size() > shown)
+    bench.error("%zu more rises off the interval", late.size() - shown);
+}
+
+void ChannelWatch::clk_after_edge(Bench &bench) {
+  bool req = bench.top->maint_req;
+  bool ack = bench.top->maint_ack;
+  uint64_t now = bench.clk_cycles;
+  if (running && now >= from) {
+    total++;
+    if (req || ack) busy++;
+    if (req && !req_level) rises.push_back(now);
+  }
+  req_level = req;
+}
+
 // ENVIRONMENT
 BenchConfig MissionEnv::bench_config(uint64_t seed,
                                      const MissionConfig &config) {
@@ -161,8 +213,7 @@ BenchConfig MissionEnv::bench_config(uint64_t seed,
   return b;
 }
 
-MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
-                       Agent *front)
+MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config)
     : cfg(config),
       rng(seed * 29 + 11),
       bench(bench_config(seed, config)),
@@ -173,6 +224,7 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
       ctrl(bench, dram, CtrlConfig(), seed * 7 + 3),
       watch(bench),
       probe(bench, &bank) {
+  probe.follow_retries = true;
   cal.sample_log2 = cfg.sample_log2;
   cal.qmax = cfg.qmax;
   // the training reference follows RETRY_CFG at its reset values and the
@@ -184,7 +236,6 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
   dram.fail_random = true;
   dram.randomize(cfg.rd_width_min, cfg.rd_width_max, cfg.wr_width_min,
                  cfg.wr_width_max);
-  if (front) bench.add_agent(front);
   bench.add_agent(&bank);
   bench.add_agent(&monitor);
   bench.add_agent(&steps);
@@ -195,7 +246,7 @@ MissionEnv::MissionEnv(uint64_t seed, const MissionConfig &config,
   // windows
   trace = std::getenv("PMR_TRACE") != nullptr;
   ref.settings = cfg.settings;
-  budget.hysteresis = 0.03 * cfg.settings.hyst / 32.0;
+  budget.follow(cfg.settings);
   pmr_set_watchdog(cfg.watchdog);
 }
 
@@ -337,12 +388,37 @@ void MissionEnv::read_tables() {
   // the verdict and every entry come from the calibration reference on the
   // counts that the probe saw. The tone is chosen to pass its checks.
   table_fail = false;
+  calibration_retried = probe.sweeps() > 1;
   if (!probe.complete()) return;
   int log2n = calref::effective_log2(cfg.sample_log2);
+  // A retry sweeps every interpolator at SAMPLE_LOG2 + 1 and writes only
+  // the tables that failed, so a table that passed the first sweep is
+  // checked on its counts. The others are checked on the last sweep when
+  // there was one retry, and skipped after more, whose middle sweeps the
+  // probe does not keep.
+  int wide = calref::effective_log2(std::min(cfg.sample_log2 + 1, 15));
+  if (calibration_retried)
+    bench.info("calibration retried: %d sweeps", probe.sweeps());
   for (int pi = 0; pi < PiBank::kPiNum; pi++) {
     calref::Table want;
-    calref::build_table(probe.xor_count[pi], probe.early_count[pi], log2n, 64,
-                        want);
+    if (calibration_retried) {
+      calref::build_table(probe.first_xor[pi], probe.first_early[pi], log2n,
+                          64, want);
+      if (!want.checks_ok()) {
+        table_fail = true;
+        if (probe.sweeps() > 2) {
+          bench.info("pi %d table not checked: failed the first sweep, and "
+                     "%d sweeps ran",
+                     pi, probe.sweeps());
+          continue;
+        }
+        calref::build_table(probe.xor_count[pi], probe.early_count[pi], wide,
+                            64, want);
+      }
+    } else {
+      calref::build_table(probe.xor_count[pi], probe.early_count[pi], log2n,
+                          64, want);
+    }
     bool ok = want.checks_ok();
     table_fail = table_fail || !ok;
     if (ok != tables[pi].valid) {
@@ -425,10 +501,10 @@ void MissionEnv::check_boot() {
   read_cursor = ctrl.reads.size();
 }
 
-void MissionEnv::start_tracking(bool design_tracks) {
+void MissionEnv::start_tracking() {
   Bench &b = bench;
   b.apb_write(PMR_TRK_INTERVAL, cfg.interval);
-  b.apb_write(PMR_TRK_CFG, cfg.settings.trk_cfg(design_tracks, cfg.recover));
+  b.apb_write(PMR_TRK_CFG, cfg.settings.trk_cfg(true, cfg.recover));
   enabled_at = b.clk_cycles + 1;
   dram.start_drift(enabled_at);
   tracking = true;
@@ -486,19 +562,20 @@ void MissionEnv::run(uint64_t cycles, const std::function<bool()> &until) {
     }
     if (check_due && b.clk_cycles >= last_close + kReadDelay) {
       check_due = false;
-      if (registers) check_registers();
+      check_registers();
     }
     if (until && !watch.open() && until()) return;
   }
 }
 
-void MissionEnv::collect(track_ref::WindowLog &log) {
+void collect_window(const CtrlModel &ctrl, size_t &cmd_cursor,
+                    size_t &read_cursor, track_ref::WindowLog &log,
+                    std::vector<const CmdRecord *> &outside) {
   while (cmd_cursor < ctrl.cmds.size() &&
          ctrl.cmds[cmd_cursor].cycle <= log.close) {
     const CmdRecord &c = ctrl.cmds[cmd_cursor++];
     if (c.cycle < log.open) {
-      fail("command 0x%02x taken at cycle %llu outside every window", c.cmd,
-           (unsigned long long)c.cycle);
+      outside.push_back(&c);
       continue;
     }
     track_ref::Command out;
@@ -524,6 +601,14 @@ void MissionEnv::collect(track_ref::WindowLog &log) {
     }
     log.commands.push_back(out);
   }
+}
+
+void MissionEnv::collect(track_ref::WindowLog &log) {
+  std::vector<const CmdRecord *> outside;
+  collect_window(ctrl, cmd_cursor, read_cursor, log, outside);
+  for (const CmdRecord *c : outside)
+    fail("command 0x%02x taken at cycle %llu outside every window", c->cmd,
+         (unsigned long long)c->cycle);
 }
 
 void MissionEnv::process(track_ref::WindowLog &log) {
@@ -760,6 +845,7 @@ void MissionEnv::check_registers() {
   // sticky bits
   uint32_t allowed = PMR_STK_BOOT_DONE | sticky_allowed;
   if (table_fail) allowed |= PMR_STK_TABLE_FAIL;
+  if (calibration_retried) allowed |= PMR_STK_RETRY;
   if (ref.stats.dropped || ref.stats.restores) allowed |= PMR_STK_WIN_DROP;
   if (sticky & ~allowed & ~sticky_seen)
     fail_as("STICKY", "STICKY 0x%04x, expected bits 0x%04x only", sticky, allowed);

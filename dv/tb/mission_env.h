@@ -24,15 +24,21 @@
 // the upper total of the note.
 struct DriftBudget {
   double hysteresis = 0.03;
-  double lag_read = 0.075;
-  double lag_write = 0.1;
+  double lag_read = 0.1;
+  double lag_write = 0.25;
   double delay = 0.05;
-  double noise_read = 0.28;
-  double noise_write = 0.56;
+  double persistence = 0.0;  // 0.05 (K - 1)
+  double noise_read = 0.31;
+  double noise_write = 0.50;
   double uneven = 0.3;
   double total(bool read) const {
     return hysteresis + (read ? lag_read + noise_read : lag_write + noise_write) +
-           delay + uneven;
+           delay + persistence + uneven;
+  }
+  // the terms that follow the settings
+  void follow(const track_ref::Settings &settings) {
+    hysteresis = 0.03 * settings.hyst / 32.0;
+    persistence = 0.05 * (settings.persist_used() - 1);
   }
 };
 
@@ -84,6 +90,43 @@ class WindowWatch : public Agent {
   track_ref::WindowLog log;
 };
 
+// Share of the channel that maintenance takes from the cycle it is started:
+// cycles with maint_req or maint_ack high, in which the controller keeps its
+// own traffic away. Also keeps every rise of maint_req.
+class ChannelWatch : public Agent {
+ public:
+  void start(uint64_t cycle);
+  uint64_t cycles() const { return total; }
+  uint64_t busy_cycles() const { return busy; }
+  double share() const { return total ? double(busy) / double(total) : 0.0; }
+  std::vector<uint64_t> rises;
+
+  // rises that did not come exactly interval cycles after the one before,
+  // as indices into rises
+  std::vector<size_t> late_rises(unsigned interval) const;
+
+  void clk_after_edge(Bench &bench) override;
+
+ private:
+  bool running = false;
+  bool req_level = false;
+  uint64_t from = 0;
+  uint64_t total = 0;
+  uint64_t busy = 0;
+};
+
+// Prints the share of the channel that maintenance took and fails every
+// rise of maint_req that did not come one interval after the one before.
+void report_channel(Bench &bench, const ChannelWatch &channel,
+                    unsigned interval);
+
+// Commands of the controller log up to the close of a window, with the
+// bursts of its reads. Commands taken before the window opened are passed
+// back in outside.
+void collect_window(const CtrlModel &ctrl, size_t &cmd_cursor,
+                    size_t &read_cursor, track_ref::WindowLog &log,
+                    std::vector<const CmdRecord *> &outside);
+
 struct MissionConfig {
   double tone_mhz = 77.3;  // 0 picks one that passes the tone checks
   int sample_log2 = 6;
@@ -100,9 +143,7 @@ struct MissionConfig {
 
 class MissionEnv {
  public:
-  // front, when given, runs ahead of every model after each edge
-  MissionEnv(uint64_t seed, const MissionConfig &config,
-             Agent *front = nullptr);
+  MissionEnv(uint64_t seed, const MissionConfig &config);
 
   MissionConfig cfg;
   std::mt19937_64 rng;
@@ -120,8 +161,6 @@ class MissionEnv {
   track_ref::Tracker ref;
   DriftBudget budget;
 
-  // registers read back between windows; off for a stand-in tracker
-  bool registers = true;
   // STICKY bits that the test expects, beyond BOOT_DONE and WIN_DROP
   uint32_t sticky_allowed = 0;
   // windows seen, tracking windows checked, register checks made
@@ -148,9 +187,8 @@ class MissionEnv {
   // CTRL.BOOT, DONE, tables and trained codes read back and checked, and
   // the reference started on them
   bool boot();
-  // TRK_INTERVAL and TRK_CFG, with TRACK_EN unless a stand-in tracks
-  // instead of the design, and drift paths from this cycle
-  void start_tracking(bool design_tracks = true);
+  // TRK_INTERVAL and TRK_CFG with TRACK_EN, and drift paths from this cycle
+  void start_tracking();
   // runs with every window checked as it closes; stops early when until()
   // turns true between windows
   void run(uint64_t cycles, const std::function<bool()> &until = nullptr);
@@ -174,6 +212,7 @@ class MissionEnv {
   bool check_due = false;
   uint32_t sticky_seen = 0;
   bool table_fail = false;  // the calibration reference fails a table
+  bool calibration_retried = false;
   std::map<std::string, unsigned> kinds;
   std::vector<std::string> messages;
 

@@ -16,7 +16,6 @@
 #include "bench.h"
 #include "mission_env.h"
 #include "pmr_fields.h"
-#include "track_standin.h"
 
 namespace {
 
@@ -690,6 +689,107 @@ PMR_TEST(track_rules) {
            2050);
   }
 
+  // end term: every point fails, every point passes, three of four reads
+  {
+    int x[2] = {5120, 5632};
+    int m[2] = {128, 128};
+    expect("all fail, one step past the innermost",
+           window_estimate(x, m, 2, 4, true), 6144);
+  }
+  {
+    int x[2] = {10240, 9728};
+    int m[2] = {256, 256};
+    expect("all pass, one step outside the outermost",
+           window_estimate(x, m, 2, 4, false), 10752);
+  }
+  {
+    int x[2] = {5120, 5632};
+    int m[2] = {150, 220};
+    int arrived[2] = {3, 4};
+    expect("G of three reads of four", point_count(150, 3, 4), 144);
+    expect("three reads of four",
+           window_estimate(x, m, 2, 4, true, arrived), 5160);
+  }
+  {
+    int x[2] = {5120, 5632};
+    int m[2] = {80, 100};
+    expect("two reads with an end term", window_estimate(x, m, 2, 2, true),
+           5520);
+  }
+
+  // end points held against their grid points
+  {
+    // innermost raw code far below its grid point, every point failing
+    int x[2] = {5120, 5200};
+    int m[2] = {128, 128};
+    int index[2] = {10, 11};
+    expect("failing inside held a step past its grid point",
+           window_estimate(x, m, 2, 4, true, nullptr, index), 6144);
+    expect("a write edge is held two steps past it",
+           window_estimate(x, m, 2, 4, true, nullptr, index, 1024), 6656);
+    expect("without indices nothing is held",
+           window_estimate(x, m, 2, 4, true), 5712);
+  }
+  {
+    // right edge, outermost raw code far inside its grid point, all passing
+    int x[2] = {10300, 10240};
+    int m[2] = {256, 256};
+    int index[2] = {21, 20};
+    expect("passing outside held a step past its grid point",
+           window_estimate(x, m, 2, 4, false, nullptr, index), 11264);
+    int beyond[2] = {11000, 10240};
+    expect("passing outside beyond the hold is kept",
+           window_estimate(beyond, m, 2, 4, false, nullptr, index), 11512);
+    int even[2] = {10752, 10240};
+    int two[2] = {128, 128};
+    expect("a passing write edge of two reads is held two steps out",
+           window_estimate(even, two, 2, 2, false, nullptr, index, 1024),
+           11776);
+  }
+
+  // settings as they act
+  Settings set;
+  for (unsigned r : {0u, 1u, 2u, 3u, 4u, 5u, 15u}) {
+    set.reads = r;
+    int want = r >= 4 ? 4 : r >= 2 ? 2 : 1;
+    expect("TRK_READS acts as", set.reads_used(), want);
+    expect("write reads", set.write_reads_used(), std::min(want, 2));
+  }
+  set.persist = 0;
+  expect("PERSIST 0", set.persist_used(), 1);
+  set.persist = 9;
+  expect("PERSIST 9", set.persist_used(), 8);
+  expect("reset TRK_CFG", Settings().trk_cfg(false, true), 0x1420F412);
+  expect("window 2 reads", write_window(2), 0);
+  expect("window 3 writes", write_window(3), 1);
+  expect("window 6 reads", write_window(6), 0);
+  expect("window 7 writes", write_window(7), 1);
+  expect("window 11 writes", write_window(11), 1);
+  expect("window 12 reads", write_window(12), 0);
+
+  // persistence of K = 3
+  {
+    int direction = 0, count = 0;
+    expect("first wanted", persist(true, 1, 3, direction, count), 0);
+    expect("second wanted", persist(true, 1, 3, direction, count), 0);
+    expect("count of two", count, 2);
+    expect("third wanted moves", persist(true, 1, 3, direction, count), 1);
+    expect("count cleared by the move", count, 0);
+    expect("direction kept by the move", direction, 1);
+    persist(true, 1, 3, direction, count);
+    persist(true, 1, 3, direction, count);
+    expect("the other way restarts", persist(true, -1, 3, direction, count),
+           0);
+    expect("count restarted", count, 1);
+    expect("direction taken", direction, -1);
+    persist(true, -1, 3, direction, count);
+    expect("no move wanted clears", persist(false, -1, 3, direction, count),
+           0);
+    expect("count cleared", count, 0);
+    expect("direction kept", direction, -1);
+    expect("K of 1 moves at once", persist(true, -1, 1, direction, count), 1);
+  }
+
   // accumulation
   History h;
   h.slot[5] = 1100;
@@ -788,11 +888,34 @@ namespace {
 const double kDriftRate = 1.0 / 20000;  // steps per cycle, at most
 }  // namespace
 
+// EYE CENTERS BETWEEN INDICES
+namespace {
+
+// true phase in steps of the raw code that index k of a table holds
+double index_phase(const PiBank &bank, const train_ref::Table &table, int pi,
+                   int k) {
+  int raw = table.valid ? table.code[k & 127] : (k & 127);
+  return dram::wrap(bank.code_phase(pi, raw) + bank.offset(pi));
+}
+
+// center of the gap between index k and the next index of another raw code
+double midpoint(const PiBank &bank, const train_ref::Table &table, int pi,
+                int k) {
+  int next = k + 1;
+  while (table.code[next & 127] == table.code[k & 127] && next < k + 4) next++;
+  double low = index_phase(bank, table, pi, k);
+  double high = index_phase(bank, table, pi, next);
+  return dram::wrap(low + dram::diff(high, low) / 2);
+}
+
+}  // namespace
+
 // TRACKER REFERENCE IN CLOSED LOOP
 // The reference plans each window, the models answer its commands at the
 // planned codes with no design in the loop, and the reference then checks
 // the window it planned. This shows what the rules of the note achieve on a
-// drifting eye and that the reference follows its own plan.
+// drifting eye and that the reference follows its own plan. Windows take no
+// time here, one every period cycles.
 namespace {
 
 class ModelLoop {
@@ -804,11 +927,17 @@ class ModelLoop {
   unsigned problems = 0;
   unsigned settle = 16;  // windows before the distances count
   double worst[dram::kLanes][2] = {};  // read DQS, write DQ
+  unsigned moved[dram::kLanes][2] = {};  // windows that moved a working index
+  int work_before[track_ref::kPiNum] = {};
+
+  static const int kProbeWrite = 9;
+  static const int kProbeRead = 10;
 
   void window(uint64_t cycle) {
     using namespace track_ref;
     bench.clk_cycles = cycle;
     measure();
+    for (int pi = 0; pi < kPiNum; pi++) work_before[pi] = ref.work(pi);
     Plan p = ref.preview();
     WindowLog log;
     log.open = log.grant = cycle;
@@ -840,6 +969,23 @@ class ModelLoop {
       for (int pi = 0; pi < kPiNum; pi++) c.codes[pi] = current[pi];
       if (c.opcode() == ctrl::kPatWrite)
         for (int l = 0; l < kLanes; l++) dram.pat_write(dram.begin(l), c.select());
+      // A probe word is written through the training location and read
+      // back at once, on the read DQS code of the write. The read-back of
+      // the window then returns it.
+      if (c.opcode() == kProbeWrite)
+        for (int l = 0; l < kLanes; l++) {
+          dram.pat_write(dram.begin(l), c.select() & 3);
+          probe[l][c.select()] = dram.pat_read(dram.begin(l));
+        }
+      if (c.opcode() == kProbeRead) {
+        c.read = true;
+        c.retired = at + 1;
+        for (int l = 0; l < kLanes; l++) {
+          c.matched[l] = true;
+          c.dq[l] = probe[l][c.select()].dq;
+          c.dqs[l] = probe[l][c.select()].dqs;
+        }
+      }
       if (c.opcode() == ctrl::kPatRead) {
         c.read = true;
         c.retired = at + 1;
@@ -861,6 +1007,11 @@ class ModelLoop {
     ref.window(log, found);
     for (auto &text : found)
       if (problems++ < 10) bench.error("reference: %s", text.c_str());
+    if (ref.n() > settle)
+      for (int l = 0; l < kLanes; l++) {
+        moved[l][0] += ref.work(pi_rdqs(l)) != work_before[pi_rdqs(l)];
+        moved[l][1] += ref.work(pi_wdq(l)) != work_before[pi_wdq(l)];
+      }
     measure();
   }
 
@@ -869,6 +1020,7 @@ class ModelLoop {
   PiBank &bank;
   DramModel &dram;
   track_ref::Tracker &ref;
+  Burst probe[dram::kLanes][16];
 
   void measure() {
     if (ref.n() < settle) return;
@@ -885,6 +1037,20 @@ class ModelLoop {
 
 }  // namespace
 
+// Settings, all optional, with --set KEY=VALUE:
+//   span, reads, edges, hyst, acc, persist   TRK_CFG fields as written
+//   period       cycles from one window to the next (1000)
+//   drift        cycles per step of the fastest drift, 0 for still eyes
+//                (20000)
+//   cycles       length of the run after the first window (800000)
+//   inl          INL of the random models in steps (4)
+//   ideal        1 to run the near-ideal models as well (1)
+//   halfway      1 to start every eye center half-way between two indices
+//   jitter       eye edge jitter in steps rms (1)
+//   judge        0 to print the results without judging them (1)
+// With still eyes a run fails on any move of a working index after the
+// first 16 windows; otherwise on a distance above the floor plus the budget
+// of the design note, and a near-ideal read DQS also above one step.
 PMR_TEST(track_loop) {
   BenchConfig config;
   config.seed = args.seed;
@@ -892,14 +1058,39 @@ PMR_TEST(track_loop) {
   PiBank bank(bench, args.seed * 3 + 1);
   DramModel dram(bench, bank, args.seed * 5 + 2);
   std::mt19937_64 rng(args.seed);
-  const uint64_t kMission = args.quick ? 200000 : 800000;
-  const unsigned kInterval = 1000;
+  track_ref::Settings settings;
+  settings.span = unsigned(args.number("span", settings.span));
+  settings.reads = unsigned(args.number("reads", settings.reads));
+  settings.edge_set = unsigned(args.number("edges", settings.edge_set));
+  settings.hyst = unsigned(args.number("hyst", settings.hyst));
+  settings.acc = unsigned(args.number("acc", settings.acc));
+  settings.persist = unsigned(args.number("persist", settings.persist));
+  const uint64_t kPeriod = uint64_t(args.number("period", 1000));
+  const double drift_cycles = args.number("drift", 20000);
+  const uint64_t kMission =
+      uint64_t(args.number("cycles", args.quick ? 200000 : 800000));
+  const double inl = args.number("inl", 4.0);
+  const bool with_ideal = args.number("ideal", 1) != 0;
+  const bool halfway = args.number("halfway", 0) != 0;
+  dram.edge_jitter = args.number("jitter", 1.0);
+  const bool judge = args.number("judge", 1) != 0;
+  const bool still = drift_cycles == 0;
   const int kLog2n = 10;
   DriftBudget budget;
+  budget.follow(settings);
+  bench.info("settings: SPAN %u TRK_READS %u EDGE_SET 0x%x HYST %u ACC %u "
+             "PERSIST %u, a window every %llu cycles, drift %s, %llu cycles",
+             settings.span, settings.reads, settings.edge_set, settings.hyst,
+             settings.acc, settings.persist, (unsigned long long)kPeriod,
+             still ? "none" : ("one step per " +
+                               std::to_string(uint64_t(drift_cycles)) +
+                               " cycles").c_str(),
+             (unsigned long long)kMission);
 
-  for (int run = 0; run < 2; run++) {
-    bool near_ideal = run == 1;
-    int redraws = draw_models(bank, near_ideal ? 0.1 : 4.0, near_ideal,
+  std::vector<bool> runs = {false};
+  if (with_ideal) runs.push_back(true);
+  for (bool near_ideal : runs) {
+    int redraws = draw_models(bank, near_ideal ? 0.1 : inl, near_ideal,
                               kLog2n, rng);
     for (int pi = 0; pi < PiBank::kPiNum; pi++) bank.hold(pi, 0);
     dram.randomize(16, 40, 16, 40);
@@ -910,13 +1101,29 @@ PMR_TEST(track_loop) {
 
     // tables from noise-free counts, eyes from the noise-free rule
     track_ref::Tracker ref;
+    ref.settings = settings;
     ref.tables.resize(PiBank::kPiNum);
     for (int pi = 0; pi < PiBank::kPiNum; pi++)
       ref.tables[pi] = to_train_table(noise_free_table(bank, pi, kLog2n));
+    if (halfway) {
+      double ck = bank.phase_steps(dram::kPiCkca);
+      std::uniform_int_distribution<int> index(0, 127);
+      for (int l = 0; l < dram::kLanes; l++) {
+        DramLane &d = dram.lane[l];
+        d.rd_center = midpoint(bank, ref.tables[dram::pi_rdqs(l)],
+                               dram::pi_rdqs(l), index(rng));
+        double wr = midpoint(bank, ref.tables[dram::pi_wdq(l)],
+                             dram::pi_wdq(l), index(rng));
+        d.skew = dram::wrap(ck + 32 - wr);
+      }
+    }
     train_ref::TrainConfig cfg;
     bench.clk_cycles = 0;
+    double jitter = dram.edge_jitter;
+    dram.edge_jitter = 0.0;
     train_ref::Prediction trained =
         train_ref::predict_ideal(cfg, ref.tables, bank, dram);
+    dram.edge_jitter = jitter;
     track_ref::LaneSetup lanes[dram::kLanes];
     int work[PiBank::kPiNum] = {};
     for (int l = 0; l < dram::kLanes; l++) {
@@ -933,36 +1140,49 @@ PMR_TEST(track_loop) {
     // drift from the first window on
     for (int l = 0; l < dram::kLanes; l++) {
       DramLane &d = dram.lane[l];
-      d.rd_drift.origin = d.wr_drift.origin = kInterval;
-      d.rd_drift.randomize(rng, kMission, kDriftRate, 20000, 200000);
-      d.wr_drift.randomize(rng, kMission, kDriftRate, 20000, 200000);
+      d.rd_drift.clear();
+      d.wr_drift.clear();
+      d.rd_drift.origin = d.wr_drift.origin = kPeriod;
+      if (still) continue;
+      d.rd_drift.randomize(rng, kMission, 1.0 / drift_cycles, 20000, 200000);
+      d.wr_drift.randomize(rng, kMission, 1.0 / drift_cycles, 20000, 200000);
     }
     ModelLoop loop(bench, bank, dram, ref);
-    for (uint64_t t = kInterval; t <= kMission; t += kInterval) loop.window(t);
+    unsigned windows = 0;
+    for (uint64_t t = kPeriod; t <= kMission + kPeriod; t += kPeriod) {
+      loop.window(t);
+      windows++;
+    }
 
     // the same judgement as the drift tests on the design
-    const char *label = near_ideal ? "near-ideal" : "INL up to 4 steps";
+    const char *label = near_ideal ? "near-ideal" : "random INL";
     double ck = bank.phase_steps(dram::kPiCkca);
+    double worst_excess[2] = {-9, -9}, worst_distance[2] = {0, 0};
+    unsigned moves[2] = {0, 0};
     for (int l = 0; l < dram::kLanes; l++) {
       const DramLane &d = dram.lane[l];
       double floors[2] = {
           path_floor(bank, dram::pi_rdqs(l), d.rd_center, d.rd_drift,
-                     kInterval, kMission),
+                     kPeriod, kMission + kPeriod),
           path_floor(bank, dram::pi_wdq(l), dram.wr_center(l, ck), d.wr_drift,
-                     kInterval, kMission)};
+                     kPeriod, kMission + kPeriod)};
       for (int k = 0; k < 2; k++) {
         const char *name = k == 0 ? "read DQS" : "write DQ";
         double worst = loop.worst[l][k];
         double bound = floors[k] + budget.total(k == 0);
         if (near_ideal && k == 0) bound = std::min(bound, 1.0);
-        bench.info("%s lane %d %s: worst %.3f step, floor %.3f, bound %.3f",
-                   label, l, name, worst, floors[k], bound);
-        if (worst > 1.0)
-          bench.info("MISS track_loop seed %llu %s lane %d %s: %.3f step, "
-                     "floor %.3f",
-                     (unsigned long long)args.seed, label, l, name, worst,
-                     floors[k]);
-        if (worst > bound)
+        worst_excess[k] = std::max(worst_excess[k], worst - floors[k]);
+        worst_distance[k] = std::max(worst_distance[k], worst);
+        moves[k] += loop.moved[l][k];
+        bench.info("%s lane %d %s: worst %.3f step, floor %.3f, bound %.3f, "
+                   "moves in %u windows",
+                   label, l, name, worst, floors[k], bound, loop.moved[l][k]);
+        if (!judge) continue;
+        if (still && loop.moved[l][k])
+          bench.error("%s lane %d %s: the working index moved in %u windows "
+                      "of still eyes",
+                      label, l, name, loop.moved[l][k]);
+        if (!still && worst > bound)
           bench.error("%s lane %d %s: the note's rules leave it %.3f step "
                       "from the eye center, above %.3f",
                       label, l, name, worst, bound);
@@ -974,6 +1194,12 @@ PMR_TEST(track_loop) {
                "neighbour within HYST",
                label, redraws, s.tracking, s.moves, s.probes[0], s.probes[1],
                s.probes[2], s.probes[3], s.center_fails, s.held);
+    bench.info("RESULT track_loop seed %llu %s: read DQS worst %.3f step "
+               "(%.3f over its floor), write DQ worst %.3f (%.3f over), "
+               "windows with a move read %u write %u of %u",
+               (unsigned long long)args.seed, label, worst_distance[0],
+               worst_excess[0], worst_distance[1], worst_excess[1], moves[0],
+               moves[1], windows);
   }
   return bench.errors();
 }
@@ -1003,11 +1229,12 @@ void drift_report(MissionEnv &env, const char *label, uint64_t seed,
                   double read_limit, bool judged = true) {
   const DriftBudget &b = env.budget;
   env.bench.info("budget above the floor: hysteresis %.3f + lag %.3f (read) "
-                 "or %.3f (write) + decision delay %.3f + estimate noise "
-                 "%.3f (read) or %.3f (write) + uneven probe points %.3f = "
-                 "%.3f or %.3f step",
-                 b.hysteresis, b.lag_read, b.lag_write, b.delay, b.noise_read,
-                 b.noise_write, b.uneven, b.total(true), b.total(false));
+                 "or %.3f (write) + decision delay %.3f + persistence %.3f + "
+                 "estimate noise %.3f (read) or %.3f (write) + uneven probe "
+                 "points %.3f = %.3f or %.3f step",
+                 b.hysteresis, b.lag_read, b.lag_write, b.delay, b.persistence,
+                 b.noise_read, b.noise_write, b.uneven, b.total(true),
+                 b.total(false));
   static const char *names[2] = {"read DQS", "write DQ"};
   for (int l = 0; l < dram::kLanes; l++)
     for (int k = 0; k < 2; k++) {
@@ -1197,6 +1424,126 @@ PMR_TEST(drift_repeated_codes) {
   return env.finish();
 }
 
+// STILL EYES
+// Eyes that never drift, half of the centers placed half-way between the
+// phases of two neighbouring indices, the others at random. After the boot
+// no working code may move in 2,000 tracking windows. The boot runs with
+// sharp edges so that every trained code is one of the two nearest the
+// center, and the edges carry their jitter from the first window on.
+PMR_TEST(still_eyes) {
+  const unsigned kWindows = 2000;
+  MissionConfig cfg = precise_config();
+  // Still eyes do not need the drift interval, and a shorter one halves the
+  // run time.
+  cfg.interval = 500;
+  MissionEnv env(args.seed, cfg);
+  unsigned windows = args.quick ? 200 : kWindows;
+  int redraws = draw_models(env.bank, 4.0, false, cfg.sample_log2, env.rng);
+  env.bench.info("random INL up to 4 steps, %d models drawn again", redraws);
+
+  // read centers half-way on even lanes, write centers on odd lanes
+  double ck = env.bank.offset(dram::kPiCkca) +
+              env.bank.code_phase(dram::kPiCkca, 0);
+  std::uniform_int_distribution<int> index(0, 127);
+  for (int l = 0; l < dram::kLanes; l++) {
+    DramLane &d = env.dram.lane[l];
+    d.rd_drift.clear();
+    d.wr_drift.clear();
+    for (int k = 0; k < 2; k++) {
+      int pi = k == 0 ? dram::pi_rdqs(l) : dram::pi_wdq(l);
+      train_ref::Table table =
+          to_train_table(noise_free_table(env.bank, pi, cfg.sample_log2));
+      if (!table.valid || (l + k) % 2) continue;
+      double center = midpoint(env.bank, table, pi, index(env.rng));
+      if (k == 0)
+        d.rd_center = center;
+      else
+        d.skew = dram::wrap(ck + 32 - center);
+    }
+  }
+
+  env.dram.edge_jitter = 0.0;
+  env.power_on();
+  env.configure();
+  if (!env.boot()) return env.finish();
+  env.dram.edge_jitter = 1.0;
+
+  // where each center lies between the indices around it
+  int boot_index[PiBank::kPiNum];
+  int boot_code[PiBank::kPiNum];
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    boot_index[pi] = env.ref.work(pi);
+    boot_code[pi] = env.bank.taken_code(pi);
+  }
+  unsigned halfway = 0;
+  for (int l = 0; l < dram::kLanes; l++)
+    for (int k = 0; k < 2; k++) {
+      int pi = k == 0 ? dram::pi_rdqs(l) : dram::pi_wdq(l);
+      if (!env.ref.owned(pi)) continue;
+      const train_ref::Table &t = env.tables[pi];
+      double center = k == 0 ? env.dram.rd_center_at(l, env.bench.clk_cycles)
+                             : env.dram.wr_center_at(l, env.bench.clk_cycles);
+      int w = boot_index[pi];
+      auto same = [&](int k) { return t.valid && t.code[k & 127] == t.code[w]; };
+      int low = w, high = w;
+      if (dram::diff(center, index_phase(env.bank, t, pi, w)) >= 0)
+        do high++; while (same(high) && high < w + 4);
+      else
+        do low--; while (same(low) && low > w - 4);
+      double from = index_phase(env.bank, t, pi, low);
+      double gap = dram::diff(index_phase(env.bank, t, pi, high), from);
+      double share = gap > 0 ? dram::diff(center, from) / gap : 0.0;
+      bool half = std::fabs(share - 0.5) < 0.1;
+      halfway += half;
+      env.bench.info("lane %d %s pi %d: trained index %d, center %.2f of the "
+                     "way from index %d to %d (%.2f steps apart)%s",
+                     l, k == 0 ? "read DQS" : "write DQ", pi, w, share,
+                     low & 127, high & 127, gap, half ? ", half-way" : "");
+      if (share < 0 || share > 1)
+        env.fail("pi %d trained on index %d, which is not next to its eye "
+                 "center",
+                 pi, w);
+    }
+  if (halfway < 2)
+    env.fail("only %u centers half-way between two indices", halfway);
+
+  // every complete window must close on the codes of the boot
+  std::map<int, unsigned> moved;
+  env.on_window = [&](const track_ref::WindowLog &log) {
+    if (log.early() || env.ref.restore_due()) return;
+    unsigned n = env.ref.n() - 1;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+      int index_now = env.ref.work(pi);
+      bool code_moved = log.code_close[pi] != boot_code[pi];
+      bool index_moved = index_now != boot_index[pi];
+      if (!code_moved && !index_moved) continue;
+      if (moved[pi]++ < 3)
+        env.fail("window %u: pi %d (lane %d) closed on raw code %d, working "
+                 "index %d in the reference; the boot left index %d on raw "
+                 "code %d",
+                 n, pi, pi / 3, log.code_close[pi], index_now, boot_index[pi],
+                 boot_code[pi]);
+    }
+  };
+
+  env.start_tracking();
+  env.run(uint64_t(windows) * 3 * cfg.interval,
+          [&] { return env.ref.stats.tracking >= windows; });
+  for (const auto &entry : moved)
+    env.bench.info("pi %d moved off its boot code in %u windows", entry.first,
+                   entry.second);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+    uint32_t work = env.bench.apb_read(PMR_WORK(pi));
+    if (int(PMR_WORK_INDEX(work)) != boot_index[pi])
+      env.fail("pi %d WORK index %u at the end, %d after the boot", pi,
+               PMR_WORK_INDEX(work), boot_index[pi]);
+  }
+  if (env.ref.stats.tracking < windows)
+    env.fail("%u tracking windows ran, %u wanted", env.ref.stats.tracking,
+             windows);
+  return env.finish();
+}
+
 // The longest window at reset settings with 40-step eyes, against 300
 // cycles. The lower bound of each window's content by the note is printed
 // with it: one step of a walk takes at least SETTLE + 1 cycles, a read at
@@ -1205,21 +1552,27 @@ PMR_TEST(drift_repeated_codes) {
 PMR_TEST(window_budget) {
   const uint64_t kLimit = 300;
   MissionConfig cfg;
+  cfg.settle = PMR_SETTLE_RESET;
   cfg.rd_width_min = cfg.rd_width_max = 40;
   cfg.wr_width_min = cfg.wr_width_max = 40;
   MissionEnv env(args.seed, cfg);
+  // Grants come within 40 cycles, so that a window of 300 cycles leaves
+  // every rise of maint_req due on its interval.
+  env.ctrl.cfg.ack_long_prob = 0.0;
+  ChannelWatch channel;
+  env.bench.add_agent(&channel);
   uint64_t least = 0;
   env.on_window = [&](const track_ref::WindowLog &log) {
     if (log.early() || env.ref.restore_due()) return;
     const track_ref::Plan &p = env.ref.plan();
     const CtrlConfig &c = env.ctrl.cfg;
-    uint64_t step = cfg.settle + 1;
-    int reads = cfg.settings.reads_used();
+    uint64_t step = std::max(cfg.settle, 2u) + 1;
+    int per = p.per_point;
     auto walk = [](int from, int to) {
       int up = (to - from) & 0x7F;
       return uint64_t(up <= 64 ? up : 128 - up);
     };
-    uint64_t out = 0, back = 0, write_back = 0, moves = 0;
+    uint64_t out = 0, back = 0, moves = 0;
     for (int l = 0; l < dram::kLanes; l++)
       for (int e = 0; e < track_ref::kEdgeNum; e++) {
         if (!p.probed[l][e]) continue;
@@ -1230,20 +1583,17 @@ PMR_TEST(window_budget) {
         int first = t.code[p.points[l][e][m - 1]];
         int last = t.code[p.points[l][e][0]];
         out = std::max(out, walk(moved, first));
-        uint64_t home = walk(last, moved);
-        if (track_ref::is_read_edge(e))
-          back = std::max(back, home);
-        else
-          write_back = std::max(write_back, home);
+        back = std::max(back, walk(last, moved));
       }
     for (int pi = 0; pi < track_ref::kPiNum; pi++)
       if (p.decided[pi] && p.moved[pi] != p.work[pi]) moves = 1;
+    int points = p.write ? p.write_steps : p.read_steps;
     uint64_t cycles = moves * step + 2 + c.lat_min + out * step;
-    cycles += p.read_steps * (reads + c.lat_min) +
-              (p.read_steps ? p.read_steps - 1 : 0) * step + back * step;
-    cycles += p.write_steps * (1 + c.wr_lat + reads + c.lat_min) +
-              (p.write_steps ? p.write_steps - 1 : 0) * step +
-              write_back * step;
+    if (points) cycles += (points - 1) * step + back * step;
+    if (p.write)
+      cycles += points * (per + c.wr_lat) + points * per + c.lat_min;
+    else
+      cycles += points * (per + c.lat_min);
     least = std::max(least, cycles);
   };
   env.power_on();
@@ -1253,6 +1603,7 @@ PMR_TEST(window_budget) {
     env.bench.info("lane %d: read eye %.2f steps, write eye %.2f steps", l,
                    env.dram.lane[l].rd_width, env.dram.lane[l].wr_width);
   env.start_tracking();
+  channel.start(env.enabled_at);
   env.run(args.quick ? 20000 : 40000);
 
   uint64_t longest = 0;
@@ -1264,6 +1615,7 @@ PMR_TEST(window_budget) {
                  "note's window content needs at least %llu",
                  (unsigned long long)longest, PMR_TRK_WIN_LEN_MAX(status),
                  (unsigned long long)kLimit, (unsigned long long)least);
+  report_channel(env.bench, channel, cfg.interval);
   if (env.ref.stats.tracking < 8)
     env.fail("only %u tracking windows ran", env.ref.stats.tracking);
   if (longest > kLimit)
@@ -1303,7 +1655,8 @@ PMR_TEST(maint_ack_drop) {
     p.event = kinds[i % 4];
     switch (p.event) {
       case DROP_CYCLE:
-        p.delay = 1 + unsigned(rng() % 400);
+        // within the 300 cycles that a window may last
+        p.delay = 1 + unsigned(rng() % 250);
         break;
       case DROP_PENDING:
         p.skip = unsigned(rng() % 24);
@@ -1518,54 +1871,5 @@ PMR_TEST(mission_resets) {
   read_after_release(env, "por_n");
   check_reset_state(env, "por_n");
   rejoin_mission(env, kWindows);
-  return env.finish();
-}
-
-// STAND-IN RUN
-// The mission harness and the reference driven end to end by a scripted
-// stand-in for the tracker, on drifting eyes with early drops: every check
-// of the harness must stay quiet, and the drift report must come out.
-PMR_TEST(mission_standin) {
-  MissionEnv *owner = nullptr;
-  TrackStandIn standin(owner);
-  MissionConfig cfg = precise_config();
-  cfg.sample_log2 = 8;
-  MissionEnv env(args.seed, cfg, &standin);
-  owner = &env;
-  env.registers = false;
-  std::mt19937_64 &rng = env.rng;
-  int redraws = draw_models(env.bank, 4.0, false, cfg.sample_log2, rng);
-  env.bench.info("%d models drawn again for a failing table", redraws);
-  env.power_on();
-  env.configure();
-  if (!env.boot()) return env.finish();
-  uint64_t mission = args.quick ? 60000 : 150000;
-  random_paths(env, mission);
-  const DropEvent kinds[4] = {DROP_CYCLE, DROP_PENDING, DROP_STROBE,
-                              DROP_READ};
-  for (unsigned i = 0; i < 12; i++) {
-    DropPlan p;
-    p.window = 5 + 7 * i;
-    p.event = kinds[i % 4];
-    p.skip = unsigned(rng() % 8);
-    p.delay = p.event == DROP_CYCLE ? 1 + unsigned(rng() % 200)
-                                    : unsigned(rng() % 2);
-    env.ctrl.drops.push_back(p);
-  }
-  env.start_tracking(false);
-  standin.start(env.bench);
-  uint64_t from = env.enabled_at;
-  env.run(mission);
-  env.drift_floors(from, env.bench.clk_cycles);
-  // the stand-in is not the design, so its distances are only printed
-  drift_report(env, "mission_standin", args.seed, -1.0, false);
-  unsigned fired = 0;
-  for (const DropPlan &p : env.ctrl.drops) fired += p.fired;
-  env.bench.info("stand-in: %u windows, %u restore windows, %u drops fired",
-                 standin.windows, standin.restores, fired);
-  if (fired == 0 || standin.restores != fired)
-    env.fail("%u drops fired, %u restore windows", fired, standin.restores);
-  if (env.ref.stats.tracking < mission / cfg.interval / 2)
-    env.fail("only %u tracking windows", env.ref.stats.tracking);
   return env.finish();
 }

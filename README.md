@@ -126,6 +126,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | window length | at most 300 cycles at reset settings, 40-step eye | longest window 296, 301 and 297 cycles on seeds 1 to 3; 294 over 24 windows | `make test`, `window_budget`, `track_window_budget` |
 | window rate | a window every `TRK_INTERVAL` cycles (1,000) | every rise one interval after the one before, no rise held | `make test`, `track_window_budget` |
 | still eyes | a still eye never moves its lane's code | not met at reset settings: still half-way eyes move on estimate noise | `make test`, `fault_resets`, `still_eyes` |
+| channel time taken by maintenance | none given | 29 % at reset settings with 40-step eyes and a window every 1,000 cycles | `make test`, `window_budget`, `track_window_budget` |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 69 to 75 windows, 116 for a retrain retried after a parity error; fallbacks 155 to 186 windows | `make test`, fault list |
 | retrained lane | read DQS within one step of its drifting eye center | read DQS back on the index nearest its drifting center or a neighbour in every retrain, 0.05 to 1.37 steps from the center; write DQ 0.18 to 2.05 steps | `make test`, fault list (`check_retrain`) |
@@ -235,15 +236,11 @@ The failing test runs are listed with their reasons in
   estimate. Looking up the skipped edges' inner entries in every
   preparation is the planned fix, not built.
 - The fault recovery target is not met in every run. While another lane
-  is retrained or falls back, tracked lanes on drifting eyes reach 2.03
-  steps from their centers against one (`fault_isolation`). Retrain slices
-  stay on their sweep point and end within about 300 cycles, so windows
-  with a slot now come every 1,440 cycles (1,973 before), but the tracking
-  windows alone still last 560 to 1,060 cycles, and a window, its slot and
-  the next preparation do not fit the 1,000-cycle interval. The design
-  note, section Training path, Retrain cost and drift, gives the cause
-  with numbers, and with tracking windows of about 300 cycles the windows
-  with a slot keep the interval there.
+  is retrained or falls back, tracked lanes on drifting eyes reach 1.78
+  steps (read DQS) and 2.23 (write DQ) from their centers, against one step
+  for read DQS (`fault_isolation`). Every window of these lanes agrees with
+  the tracking reference, so the lag comes from the spacing of the windows
+  and the rules, not from a wrong move.
 - A retrained lane's read DQS comes back on the index nearest its
   drifting eye center or a neighbour, but up to 1.37 steps from the center
   itself where the raw gap beside it is wide (`fault_stuck_bit` seed 2).
@@ -264,19 +261,20 @@ The failing test runs are listed with their reasons in
   its swept interpolator rests on a sweep point between slots. Software
   that asks for a retrain with `CTRL.RETRAIN` must keep data off that byte
   lane until the retrain has ended.
-- With its eye standing still, a tracked lane's working index can move by
-  one index on estimate noise, so the fault tests that require the codes of
-  still lanes never to move see one-index moves (`fault_isolation`,
-  `wdog_gnt`). This happens to a write DQ whose eye center lies about
-  half-way between two indices, where the hysteresis leaves a dead band of
-  1/16 step against 0.139 step of noise. The grant stall of `wdog_gnt`
-  leaves the estimates unchanged. A wider dead band or more averaging of
-  the write edges would cost tracking lag; neither is built.
+- The still-eye requirement is not met at reset settings. A lane whose eye
+  stands still with its center half-way between two indices moves between
+  them on estimate noise (`still_eyes`, `fault_isolation`, `fault_resets`).
+  Holding it needs a dead band or persistence that costs the drift target
+  more than its margin, and more reads a window do not fit the 300-cycle
+  window. The design note (Drift tracking, Hysteresis and still eyes) gives
+  the trade table, whose closed-loop rows `make track-loop` measures, for
+  the customer to choose between the two targets.
 - The recovery bound of the interface note grew from 130 to 2,050 windows
   at reset settings with the time-bounded slices and the two refreshes.
-- The fault tests hold the lanes outside a fault to one step a window and
-  to the isolation limits, but do not compare their moves with the
-  tracking reference model.
+- Among the fault tests only `fault_isolation` compares the moves of the
+  lanes outside a fault with the tracking reference model, window by
+  window. The others hold them to one step a window and to the isolation
+  limits.
 - The linearization target is missed on 190 of 208 models (`lin_target`).
   Each table reaches its model's floor, the largest distance from a grid
   point to the nearest raw phase, within 0.09 step, and most misses are
