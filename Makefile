@@ -34,6 +34,11 @@ TOP_SV := $(filter-out $(SIM_FILES),$(wildcard dv/sva/*.sv dv/tb/*.sv))
 TOP_HEADERS := $(wildcard dv/tb/*.h dv/models/*.h dv/ref/*.h)
 TOP_TB := $(BUILD)/top/pmr_tb
 
+# COVERAGE BUILD
+COV := $(BUILD)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_TB := $(COV)/top/pmr_tb
+
 # UNIT TESTBENCHES
 # Paths in a unit.mk may count from the repository or from the unit folder.
 # A unit testbench runs all its tests in one call with UNIT_ARGS and exits
@@ -66,12 +71,27 @@ $(BUILD)/unit/$(1)/$(1)_tb: $$($(1).V) $$($(1).CPP) $$(wildcard $$($(1).DIR)*.h)
 	echo '$$($(1).ARGS)' > $(BUILD)/unit/$(1)/args
 endef
 
+# Coverage builds of the unit testbenches, apart from the plain ones. Each
+# takes the cover points bound to the design units it holds.
+define unit_cov_rule
+$(1).COVER := $$(wildcard $$(patsubst %.v,dv/sva/%_cover.sv,$$(notdir $$(filter %.v,$$($(1).V)))))
+$(COV)/unit/$(1)/$(1)_tb: $$($(1).V) $$($(1).COVER) $$($(1).CPP) $$(wildcard $$($(1).DIR)*.h) $(INCLUDES) $(TOP_HEADERS)
+	@mkdir -p $(COV)/unit/$(1)
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module $$($(1).TOP) +incdir+rtl/include \
+		$(TB_INCLUDES) -CFLAGS -I$$(abspath $$($(1).DIR)) \
+		--Mdir $(COV)/unit/$(1)/obj -o $$(abspath $$@) \
+		$$($(1).V) $$($(1).COVER) $$($(1).CPP) > $(COV)/unit/$(1)/build.log 2>&1 \
+		|| { tail -n 40 $(COV)/unit/$(1)/build.log; exit 1; }
+endef
+
 UNITS :=
 $(foreach d,$(sort $(dir $(wildcard dv/unit/*/unit.mk))),$(eval $(call load_unit,$(d))))
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 UNIT_TBS := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/$(u)_tb)
+$(foreach u,$(UNITS),$(eval $(call unit_cov_rule,$(u))))
+COV_UNIT_TBS := $(foreach u,$(UNITS),$(COV)/unit/$(u)/$(u)_tb)
 
-.PHONY: ci lint test elab mutants mutants-ci synth pnr clean units
+.PHONY: ci lint test coverage elab mutants mutants-ci synth pnr clean units
 
 ci: lint test elab mutants-ci
 
@@ -104,6 +124,29 @@ test: $(TOP_TB) $(BUILD)/unit/units.txt
 	python3 dv/run_tests.py --jobs $(NPROC) --top $(TOP_TB) \
 		--units $(BUILD)/unit/units.txt --logs $(BUILD)/tests \
 		--known dv/tests/known_issues.list $(filter-out %/known_issues.list,$(wildcard dv/tests/*.list))
+
+# COVERAGE
+# Every test of the lists runs once, in its shorter form where it has one and
+# on the first seed it is listed with, and every unit testbench runs its own
+# cases once.
+$(COV_TB): $(RTL_FILES) $(SIM_FILES) $(TOP_SV) $(TOP_CPP) $(TOP_HEADERS) $(INCLUDES) $(RTL_F) $(SIM_F)
+	@mkdir -p $(COV)/top
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module $(TOP) $(TB_INCLUDES) \
+		--Mdir $(COV)/top/obj -o $(abspath $@) \
+		-f $(RTL_F) -f $(SIM_F) $(TOP_SV) $(TOP_CPP) > $(COV)/top/build.log 2>&1 \
+		|| { tail -n 40 $(COV)/top/build.log; exit 1; }
+
+$(COV)/units.txt: $(COV_UNIT_TBS)
+	@printf '%s\n' $(foreach u,$(UNITS),"$(u) $(COV)/unit/$(u)/$(u)_tb $($(u).ARGS)") > $@
+
+coverage: $(COV_TB) $(COV)/units.txt
+	rm -rf $(COV)/data $(COV)/tests && mkdir -p $(COV)/data
+	PMR_COVERAGE_DIR=$(abspath $(COV)/data) python3 dv/run_tests.py --once --quick \
+		--jobs $(NPROC) --top $(COV_TB) --units $(COV)/units.txt --logs $(COV)/tests \
+		--known dv/tests/known_issues.list $(filter-out %/known_issues.list,$(wildcard dv/tests/*.list))
+	python3 dv/coverage/report.py --data $(COV)/data --merged $(COV)/merged.dat \
+		--exclusions dv/coverage/exclusions.txt --covers dv/coverage/covers.txt \
+		--uncovered $(COV)/uncovered.txt --lines 90 --branches 90
 
 # MUTANTS
 # Each row runs in a copy of the tree under build/mutants, built from the

@@ -33,15 +33,21 @@ def read_known(path):
     return known
 
 
-def top_tests(binary, lists):
+def top_tests(binary, lists, once=False, quick=False):
     tests = []
+    names = set()
     for path in lists:
         for number, text in read_rows(path):
             fields = text.split()
             if len(fields) < 2 or not fields[1].isdigit():
                 sys.exit(f"{path}:{number}: expected 'test_name seed'")
             name, seed = fields[0], fields[1]
+            if once and name in names:
+                continue
+            names.add(name)
             command = [binary, "--test", name, "--seed", seed] + fields[2:]
+            if quick and "--quick" not in command:
+                command.append("--quick")
             tests.append((name, seed, command))
     return tests
 
@@ -90,6 +96,10 @@ def main():
     parser.add_argument("--units", help="manifest of 'unit binary seeds..' lines")
     parser.add_argument("--known", help="file of 'test_name seed reason' lines")
     parser.add_argument("--logs", default="build/tests")
+    parser.add_argument("--once", action="store_true",
+                        help="run each test on the first seed it is listed with")
+    parser.add_argument("--quick", action="store_true",
+                        help="run the shorter form of every top-level test that has one")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int,
                         default=int(os.environ.get("PMR_TEST_TIMEOUT", DEFAULT_TIMEOUT_S)))
@@ -97,7 +107,7 @@ def main():
 
     os.makedirs(args.logs, exist_ok=True)
     known = read_known(args.known)
-    tests = unit_tests(args.units) + top_tests(args.top, args.lists)
+    tests = unit_tests(args.units) + top_tests(args.top, args.lists, args.once, args.quick)
 
     passed = failed = known_failed = 0
     if not tests:
@@ -121,7 +131,8 @@ def main():
                 print(f"FAIL  {name} {seed}  {verdict}  [{log_path}]", flush=True)
 
     for (name, seed) in known:
-        print(f"note: known issue {name} {seed} matches no test that ran")
+        if not args.once:
+            print(f"note: known issue {name} {seed} matches no test that ran")
     if known_failed:
         print(f"{known_failed} known issues")
     print(f"{passed} passed, {failed} failed")

@@ -9,6 +9,7 @@
 #include <string>
 
 #include "Vpmr_top.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 namespace {
@@ -83,6 +84,7 @@ Bench::Bench(const BenchConfig &config) : cfg(config), rng(config.seed) {
 // context of each thread and would be left with a dangling one.
 Bench::~Bench() {
   top->final();
+  pmr_write_coverage(context);
   delete top;
 }
 

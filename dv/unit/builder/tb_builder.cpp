@@ -15,10 +15,8 @@
 #include "Vbuilder_tb_top_builder_tb_top.h"
 #include "Vbuilder_tb_top_pmr_table.h"
 #include "Vbuilder_tb_top_pmr_table_ram.h"
+#include "coverage_file.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 
 // SIZES
 static const int kPiNum = 13;
@@ -335,6 +333,7 @@ struct Bench {
   }
   ~Bench() {
     top->final();
+    pmr_write_coverage(ctx);
     delete top;
     delete ctx;
   }
@@ -923,9 +922,6 @@ int main(int argc, char **argv) {
     b.failed++;
     printf("FAIL assertion or simulation error\n");
   }
-#if VM_COVERAGE
-  b.ctx->coveragep()->write("coverage.dat");
-#endif
   printf("%u passed, %u failed\n", b.passed, b.failed);
   return b.failed ? 1 : 0;
 }

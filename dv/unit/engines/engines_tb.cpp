@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vpmr_engines_tb.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 #include "unit_runner.h"
@@ -409,7 +410,10 @@ class Bench {
     }
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    pmr_write_coverage(context_.get());
+  }
 
   int result() {
     std::printf("  %llu cycles, %llu moves, %zu commands in the last run, %llu move aborts\n",

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vpmr_recovery.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 #include "unit_runner.h"
@@ -141,6 +142,10 @@ class Bench {
   int retrain_ok_window = -1;
 
   Bench() : context(new VerilatedContext), dut(new Vpmr_recovery(context.get())) {}
+  ~Bench() {
+    dut->final();
+    pmr_write_coverage(context.get());
+  }
 
   void reset() {
     dut->rst_n = 0;

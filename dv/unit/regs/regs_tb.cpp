@@ -11,6 +11,7 @@
 #include "Vpmr_apb_regs.h"
 #include "pmr_fields.h"
 #include "pmr_regs.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 namespace {
@@ -356,7 +357,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    pmr_write_coverage(context_.get());
+  }
 
   int run();
 

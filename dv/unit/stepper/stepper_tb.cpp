@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vpmr_stepper_tb.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 #include "unit_runner.h"
@@ -737,7 +738,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    pmr_write_coverage(context_.get());
+  }
 
   unsigned assertion_failures() const { return context_->errorCount(); }
 

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vtracker_tb_top.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 // SIZES
@@ -218,6 +219,7 @@ struct Bench {
   }
   ~Bench() {
     top->final();
+    pmr_write_coverage(ctx);
     delete top;
     delete ctx;
   }
