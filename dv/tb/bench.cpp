@@ -222,6 +222,20 @@ void Bench::power_on() {
   run_clk(kResetCycles * 2);
 }
 
+// The tone domain leaves reset ahead of the controller, so no lost tone
+// shows in STICKY after power-on.
+void Bench::power_on_tone_first() {
+  set_por_n(false);
+  set_rst_n(false);
+  set_tone_rst_n(false);
+  run_clk(4);
+  set_tone_rst_n(true);
+  set_por_n(true);
+  run_clk(16);
+  set_rst_n(true);
+  run_clk(8);
+}
+
 // APB
 uint32_t Bench::apb_transfer(bool write, uint32_t addr, uint32_t data,
                              bool *slverr) {

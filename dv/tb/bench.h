@@ -66,6 +66,7 @@ class Bench {
   void set_tone_rst_n(bool v);
   // por_n, rst_n and tone_rst_n low for a few cycles, then released
   void power_on();
+  void power_on_tone_first();
 
   // APB transfers, blocking; return the number of cycles taken
   uint32_t apb_read(uint32_t addr, bool *slverr = nullptr);

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <memory>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -47,19 +48,38 @@ double pick_tone_between(const calref::Config &cfg, double clk_mhz, double low,
   throw std::runtime_error("no tone in the range passes the tone checks");
 }
 
+// CALIBRATION BENCH
+// The bench seed is drawn first and the models after it, from the caller's
+// generator.
+std::unique_ptr<CalEnv> cal_bench(uint64_t seed, double tone_mhz,
+                                  const calref::Config &ref, double inl_steps,
+                                  std::mt19937_64 &rng) {
+  BenchConfig cfg;
+  cfg.seed = seed;
+  cfg.tone_mhz = tone_mhz;
+  std::unique_ptr<CalEnv> env(new CalEnv(cfg, rng()));
+  env->ref = ref;
+  random_models(env->bank, inl_steps, rng);
+  return env;
+}
+
+BootOutcome checked_boot(CalEnv &env) {
+  BootOutcome out;
+  env.check_boot(BootExpect(), out);
+  return out;
+}
+
 // SLOW TONE, ONE BOOT
 // Returns the short count as read, after checking the band verdict against
 // the ideal count, which may not fit the 17-bit field.
 uint32_t slow_tone_boot(uint64_t seed, double tone_mhz) {
   std::mt19937_64 rng(seed);
-  BenchConfig cfg;
-  cfg.seed = seed;
-  cfg.tone_mhz = tone_mhz;
-  CalEnv env(cfg, rng());
-  env.ref.sample_log2 = kSlowLog2;
-  env.ref.qmax = 8;
+  calref::Config ref;
+  ref.sample_log2 = kSlowLog2;
+  ref.qmax = 8;
+  std::unique_ptr<CalEnv> held = cal_bench(seed, tone_mhz, ref, 1.0, rng);
+  CalEnv &env = *held;
   Bench &bench = env.bench;
-  random_models(env.bank, 1.0, rng);
 
   double ideal = ideal_count(bench, calref::kShortLog2);
   uint64_t budget = static_cast<uint64_t>(ideal) +
@@ -103,9 +123,7 @@ uint32_t slow_tone_boot(uint64_t seed, double tone_mhz) {
     bench.error("TONE_SHORT %u for N_S %.1f reads at or below BAND_MAX",
                 count, ideal);
   }
-  BootExpect expect;
-  BootOutcome out;
-  env.check_starts(expect, out);
+  env.check_starts(BootExpect(), BootOutcome());
   return count;
 }
 
@@ -136,18 +154,15 @@ PMR_TEST(tone_fast_restart) {
   ref.qmax = 16;
   ref.band_min = 24000;
   ref.band_max = 28500;
-  BenchConfig cfg;
-  cfg.seed = args.seed;
-  cfg.tone_mhz = pick_tone_between(ref, cfg.clk_mhz, 195.0, 205.0, rng);
-  CalEnv env(cfg, rng());
-  env.ref = ref;
+  double tone = pick_tone_between(ref, BenchConfig().clk_mhz, 195.0, 205.0, rng);
+  std::unique_ptr<CalEnv> held = cal_bench(args.seed, tone, ref, 1.0, rng);
+  CalEnv &env = *held;
   Bench &bench = env.bench;
-  random_models(env.bank, 1.0, rng);
   uint64_t long_tone = 128ull << kFastLog2;
   uint64_t boot_budget = 400000;
   int rounds = args.quick ? 2 : kFastRounds;
   pmr_set_watchdog(rounds * 2 * boot_budget);
-  bench.info("tone %.4f MHz", cfg.tone_mhz);
+  bench.info("tone %.4f MHz", tone);
 
   bench.power_on();
   for (int round = 0; round < rounds; round++) {
@@ -177,9 +192,7 @@ PMR_TEST(tone_fast_restart) {
                   "old window had closed",
                   round, static_cast<unsigned long long>(since));
     env.wait_done(boot_budget);
-    BootExpect expect;
-    BootOutcome out;
-    env.check_boot(expect, out);
+    BootOutcome out = checked_boot(env);
     bench.info("round %d: N_L %u, ideal %.1f", round, out.long_count,
                ideal_count(bench, kFastLog2 + calref::kLongExtraLog2));
   }
@@ -208,16 +221,14 @@ PMR_TEST(long_verdict_change) {
       fails = fails && !calref::long_ratio_ok(ideal + d, fail_cfg);
     if (fails) tone = candidate;
   }
-  BenchConfig cfg;
-  cfg.seed = args.seed;
-  cfg.tone_mhz = tone > 0.0 ? tone : 77.0;
-  CalEnv env(cfg, rng());
+  std::unique_ptr<CalEnv> held =
+      cal_bench(args.seed, tone > 0.0 ? tone : 77.0, calref::Config(), 0.25, rng);
+  CalEnv &env = *held;
   Bench &bench = env.bench;
   if (tone == 0.0) {
     bench.error("no tone passes the long check at QMAX 16 and fails at 256");
     return static_cast<int>(bench.errors());
   }
-  random_models(env.bank, 0.25, rng);
   double ideal = ideal_count(bench, calref::kShortLog2);
   uint64_t budget = static_cast<uint64_t>(ideal) +
                     128ull * ((1ull << kFastLog2) + 200) * 4 + 100000;
@@ -232,9 +243,7 @@ PMR_TEST(long_verdict_change) {
     bench.apb_write(PMR_STICKY, PMR_STK_ALL);
     env.start_boot(0);
     env.wait_done(budget);
-    BootExpect expect;
-    BootOutcome out;
-    env.check_boot(expect, out);
+    BootOutcome out = checked_boot(env);
     bench.info("boot %d at QMAX %u: TONE_LONG %u, TABLE_VALID 0x%04x", n,
                qmax[n], out.long_count, out.valid);
     if (n == 1 && out.valid == 0)
@@ -259,24 +268,21 @@ PMR_TEST(long_check_short_sweep) {
   ref.qmax = 511;
   ref.band_min = 7600;
   ref.band_max = 8800;
-  BenchConfig cfg;
-  cfg.seed = args.seed;
+  const double clk_mhz = BenchConfig().clk_mhz;
   std::uniform_real_distribution<double> band(600.0, 680.0);
   double tone = 0.0;
   for (int attempt = 0; attempt < 100000 && tone == 0.0; attempt++) {
     double candidate = band(rng);
-    long ideal = std::lround(std::ldexp(cfg.clk_mhz / candidate, calref::kShortLog2));
+    long ideal = std::lround(std::ldexp(clk_mhz / candidate, calref::kShortLog2));
     bool good = true;
     for (long d = -kFreqCountSlack; d <= kFreqCountSlack && good; d++)
       good = calref::band_ok(ideal + d, ref) && calref::short_ratio_ok(ideal + d, ref);
     if (good) tone = candidate;
   }
   if (tone == 0.0) throw std::runtime_error("no tone passes the short check");
-  cfg.tone_mhz = tone;
-  CalEnv env(cfg, rng());
-  env.ref = ref;
+  std::unique_ptr<CalEnv> held = cal_bench(args.seed, tone, ref, 0.25, rng);
+  CalEnv &env = *held;
   Bench &bench = env.bench;
-  random_models(env.bank, 0.25, rng);
   pmr_set_watchdog(200000);
   bench.info("tone %.4f MHz", tone);
 
@@ -285,9 +291,7 @@ PMR_TEST(long_check_short_sweep) {
   bench.apb_write(PMR_RETRY_CFG, PMR_RETRY_CFG_RESET);
   env.start_boot(0);
   env.wait_done(150000);
-  BootExpect expect;
-  BootOutcome out;
-  env.check_boot(expect, out);
+  BootOutcome out = checked_boot(env);
   uint32_t sticky = bench.apb_read(PMR_STICKY);
   if (sticky & (PMR_STK_RETRY | PMR_STK_FALLBACK))
     bench.error("STICKY 0x%04x shows a retry or a fallback", sticky);
@@ -306,13 +310,10 @@ PMR_TEST(cal_retry_attempt) {
   calref::Config ref;
   ref.sample_log2 = 6;
   ref.qmax = 16;
-  BenchConfig cfg;
-  cfg.seed = args.seed;
-  cfg.tone_mhz = pick_tone(ref, cfg.clk_mhz, rng);
-  CalEnv env(cfg, rng());
-  env.ref = ref;
+  double tone = pick_tone(ref, BenchConfig().clk_mhz, rng);
+  std::unique_ptr<CalEnv> held = cal_bench(args.seed, tone, ref, 0.25, rng);
+  CalEnv &env = *held;
   Bench &bench = env.bench;
-  random_models(env.bank, 0.25, rng);
   pmr_set_watchdog(600000);
   // covers a widened sweep at 128 samples and stays below LOST_LIMIT
   const uint32_t budget = 50000;
@@ -440,15 +441,7 @@ class MissionBench {
 // Power-on, a boot with every training state and DONE. The tone domain
 // leaves reset ahead of the controller and is then held in reset.
 bool MissionBench::start(uint32_t interval) {
-  bench.set_por_n(false);
-  bench.set_rst_n(false);
-  bench.set_tone_rst_n(false);
-  bench.run_clk(4);
-  bench.set_tone_rst_n(true);
-  bench.set_por_n(true);
-  bench.run_clk(16);
-  bench.set_rst_n(true);
-  bench.run_clk(8);
+  bench.power_on_tone_first();
   bench.set_tone_rst_n(false);
   bench.run_clk(8);
 

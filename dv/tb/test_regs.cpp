@@ -275,19 +275,7 @@ class RegEnv {
   }
 };
 
-// The tone domain leaves reset ahead of the controller, so no lost tone
-// shows in STICKY after power-on.
-void RegEnv::reset_all() {
-  bench.set_por_n(false);
-  bench.set_rst_n(false);
-  bench.set_tone_rst_n(false);
-  bench.run_clk(4);
-  bench.set_tone_rst_n(true);
-  bench.set_por_n(true);
-  bench.run_clk(16);
-  bench.set_rst_n(true);
-  bench.run_clk(8);
-}
+void RegEnv::reset_all() { bench.power_on_tone_first(); }
 
 // every boot then goes straight from TONE to START
 void RegEnv::hold_tone_reset() {
@@ -318,6 +306,33 @@ bool RegEnv::wait_done(uint64_t max_cycles) {
   bench.error("boot did not reach DONE in %llu cycles",
               static_cast<unsigned long long>(max_cycles));
   return false;
+}
+
+// mission after a boot without training, with windows every 300 cycles
+void start_mission(RegEnv &env) {
+  env.reset_all();
+  env.hold_tone_reset();
+  env.bench.apb_write(PMR_TRK_INTERVAL, 300);
+  env.boot(kAllEnables);
+  env.wait_done(kTrainBoot);
+}
+
+// COMMON SETUP
+// Every test starts from a power-on of all three domains with its own
+// watchdog. The boot tests add the calibration settings, most of them
+// without retries, and the mission tests boot without training first.
+enum class Setup { kPowerOn, kConfigured, kNoRetries, kMission };
+
+void start(RegEnv &env, uint64_t watchdog_cycles, Setup setup) {
+  pmr_set_watchdog(watchdog_cycles);
+  if (setup == Setup::kMission) {
+    start_mission(env);
+    return;
+  }
+  env.reset_all();
+  if (setup == Setup::kPowerOn) return;
+  env.cal.configure();
+  if (setup == Setup::kNoRetries) env.bench.apb_write(PMR_RETRY_CFG, kNoRetries);
 }
 
 void checked_write(Bench &bench, uint32_t addr, uint32_t value,
@@ -387,9 +402,7 @@ void write_other_values(RegEnv &env, bool mission) {
 int reset_test(const TestArgs &args, bool mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(200000);
-
-  env.reset_all();
+  start(env, 200000, Setup::kPowerOn);
   check_reset_values(env, mission, "power-on", true);
   Vpmr_top *top = bench.top;
   for (int pi = 0; pi < 13; pi++)
@@ -618,8 +631,7 @@ int mask_test(const TestArgs &args, bool mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   std::mt19937_64 rng(args.seed);
-  pmr_set_watchdog(4000000);
-  env.reset_all();
+  start(env, 4000000, Setup::kPowerOn);
 
   check_rw_masks(env, mission, rng);
   check_ro_writes(env, mission, rng, "idle");
@@ -653,8 +665,7 @@ int unmapped_test(const TestArgs &args) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   std::mt19937_64 rng(args.seed);
-  pmr_set_watchdog(3000000);
-  env.reset_all();
+  start(env, 3000000, Setup::kPowerOn);
 
   std::vector<RegSpec> map = register_map();
   // a short lost limit would flag the running tone
@@ -859,15 +870,6 @@ EventCase wdog_once_case() {
     env.bench.apb_write(PMR_WDOG(PMR_WDOG_TONE), 1);
   };
   return c;
-}
-
-// mission after a boot without training, with windows every 300 cycles
-void start_mission(RegEnv &env) {
-  env.reset_all();
-  env.hold_tone_reset();
-  env.bench.apb_write(PMR_TRK_INTERVAL, 300);
-  env.boot(kAllEnables);
-  env.wait_done(kTrainBoot);
 }
 
 EventCase win_drop_case() {
@@ -1276,10 +1278,7 @@ PMR_TEST(regs_irq_lane_fault) {
 PMR_TEST(regs_boot_in_boot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
-  env.reset_all();
-  env.cal.configure();
-  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  start(env, 3 * kTrainBoot, Setup::kNoRetries);
   env.boot(kAllEnables);
 
   bool written[PMR_BOOT_DONE + 1] = {};
@@ -1337,10 +1336,7 @@ PMR_TEST(regs_boot_in_boot) {
 PMR_TEST(regs_cfg_in_boot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(4 * kTrainBoot);
-  env.reset_all();
-  env.cal.configure();
-  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  start(env, 4 * kTrainBoot, Setup::kNoRetries);
   const uint32_t start_a = 10, start_b = 20;
   const uint32_t trn_b =
       PMR_TRN_WL_VOTES(3) | PMR_TRN_WL_CONFIRM(2) | PMR_TRN_READS(2);
@@ -1401,10 +1397,7 @@ PMR_TEST(regs_ctrl_requests) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   Vpmr_top *top = bench.top;
-  pmr_set_watchdog(6 * kTrainBoot);
-  env.reset_all();
-  env.cal.configure();
-  bench.apb_write(PMR_RETRY_CFG, kNoRetries);
+  start(env, 6 * kTrainBoot, Setup::kNoRetries);
   const uint32_t retrain_all = PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(0xF);
   auto recovery = [&](const char *when, uint32_t state, uint32_t tracked) {
     uint32_t recov = bench.apb_read(PMR_RECOV_STATUS);
@@ -1528,9 +1521,7 @@ PMR_TEST(regs_ctrl_requests) {
 PMR_TEST(regs_cal_cfg_in_boot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(4 * kCalBoot);
-  env.reset_all();
-  env.cal.configure();
+  start(env, 4 * kCalBoot, Setup::kConfigured);
   auto start_words = [&](int offset) {
     for (int word = 0; word < 4; word++) {
       uint32_t value = 0;
@@ -1630,9 +1621,7 @@ PMR_TEST(regs_cal_cfg_in_boot) {
 PMR_TEST(regs_qmax_in_boot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(4 * kCalBoot);
-  env.reset_all();
-  env.cal.configure();
+  start(env, 4 * kCalBoot, Setup::kConfigured);
   uint32_t qmax = bench.apb_read(PMR_RATIO_QMAX);
   const uint32_t qmax_wide = (qmax & ~0x1FFu) | 256u;
   bench.apb_write(PMR_STICKY, PMR_STK_ALL);
@@ -1765,8 +1754,7 @@ PMR_TEST(regs_retry_cfg_in_boot) {
 PMR_TEST(regs_trn_cfg_in_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(4 * kTrainBoot);
-  start_mission(env);
+  start(env, 4 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_RETRY_CFG, kNoRetries);
   bench.apb_write(PMR_TRK_INTERVAL, 1000);
   bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
@@ -1885,8 +1873,7 @@ PMR_TEST(regs_recover_en) {
 PMR_TEST(regs_lost_limit) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(100000);
-  env.reset_all();
+  start(env, 100000, Setup::kPowerOn);
   bench.apb_write(PMR_LOST_LIMIT, 2000);
   bench.apb_write(PMR_STICKY, PMR_STK_ALL);
   auto lost = [&]() {
@@ -1930,8 +1917,7 @@ PMR_TEST(regs_trn_lat_in_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   Vpmr_top *top = bench.top;
-  pmr_set_watchdog(3 * kTrainBoot);
-  start_mission(env);
+  start(env, 3 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, 1000);
   const uint32_t tracking = PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN;
   const std::vector<WindowRecord> &windows = env.ctrl.windows;
@@ -1981,9 +1967,8 @@ PMR_TEST(regs_trn_lat_in_mission) {
 PMR_TEST(regs_wdog_in_window) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
   const uint32_t bit = PMR_WDOG_BIT(PMR_WDOG_WIN);
-  start_mission(env);
+  start(env, 3 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, 1000);
   bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
   const std::vector<WindowRecord> &windows = env.ctrl.windows;
@@ -2043,9 +2028,7 @@ static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   Vpmr_top *top = bench.top;
-  pmr_set_watchdog(4 * kTrainBoot);
-  env.reset_all();
-  env.cal.configure();
+  start(env, 4 * kTrainBoot, Setup::kConfigured);
   env.boot(kAllEnables);
   if (!env.wait_done(kTrainBoot)) return static_cast<int>(bench.errors());
   bench.apb_write(PMR_TRK_INTERVAL, 1000);
@@ -2354,8 +2337,7 @@ PMR_TEST(regs_settle_in_walk) {
   Bench &bench = env.bench;
   WalkLog log;
   bench.add_agent(&log);
-  pmr_set_watchdog(400000);
-  env.reset_all();
+  start(env, 400000, Setup::kPowerOn);
   env.hold_tone_reset();
 
   int up[13] = {64, 0, 0, 0, 0, 100, 0, 0, 0, 0, 0, 0, 1};
@@ -2451,9 +2433,8 @@ void check_rises(RegEnv &env, size_t first, uint64_t enabled,
 PMR_TEST(regs_windows_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
   const uint32_t intervals[2] = {300, 900};
-  start_mission(env);
+  start(env, 3 * kTrainBoot, Setup::kMission);
   std::vector<uint64_t> &rises = env.log.requests;
 
   for (uint32_t interval : intervals) {
@@ -2497,9 +2478,8 @@ PMR_TEST(regs_windows_mission) {
 PMR_TEST(regs_cfg_in_mission) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
   const uint32_t interval_a = 300, interval_b = 700;
-  start_mission(env);
+  start(env, 3 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, interval_a);
   std::vector<uint64_t> &rises = env.log.requests;
   size_t first = rises.size();
@@ -2587,10 +2567,9 @@ void check_window(Bench &bench, const ProbeSetting &set, unsigned n,
 PMR_TEST(regs_trk_cfg_probes) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(6 * kTrainBoot);
   const unsigned windows_each = 5;
   const uint32_t interval = 2000;
-  start_mission(env);
+  start(env, 6 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, interval);
   const uint32_t base = PMR_TRK_CFG_RESET &
                         ~(PMR_TRK_SPAN_MASK | PMR_TRK_READS_MASK |
@@ -2680,7 +2659,6 @@ PMR_TEST(regs_track_reenable) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   Vpmr_top *top = bench.top;
-  pmr_set_watchdog(4 * kTrainBoot);
   const ProbeSetting set = {2, 1, 0xF};
   const uint32_t off = (PMR_TRK_CFG_RESET &
                         ~(PMR_TRK_SPAN_MASK | PMR_TRK_READS_MASK |
@@ -2688,7 +2666,7 @@ PMR_TEST(regs_track_reenable) {
                        PMR_TRK_SPAN(set.span) | PMR_TRK_READS(set.reads) |
                        PMR_TRK_EDGE_SET(set.edge_set);
   const uint32_t on = off | PMR_TRK_TRACK_EN;
-  start_mission(env);
+  start(env, 4 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, 2000);
   for (unsigned round = 0; round < 2; round++) {
     bench.apb_write(PMR_TRK_CFG, off);
@@ -2723,10 +2701,9 @@ PMR_TEST(regs_track_reenable) {
 PMR_TEST(regs_retry_span) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
   const ProbeSetting normal = {3, 2, 0xF};
   const ProbeSetting widened = {2, 2, 0xF};
-  start_mission(env);
+  start(env, 3 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, 2000);
   bench.apb_write(PMR_TRK_CFG, PMR_TRK_CFG_RESET | PMR_TRK_TRACK_EN);
   const std::vector<WindowRecord> &windows = env.ctrl.windows;
@@ -2812,8 +2789,7 @@ PMR_TEST(regs_acc_in_window) {
 PMR_TEST(regs_drop_in_slot) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
-  pmr_set_watchdog(3 * kTrainBoot);
-  start_mission(env);
+  start(env, 3 * kTrainBoot, Setup::kMission);
   bench.apb_write(PMR_TRK_INTERVAL, 1000);
   DropPlan drop;
   drop.event = DROP_MPR;
@@ -2864,8 +2840,7 @@ PMR_TEST(regs_apb_after_reset) {
   RegEnv env(args.seed, kToneMhz);
   Bench &bench = env.bench;
   Vpmr_top *top = bench.top;
-  pmr_set_watchdog(40000);
-  env.reset_all();
+  start(env, 40000, Setup::kPowerOn);
   const char *names[] = {"rst_n", "por_n", "tone_rst_n"};
   auto set_reset = [&](int kind, bool level) {
     if (kind == 0) bench.set_rst_n(level);
