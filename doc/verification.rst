@@ -96,7 +96,10 @@ Checks on every test
   flight, no code move outside the running sweep, no move while
   ``init_done`` is high, and the DRAM's application region unchanged.
 * The bound checkers of every unit (handshakes, one SRAM access per cycle,
-  APB protocol, boot ownership rules) with assertions on.
+  APB protocol, boot ownership rules) with assertions on, among them the
+  range of every state register whose encoding leaves values unused
+  (``pmr_state_range_checker``) and the long tone verdict at FINE
+  (``pmr_boot_fine_checker``).
 
 Mission models
 --------------
@@ -663,6 +666,12 @@ the target of the requirement, while write DQ is held to the budget only.
        strobe, after a strobe with steps to come and with a read in
        flight, then a retrain of one lane with drops in its MPR mode,
        RETRAIN_OK and tracking of that lane again
+   * - ``drop_sweep``
+     - early drops at every delay from 1 to 119 cycles after the grant and
+       then every 15 cycles (25 in the short form) to 1,200, one in every
+       third window: every drop within 120 cycles fires, each is followed by
+       a restore window, ``WIN_DROP`` is set, and the tracking reference
+       checks every window
    * - ``mission_resets``
      - ``rst_n`` at a random cycle of a window and right after a code change
        of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
@@ -1052,7 +1061,227 @@ Not yet covered
   with still eyes and to one step from the center with drifting eyes, but
   they are not compared with the tracker's decisions.
 
-Line and branch coverage and formal proofs are not run yet.
+Formal proofs are not run yet.
+
+Coverage
+--------
+
+``make coverage`` builds a second copy of the top-level testbench and of
+every unit testbench under ``build/coverage``, with Verilator's line and
+branch points and the cover properties of the bound cover modules
+(``dv/sva/*_cover.sv``). The plain builds of ``make test`` are left as they
+are. Each testbench writes the counts of every bench it builds into its own
+file, ``verilator_coverage`` merges the files, and ``dv/coverage/report.py``
+reads the merged file and prints one table per source file, the cover
+points with their counts and a last line with the three figures.
+
+We count the RTL under ``rtl/`` alone, summed over every instance and every
+testbench that holds it.
+
+* A line counts when a statement block that covers it ran.
+* A branch is each arm of an ``if``, ``else if``, ``else``, ``case`` item and
+  ``?:``. An ``if`` without an ``else`` has a point for its missing arm too.
+* Every cover point listed in ``dv/coverage/covers.txt`` must be hit at
+  least once.
+
+The target fails below 90 % of lines or of branches, on a cover point that
+is never hit or that the build does not contain, on a cover point that the
+list does not name, when no coverage file was written, on a line of the
+merged file that cannot be read, on an exclusion that matches no point or
+whose code ran, and when a test fails that is not a known issue.
+
+What it runs
+~~~~~~~~~~~~
+
+To keep the run near ten minutes, every test of ``dv/tests/*.list`` runs
+once, on the first seed it is listed with, and in its shorter form where it
+has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
+``boot_cal_full``, shorter missions in the drift tests, fewer drops in
+``maint_ack_drop`` and ``drop_sweep``). Every unit testbench runs its own
+cases once. The other seeds and the full forms run in ``make test`` only,
+and their coverage is not counted. Known issues still run and count.
+Toggle and expression coverage are not collected, and the testbench, the
+checkers and our model of the SRAM macro are not counted.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line: the file, the
+source text of the excluded point and its reason. The text gives the line
+the point starts on and, after ``|``, as many following lines as make it
+unique, so an exclusion follows the code when lines move. Every exclusion
+must match a point, and a point that it excludes must never run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - excluded
+     - reason
+   * - ``default`` arms of the state registers of ``pmr_cal_counter``,
+       ``pmr_cal_ctrl``, ``pmr_boot_seq``, ``pmr_track_fetch``,
+       ``pmr_track_lane`` (accumulation) and ``pmr_sweep_seq``
+     - each register holds a named state after reset, which
+       ``a_state_legal`` of ``dv/sva/pmr_state_range_checker.sv`` asserts
+       in every test
+   * - the watchdog 1 branch of FINE in ``pmr_boot_seq`` and its retry and
+       fallback arms
+     - FINE always follows the long tone verdict, which
+       ``a_fine_has_long_verdict`` of ``dv/sva/pmr_boot_fine_checker.sv``
+       asserts; see Equivalent rows below
+
+Results
+~~~~~~~
+
+We ran ``make NPROC=3 coverage`` on the shared machine at a load of 15
+to 19 on its 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - lines of ``rtl/``
+     - at least 90 %
+     - 3,107 of 3,140, 98.9 %
+   * - branches of ``rtl/``
+     - at least 90 %
+     - 1,502 of 1,526, 98.4 %
+   * - cover points hit
+     - all
+     - 41 of 41
+   * - points excluded
+     - each with a reason
+     - 10, by 8 entries
+   * - tests run
+     - every listed test once, every unit testbench
+     - 117 top-level tests (5 of them known issues) and 6 unit testbenches,
+       231 coverage files
+   * - run time
+     - near 10 minutes in CI on 8 cores
+     - 12 min 26 s wall at three jobs, 22 min 20 s of processor time; the
+       longest test, ``cal_retry_wide`` (no shorter form), took 435 s
+   * - build time
+     - none given
+     - about 10 minutes for the top-level testbench at three jobs
+
+The run time was not measured on an idle machine. At eight jobs the run is
+bounded by ``cal_retry_wide``, so we expect about five minutes of tests
+after the build there.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in bound modules of their own, one
+file per design unit, so the unit testbenches that hold a unit count them
+too. The counts are those of the run above. A count is the number of
+cycles in which the property held, so a state that lasts counts every
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - cover points
+     - what they show
+     - counts
+   * - ``c_wrap_up``, ``c_wrap_down``
+     - an output stage walks from raw code 127 to 0 and from 0 to 127
+     - 5,964, 3,731
+   * - ``c_abort_in_walk``, ``c_abort_in_lookup``
+     - ``mv_abort`` while a stepper walks and while its lookup is in flight
+     - 1,015, 40
+   * - ``c_drop_move``, ``c_drop_center``, ``c_drop_save``, ``c_drop_out``,
+       ``c_drop_read_probe``, ``c_drop_read_return``,
+       ``c_drop_write_probe``, ``c_drop_write_return``
+     - an early drop of ``maint_ack`` in window steps 1 to 8 (step 2 with
+       its drain, steps 5 and 7 with their commands, drains and steps)
+     - 7, 37, 2, 91, 23, 6, 13, 5
+   * - ``c_drop_slot``
+     - an early drop in the slot of a retrain
+     - 4
+   * - ``c_retrain_lane0`` to ``c_retrain_lane3``
+     - the read eye of a retrain of each lane
+     - 766,525, 472,249, 625,687, 774,743
+   * - ``c_retrain_write_eye``, ``c_retrain_fallback``
+     - the write eye of a retrain, and the walk of a lane that falls back
+     - 1,058,814, 165
+   * - ``c_cal_attempt1`` to ``3``, ``c_wl_attempt1`` to ``3``,
+       ``c_eye_attempt1`` to ``3``
+     - each widened retry of the calibration sweep, of write leveling and of
+       an eye run in a boot
+     - 6, 1, 1, 14, 2, 2, 9, 2, 2
+   * - ``c_parity_stepper``, ``c_parity_engine``, ``c_parity_tracker``
+     - a parity error on a lookup of a stepper, of the training engines and
+       of the tracker
+     - 1,184, 67, 1
+   * - ``c_tone_band_low``, ``c_tone_band_high``, ``c_tone_ratio_short``,
+       ``c_tone_ratio_long``
+     - a tone rejected below and above the band and by the ratio check on
+       the short and on the long count
+     - 2, 5, 8, 17
+   * - ``c_w1c_sticky``, ``c_w1c_parity_pi``, ``c_w1c_lane_fail``,
+       ``c_w1c_wdog_status``, ``c_w1c_lane_fallback``, ``c_w1c_pi_fallback``
+     - a clearing write of a bit in the cycle its event sets it, for every
+       W1C register
+     - 1,247, 1,156, 1,156, 1,157, 1,102, 1,126
+
+``c_drop_save`` is hit by ``drop_sweep`` alone, because step 3 lasts one
+cycle.
+
+The window steps are named by the state encoding of ``pmr_track_seq``
+(``ST_MOVE`` to ``ST_WRET`` and ``ST_SLOT``), which the bind of
+``dv/sva/pmr_track_seq_cover.sv`` maps to steps 1 to 8 of the interface
+note, section Mission. A change of that encoding must be followed there.
+
+Gaps
+~~~~
+
+These lines and branches ran in no test, and no test has been written for
+them yet. The reading of why the tests miss them is ours and has not been
+checked by a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - code
+     - not reached because
+   * - ``pmr_cal_counter``: the request withdrawn in ``ST_COUNT``,
+       ``ST_SHORT`` and ``ST_TAIL``
+     - no test aborts a count or a short window while the tone domain is
+       still counting it
+   * - ``pmr_boot_seq``: RECHECK refused by a tone lost during its short
+       window, and by a short count that fails the band or ratio check
+     - no recalibration meets either case in its short window
+   * - ``pmr_boot_seq``: a calibration watchdog expiry with no retry left
+     - ``cal_retry_attempt`` and ``wdog_tone`` expire with retries left
+   * - ``pmr_boot_seq``: the waiting arms of ``hand_ok`` and ``settle_ok``
+       in the training states
+     - the steppers have always settled when a training step begins
+   * - ``pmr_boot_train``: leveling followed by the write eye with the read
+       eye disabled
+     - no test disables the read eye alone
+   * - ``pmr_recovery``: a slot handed back at once, a cancel in
+       ``RSEQ_WAIT`` before the eye run has started, and a drop during a
+       fallback walk
+     - no test meets these orders of a boot, a slot and a drop
+   * - ``pmr_lin_merge``: the guards of ``pick_pi`` and ``pick_slot``
+       against indices past the last interpolator and slot
+     - no build presents such an index, which may be impossible; not
+       proved
+   * - ``pmr_track_seq``: a restore window that exits leveling mode
+     - no tracking window is dropped in leveling mode
+   * - ``pmr_window_ctrl``: the interval counter and the window length at
+       their saturation values
+     - no test waits 65,535 cycles
+   * - ``pmr_sweep_seq``: a point with no commands, and mode exits not
+       taken in their first cycle
+     - every sweep point sends commands, and the port took every exit at
+       once
+   * - ``pmr_train_port``: the age of a read at its saturation value
+     - no read waits that long
 
 Mutants
 -------
@@ -1323,7 +1552,16 @@ changes.
 
 The watchdog 1 expiry in FINE that the interface note lists (section Errors
 and recovery, Watchdogs) can therefore never be reached, and no test
-exercises it.
+exercises it. Every top-level test now asserts the invariant behind both
+rows, in ``dv/sva/pmr_boot_fine_checker.sv``: FINE is entered only with the
+long verdict caught (``a_fine_has_long_verdict``) and with ``tm_ratio_ok``
+equal to it (``a_fine_verdict_current``). This is a check in simulation,
+not a proof. Once the invariant is proved, the watchdog 1 branch of FINE,
+the FINE term of watchdog 1 and the choice of ``long_pass`` between
+``tm_ratio_ok`` and ``long_ok_q`` can go, and with their lines M39 and M56
+leave the table. Until then M56 stays waived by reasoning alone, which the
+rule of a proof for every waiver does not allow, and M39 stays a known
+survivor.
 
 Tests written for the rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

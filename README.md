@@ -93,7 +93,10 @@ make ci
 which runs `make lint` (Verilator `-Wall` and slang, waivers with their
 reasons in `rtl/lint.vlt`), `make test` (unit and top-level tests, last line
 `N passed, M failed`), `make elab` (the elaboration check for latches, loops,
-undriven and multiply driven nets) and `make mutants-ci`. CI calls it through
+undriven and multiply driven nets) and `make mutants-ci`. `make coverage`
+builds instrumented copies of the testbenches, runs every test once and
+checks line, branch and cover-point coverage of the RTL (exclusions with
+their reasons in `dv/coverage/exclusions.txt`). CI calls it through
 `.ci/run`, which installs the Debian packages it needs and checks that the
 tools are present. `make synth`, `make pnr` and `make mutants` run outside CI.
 The tools behind each target are listed in `tools/README.rst`.
@@ -123,6 +126,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
+| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 98.9 %, branches 98.4 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
 
 ## Known issues
@@ -187,11 +191,16 @@ The failing test runs are listed with their reasons in
   because the long window closes well before the last count. With M52 and
   M56 already waived, M39 is listed in the table as a known survivor and
   `make mutants-ci` reports it apart. The watchdog expiry in FINE that the
-  interface note lists is never reached by any test.
+  interface note lists is never reached by any test. Every top-level test
+  asserts that FINE never comes before the long verdict
+  (`a_fine_has_long_verdict`), and coverage excludes the branch for that
+  reason. The invariant has not been proved formally, and the branch is
+  still in the RTL.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
 - Layout (`make pnr`), its timing at both corners and the equivalence check
   of the routed netlist have not been run to the end, and the synthesized
   netlist has not been simulated.
-- Line and branch coverage and formal proofs are not run yet.
+- Formal proofs are not run yet. `make coverage` is not yet part of
+  `make ci`.
