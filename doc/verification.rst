@@ -1411,6 +1411,11 @@ the runs made during the work; where its design column says earlier, that
 clean run has judged it again with the same verdict. M34 and M46 were
 judged by that run alone.
 
+The register and mutant-kill tests were later folded onto shared helpers
+with the same checks. The rows whose tests live in those files (M01, M07,
+M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
+``dv/mutants/run.sh`` at two jobs, and each kept its verdict.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 28 22 20
