@@ -2206,6 +2206,70 @@ static int ctrl_in_mission(const TestArgs &args, bool hold_grants) {
 PMR_TEST(regs_ctrl_in_mission) { return ctrl_in_mission(args, false); }
 PMR_TEST(regs_ctrl_recal_pending) { return ctrl_in_mission(args, true); }
 
+// RECALIBRATION REFUSED IN RECHECK
+// A recalibration in DONE whose short window fails the band, and one whose
+// tone stops during that window, are refused with RECAL_REFUSED and the bit
+// of their cause. The block stays in DONE with init_done high and every code
+// where it was.
+PMR_TEST(regs_recheck_refused) {
+  RegEnv env(args.seed, kToneMhz);
+  Bench &bench = env.bench;
+  Vpmr_top *top = bench.top;
+  start(env, 4 * kTrainBoot, Setup::kMission);
+  bench.set_tone_rst_n(true);
+  bench.run_clk(2000);
+  if (bench.apb_read(PMR_STATUS) & PMR_STATUS_TONE_LOST) {
+    bench.error("tone still lost after tone_rst_n was released");
+    return static_cast<int>(bench.errors());
+  }
+
+  auto recheck = [&](const char *name, uint32_t cause, const std::function<void()> &during) {
+    int codes[13];
+    for (int pi = 0; pi < 13; pi++) codes[pi] = pi_code_field(top->pi_code, pi);
+    bench.apb_write(PMR_STICKY, PMR_STK_ALL);
+    bench.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+    bool seen = false;
+    bool init_fell = false;
+    uint32_t state = 0;
+    uint64_t limit = bench.clk_cycles + 200000;
+    while (bench.clk_cycles < limit) {
+      state = PMR_STATUS_STATE(bench.apb_read(PMR_STATUS));
+      if (!top->init_done) init_fell = true;
+      if (state == PMR_BOOT_RECHECK && !seen) {
+        seen = true;
+        during();
+      }
+      if (seen && state != PMR_BOOT_RECHECK) break;
+      bench.run_clk(16);
+    }
+    uint32_t sticky = bench.apb_read(PMR_STICKY);
+    if (!seen) bench.error("%s: RECHECK never read", name);
+    if (state != PMR_BOOT_DONE) bench.error("%s: STATUS.STATE %u after RECHECK, expected DONE", name, state);
+    if ((sticky & (PMR_STK_RECAL_REFUSED | cause)) != (PMR_STK_RECAL_REFUSED | cause))
+      bench.error("%s: STICKY 0x%04x, expected RECAL_REFUSED and 0x%04x", name, sticky, cause);
+    if (init_fell) bench.error("%s: init_done fell", name);
+    for (int pi = 0; pi < 13; pi++)
+      if (pi_code_field(top->pi_code, pi) != codes[pi])
+        bench.error("%s: pi %d code moved", name, pi);
+  };
+
+  // a band that excludes the tone
+  bench.apb_write(PMR_BAND_MIN, 1);
+  bench.apb_write(PMR_BAND_MAX, 2);
+  recheck("band", PMR_STK_TONE_BAND, [] {});
+  bench.apb_write(PMR_BAND_MIN, PMR_BAND_MIN_RESET);
+  bench.apb_write(PMR_BAND_MAX, PMR_BAND_MAX_RESET);
+
+  // the tone stops once the short window has begun
+  bench.apb_write(PMR_LOST_LIMIT, 100);
+  recheck("lost", PMR_STK_TONE_LOST, [&] {
+    bench.run_clk(300);
+    env.cal.bank.set_tone_running(false);
+  });
+  env.cal.bank.set_tone_running(true);
+  return static_cast<int>(bench.errors());
+}
+
 // SETTLE WRITTEN IN A WALK
 // Every code change and strobe of every interpolator, per edge.
 struct WalkLog : public Agent {
