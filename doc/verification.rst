@@ -844,6 +844,11 @@ recovery registers and the rules that came with them.
        ``init_done`` meets, and the test reports it. Seeds 1, 2 and 4 all
        meet a granted window, so no listed seed covers a fall with no
        request
+   * - ``regs_recheck_refused``
+     - ``CTRL.BOOT`` in DONE with a band that excludes the tone, and again
+       with the tone stopped once RECHECK shows: ``RECAL_REFUSED`` with
+       ``TONE_BAND`` and with ``TONE_LOST``, DONE again, ``init_done`` high
+       throughout and no code moved
    * - ``regs_ctrl_recal_pending``
      - as ``regs_ctrl_in_mission``, with the controller granting no window
        from 60,000 cycles into RECHECK until ``init_done`` falls, so that
@@ -903,6 +908,8 @@ them, are listed below.
      - ``regs_boot_in_boot``, ``regs_ctrl_requests``
    * - ``CTRL.BOOT`` or ``CTRL.RETRAIN`` while a retrain or a window runs
      - ``regs_ctrl_in_mission``, ``regs_ctrl_recal_pending``
+   * - a recalibration refused in RECHECK
+     - ``regs_recheck_refused``
    * - configuration written while an engine uses it
      - ``regs_cfg_in_boot`` (``TRN_CFG``, ``SWEEP``, ``START_CODE3``, the
        enables in WL), ``regs_settle_in_walk`` (``SETTLE``),
@@ -1133,8 +1140,8 @@ must match a point, and a point that it excludes must never run.
 Results
 ~~~~~~~
 
-We ran ``make NPROC=3 coverage`` on the shared machine at a load of 15
-to 19 on its 8 cores.
+We ran ``make NPROC=3 coverage`` on the shared machine at a load of 13
+to 21 on its 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -1144,10 +1151,10 @@ to 19 on its 8 cores.
      - measured
    * - lines of ``rtl/``
      - at least 90 %
-     - 3,107 of 3,140, 98.9 %
+     - 3,110 of 3,140, 99.0 %
    * - branches of ``rtl/``
      - at least 90 %
-     - 1,502 of 1,526, 98.4 %
+     - 1,503 of 1,526, 98.5 %
    * - cover points hit
      - all
      - 41 of 41
@@ -1156,12 +1163,13 @@ to 19 on its 8 cores.
      - 10, by 8 entries
    * - tests run
      - every listed test once, every unit testbench
-     - 117 top-level tests (5 of them known issues) and 6 unit testbenches,
-       231 coverage files
+     - 118 top-level tests (5 of them known issues) and 6 unit testbenches,
+       232 coverage files
    * - run time
      - near 10 minutes in CI on 8 cores
-     - 12 min 26 s wall at three jobs, 22 min 20 s of processor time; the
-       longest test, ``cal_retry_wide`` (no shorter form), took 435 s
+     - 12 min 22 s wall at three jobs, 22 min 14 s of processor time; the
+       longest test, ``cal_retry_wide`` (no shorter form), took 284 to 435 s
+       in our runs
    * - build time
      - none given
      - about 10 minutes for the top-level testbench at three jobs
@@ -1188,7 +1196,7 @@ cycle.
      - counts
    * - ``c_wrap_up``, ``c_wrap_down``
      - an output stage walks from raw code 127 to 0 and from 0 to 127
-     - 5,964, 3,731
+     - 5,970, 3,732
    * - ``c_abort_in_walk``, ``c_abort_in_lookup``
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
      - 1,015, 40
@@ -1220,7 +1228,7 @@ cycle.
        ``c_tone_ratio_long``
      - a tone rejected below and above the band and by the ratio check on
        the short and on the long count
-     - 2, 5, 8, 17
+     - 2, 6, 8, 17
    * - ``c_w1c_sticky``, ``c_w1c_parity_pi``, ``c_w1c_lane_fail``,
        ``c_w1c_wdog_status``, ``c_w1c_lane_fallback``, ``c_w1c_pi_fallback``
      - a clearing write of a bit in the cycle its event sets it, for every
@@ -1252,9 +1260,9 @@ checked by a run.
        ``ST_SHORT`` and ``ST_TAIL``
      - no test aborts a count or a short window while the tone domain is
        still counting it
-   * - ``pmr_boot_seq``: RECHECK refused by a tone lost during its short
-       window, and by a short count that fails the band or ratio check
-     - no recalibration meets either case in its short window
+   * - ``pmr_boot_seq``: RECHECK refused by a watchdog 1 expiry in its
+       last attempt
+     - no test lets the short window of a recalibration outlast its budget
    * - ``pmr_boot_seq``: a calibration watchdog expiry with no retry left
      - ``cal_retry_attempt`` and ``wdog_tone`` expire with retries left
    * - ``pmr_boot_seq``: the waiting arms of ``hand_ok`` and ``settle_ok``

@@ -22,6 +22,8 @@ def merge(data_dir, merged):
     files = sorted(glob.glob(os.path.join(data_dir, "*.dat")))
     if not files:
         fail(f"no coverage data in {data_dir}")
+    if os.path.exists(merged):
+        os.remove(merged)
     done = subprocess.run(["verilator_coverage", "--write", merged] + files,
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if done.returncode != 0 or not os.path.exists(merged):

@@ -126,7 +126,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 43 to 47 windows, 80 for a retrain retried after a parity error; fallbacks 126 to 152 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
-| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 98.9 %, branches 98.4 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
+| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.0 %, branches 98.5 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
 
 ## Known issues
