@@ -1419,7 +1419,7 @@ the runs made during the work; where its design column says earlier, that
 clean run has judged it again with the same verdict. M34 and M46 were
 judged by that run alone.
 
-The register and mutant-kill tests were later folded onto shared helpers
+The register and mutant-kill tests were later folded onto shared functions
 with the same checks. The rows whose tests live in those files (M01, M07,
 M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
 ``dv/mutants/run.sh`` at two jobs, and each kept its verdict.
