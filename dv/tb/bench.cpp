@@ -9,6 +9,7 @@
 #include <string>
 
 #include "Vpmr_top.h"
+#include "coverage_file.h"
 #include "verilated.h"
 
 namespace {
@@ -83,6 +84,7 @@ Bench::Bench(const BenchConfig &config) : cfg(config), rng(config.seed) {
 // context of each thread and would be left with a dangling one.
 Bench::~Bench() {
   top->final();
+  pmr_write_coverage(context);
   delete top;
 }
 
@@ -218,6 +220,20 @@ void Bench::power_on() {
   set_por_n(true);
   // let every reset synchronizer release before the test goes on
   run_clk(kResetCycles * 2);
+}
+
+// The tone domain leaves reset ahead of the controller, so no lost tone
+// shows in STICKY after power-on.
+void Bench::power_on_tone_first() {
+  set_por_n(false);
+  set_rst_n(false);
+  set_tone_rst_n(false);
+  run_clk(4);
+  set_tone_rst_n(true);
+  set_por_n(true);
+  run_clk(16);
+  set_rst_n(true);
+  run_clk(8);
 }
 
 // APB

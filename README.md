@@ -97,7 +97,10 @@ make ci
 which runs `make lint` (Verilator `-Wall` and slang, waivers with their
 reasons in `rtl/lint.vlt`), `make test` (unit and top-level tests, last line
 `N passed, M failed`), `make elab` (the elaboration check for latches, loops,
-undriven and multiply driven nets) and `make mutants-ci`. CI calls it through
+undriven and multiply driven nets) and `make mutants-ci`. `make coverage`
+builds instrumented copies of the testbenches, runs every test once and
+checks line, branch and cover-point coverage of the RTL (exclusions with
+their reasons in `dv/coverage/exclusions.txt`). CI calls it through
 `.ci/run`, which installs the Debian packages it needs and checks that the
 tools are present. `make synth`, `make pnr`, `make eqcheck`, `make gatesim`,
 `make xstart` and `make mutants` run outside CI.
@@ -136,6 +139,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
+| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.0 %, branches 98.5 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
 
 ## Layout and sign-off
@@ -291,7 +295,11 @@ The failing test runs are listed with their reasons in
   because the long window closes well before the last count. With M52 and
   M56 already waived, M39 is listed in the table as a known survivor and
   `make mutants-ci` reports it apart. The watchdog expiry in FINE that the
-  interface note lists is never reached by any test.
+  interface note lists is never reached by any test. Every top-level test
+  asserts that FINE never comes before the long verdict
+  (`a_fine_has_long_verdict`), and coverage excludes the branch for that
+  reason. The invariant has not been proved formally, and the branch is
+  still in the RTL.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
@@ -301,4 +309,4 @@ The failing test runs are listed with their reasons in
   read the probe cannot run on a netlist.
 - The equivalence check runs with its control rule off, so glitches on
   clocks and resets and the clock crossings are not checked by it.
-- Line and branch coverage and formal proofs are not run yet.
+- Formal proofs are not run yet.
