@@ -39,7 +39,7 @@ bind pmr_track_fetch pmr_state_range_checker u_state_range (
     .legal(state_q <= ST_DECIDE)
 );
 
-bind pmr_track_lane pmr_state_range_checker u_state_range (
+bind pmr_track_acc pmr_state_range_checker u_state_range (
     .clk(clk),
     .rst_n(rst_n),
     .legal(acc_state_q <= ACC_DRAIN)

@@ -9,9 +9,9 @@ module pmr_track_seq_cover (
     in_save,
     in_out,
     in_read_probe,
-    in_read_return,
     in_write_probe,
-    in_write_return,
+    in_return,
+    in_read_back,
     in_slot
 );
 
@@ -22,10 +22,10 @@ module pmr_track_seq_cover (
   input in_center;  // step 2 and its drain
   input in_save;  // step 3
   input in_out;  // step 4
-  input in_read_probe;  // step 5
-  input in_read_return;  // step 6
-  input in_write_probe;  // step 7
-  input in_write_return;  // step 8
+  input in_read_probe;  // step 5, read window
+  input in_write_probe;  // step 5, write window
+  input in_return;  // step 6
+  input in_read_back;  // step 7
   input in_slot;
 
   // EARLY DROP OF MAINT_ACK BY STEP
@@ -44,14 +44,14 @@ module pmr_track_seq_cover (
   c_drop_read_probe :
   cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_read_probe);
 
-  c_drop_read_return :
-  cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_read_return);
-
   c_drop_write_probe :
   cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_write_probe);
 
-  c_drop_write_return :
-  cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_write_return);
+  c_drop_return :
+  cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_return);
+
+  c_drop_read_back :
+  cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_read_back);
 
   c_drop_slot :
   cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_slot);
@@ -69,9 +69,9 @@ bind pmr_track_seq pmr_track_seq_cover u_track_seq_cover (
     .in_out(state_q == ST_OUT),
     .in_read_probe((state_q == ST_RCMD) || (state_q == ST_RDRAIN) || (state_q == ST_RNEXT) ||
                    (state_q == ST_RSTEP)),
-    .in_read_return(state_q == ST_RRET),
     .in_write_probe((state_q == ST_WCMD) || (state_q == ST_WDRAIN) || (state_q == ST_WNEXT) ||
                     (state_q == ST_WSTEP)),
-    .in_write_return(state_q == ST_WRET),
+    .in_return(state_q == ST_WRET),
+    .in_read_back((state_q == ST_BCMD) || (state_q == ST_BDRAIN)),
     .in_slot(state_q == ST_SLOT)
 );
