@@ -71,7 +71,7 @@ $(foreach d,$(sort $(dir $(wildcard dv/unit/*/unit.mk))),$(eval $(call load_unit
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 UNIT_TBS := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/$(u)_tb)
 
-.PHONY: ci lint test elab mutants mutants-ci synth pnr clean units
+.PHONY: ci lint test elab mutants mutants-ci synth pnr clean units formal
 
 ci: lint test elab mutants-ci
 
@@ -114,6 +114,28 @@ MUTANT_NPROC ?= 2
 
 mutants mutants-ci:
 	MUTANT_JOBS=$(MUTANT_JOBS) NPROC=$(MUTANT_NPROC) bash dv/mutants/run.sh --all
+
+# FORMAL
+# One proof per .sby file in dv/formal. A proof passes only when the solver
+# reports PASS, so a failed, undecided or timed-out proof fails the target.
+SBY ?= sby
+FORMAL_JOBS ?= 3
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_DONE := $(foreach p,$(FORMAL_PROOFS),$(BUILD)/formal/$(p).pass)
+
+$(BUILD)/formal/%.pass: dv/formal/%.sby $(wildcard dv/formal/*.sv) $(RTL_FILES) $(INCLUDES)
+	@mkdir -p $(@D)
+	@rm -f $@
+	$(SBY) -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1 \
+		|| { tail -n 20 $(BUILD)/formal/$*.log; echo "proof $* did not pass"; exit 1; }
+	@test -e $(BUILD)/formal/$*/PASS || { echo "proof $* left no PASS status"; exit 1; }
+	@grep -h 'summary: \(successful\|engine_[0-9]* (.*) returned\)' $(BUILD)/formal/$*.log | sed 's/^.*summary: /$*: /' | tee $@
+
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs found in dv/formal"; exit 1; }
+	@command -v $(SBY) >/dev/null || { echo "$(SBY) is not on PATH"; exit 1; }
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(FORMAL_DONE)
+	@echo "formal passed: $(FORMAL_PROOFS)"
 
 # ELABORATION, SYNTHESIS AND LAYOUT
 include tools/tools.mk
