@@ -90,3 +90,33 @@ check-tools:
 	@$(GATESYN) --version
 
 .PHONY: check-tools
+
+# FORMAL HARNESSES IN SIMULATION
+# Each proof harness runs with random stimulus and the bound checkers under
+# the simulator, from registers at zero, on a few seeds. A run passes when
+# it exits 0, reports no error and prints its closing line.
+POPPY ?= poppy
+FORMAL_SIM_SEEDS ?= 1 2 3
+FORMAL_SIM_NAMES := $(basename $(notdir $(wildcard dv/formal/sim/*.f)))
+FORMAL_SIM_DIR := $(BUILD)/formal/sim
+
+formal-sim:
+	@command -v $(POPPY) >/dev/null || { echo "$(POPPY) is not on PATH"; exit 1; }
+	@test -n "$(FORMAL_SIM_NAMES)" || { echo "no harness lists in dv/formal/sim"; exit 1; }
+	@mkdir -p $(FORMAL_SIM_DIR)
+	@fail=0; \
+	for name in $(FORMAL_SIM_NAMES); do \
+	  for seed in $(FORMAL_SIM_SEEDS); do \
+	    log=$(FORMAL_SIM_DIR)/$$name.$$seed.log; \
+	    if $(POPPY) sim --x-initial 0 -I rtl/include -f dv/formal/sim/$$name.f \
+	        --top pmr_formal_$${name}_tb --seed $$seed > $$log 2>&1 \
+	        && ! grep -q '^ERROR' $$log && grep -q "^$$name: " $$log; then \
+	      echo "$$name seed $$seed: $$(grep "^$$name: " $$log | sed "s/^$$name: //")"; \
+	    else \
+	      echo "$$name seed $$seed: failed, see $$log"; fail=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$fail
+
+.PHONY: formal-sim
