@@ -118,6 +118,7 @@ mutants mutants-ci:
 # FORMAL
 # One proof per .sby file in dv/formal. A proof passes only when the solver
 # reports PASS, so a failed, undecided or timed-out proof fails the target.
+# The harnesses then run in the simulator (formal-sim, in tools/tools.mk).
 SBY ?= sby
 FORMAL_JOBS ?= 3
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
@@ -135,6 +136,7 @@ formal:
 	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs found in dv/formal"; exit 1; }
 	@command -v $(SBY) >/dev/null || { echo "$(SBY) is not on PATH"; exit 1; }
 	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(FORMAL_DONE)
+	$(MAKE) --no-print-directory formal-sim
 	@echo "formal passed: $(FORMAL_PROOFS)"
 
 # ELABORATION, SYNTHESIS AND LAYOUT

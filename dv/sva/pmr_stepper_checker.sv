@@ -172,6 +172,12 @@ module pmr_stepper_checker (
   assert property (mv_done |-> !st_busy && !out_pending)
   else $error("mv_done with a move running or a strobe pending");
 
+  // An idle stepper, whether after a move, an abort or rst_n, leaves the
+  // code where it is.
+  a_idle_code_still :
+  assert property ($past(mv_ready && !mv_valid) |-> out_code == $past(out_code))
+  else $error("code changed while the stepper was idle");
+
   a_abort_silent :
   assert property (aborted_q |-> !mv_done && !mv_err && !step_req)
   else $error("aborted move went on");

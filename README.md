@@ -97,6 +97,9 @@ reasons in `rtl/lint.vlt`), `make test` (unit and top-level tests, last line
 undriven and multiply driven nets) and `make mutants-ci`. CI calls it through
 `.ci/run`, which installs the Debian packages it needs and checks that the
 tools are present. `make synth`, `make pnr` and `make mutants` run outside CI.
+`make formal` runs the SymbiYosys proofs of `dv/formal` and then the same
+harnesses in the simulator with the bound checkers (verification note,
+section Formal proofs).
 The tools behind each target are listed in `tools/README.rst`.
 
 ## Layout
@@ -200,4 +203,5 @@ The failing test runs are listed with their reasons in
 - Layout (`make pnr`), its timing at both corners and the equivalence check
   of the routed netlist have not been run to the end, and the synthesized
   netlist has not been simulated.
-- Line and branch coverage and formal proofs are not run yet.
+- Line and branch coverage is not run yet, and `make formal` is not part of
+  `make ci` yet.
