@@ -1074,7 +1074,222 @@ Not yet covered
   with still eyes and to one step from the center with drifting eyes, but
   they are not compared with the tracker's decisions.
 
-Line and branch coverage and formal proofs are not run yet.
+Line and branch coverage is not run yet.
+
+Formal proofs
+-------------
+
+Six properties of the block are proved with SymbiYosys, each on a small
+harness in ``dv/formal`` with one ``.sby`` file. A harness instantiates the
+units, models the side of the block that drives them with free inputs, and
+states the rules as immediate assertions over history registers, because
+the Yosys front end (``read_slang``) takes no sequences. Rules about the
+environment are built into the harness rather than assumed, so the same
+harness also runs in simulation with random inputs. The one assumption is
+the clock ratio of the count crossing.
+
+``make formal`` runs the proofs, three at a time (``FORMAL_JOBS``), and
+then ``make formal-sim``, which runs every harness in simulation with the
+bound checkers of ``dv/sva`` (see ``tools/README.rst``). A proof passes
+only when SymbiYosys reports PASS. A failed or undecided proof, an error
+and the time-out of 600 s each fail the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 22 18
+
+   * - proof
+     - what it states
+     - engine and depth
+     - size
+   * - ``status``
+     - Every bit of STICKY, PARITY_PI, LANE_FAIL, WDOG_STATUS,
+       LANE_FALLBACK and PI_FALLBACK is set by its event, cleared by a
+       write of 1 and kept set when both meet in one cycle. IRQ_EN takes
+       its writes, and ``irq`` equals ``|(STICKY & IRQ_EN)`` in every cycle.
+     - k-induction (yices), closes at depth 3, unbounded
+     - full register widths
+   * - ``watchdog``
+     - Each of watchdogs 0 to 5 and the 13 stepper watchdogs of
+       ``pmr_watchdog`` expires exactly one cycle after its stall has lasted
+       its budget (0 acting as 1), with the step and restart signals of the
+       interface note, and at no other time. ``ev_wdog`` follows the
+       expiries.
+     - ABC ``pdr``, unbounded
+     - budgets 0 to 3
+   * - ``move_mux``
+     - Every interpolator has one owner, only the owner gets ``mv_ready``,
+       the stepper sees the owner's move and abort, and the stepper takes a
+       move exactly when one client sees its move taken, also while owners
+       change under waiting moves.
+     - k-induction (yices), closes at depth 3, unbounded
+     - all 13 interpolators, owner codes 0 to 4
+   * - ``window``
+     - ``maint_req`` falls only with its grant, ``seq_close`` and
+       ``close_ok`` (steppers settled, no strobe pending, port idle), or
+       after ``init_done`` fell. It rises at exactly the first edge at which
+       a rise is due. An early drop keeps it high as a restore window until
+       the grant, and a window ends at the edge after its work is done.
+     - ABC ``pdr``, unbounded
+     - ``WINDOW_INTERVAL`` 0 to 7
+   * - ``stepper``
+     - On ``pmr_stepper`` with ``pmr_pi_out``, every code change is one
+       gray bit to a neighbour code and comes only after the last code had
+       its strobe. Strobes last one cycle, follow a change, rise only with
+       the window open and come at least ``SETTLE + 1`` cycles apart. The
+       code does not change once the stepper has been idle for a cycle,
+       which covers the end of an abort and the recovery after ``rst_n``.
+     - ABC ``pdr``, unbounded
+     - ``SETTLE`` 0 to 7, held from power-on
+   * - ``cal_cross``
+     - On ``pmr_cal_counter`` and ``pmr_cal_ctrl`` with their
+       synchronizers and two free clocks, every count that the controller
+       loads comes from the one bundle written after its MEASURE request,
+       and that bundle is not written again until the last interpolator is
+       loaded. A stream starts at interpolator 0.
+     - ABC ``bmc3``, bounded at 140 steps of the two clocks
+     - 16 samples per code, clocks within a ratio of two
+
+The count crossing is the one bounded proof. A step of it is one edge of
+either clock, so 140 steps reach about 70 ``clk`` cycles from the reset,
+which is where the first stream of counts starts on the shortest path (the
+handshake guard alone holds the first request for 32 cycles). The same
+proof at 160 steps passed in 7.5 minutes. An unbounded run with ABC ``pdr``
+had not finished after 20 minutes.
+
+On the shared machine ``make formal`` took 3 minutes with three jobs. The
+count crossing took 3 minutes of it, the watchdog proof 15 s and every other
+proof 3 s or less, and the harness runs in the simulator took 10 s.
+
+The stepper proof runs on the walk timing in which ``SETTLE`` counts from
+strobe to strobe. The design before that change meets the same bound with a
+slower walk. A launch one cycle earlier than the design's (``LAUNCH_LEAD``
+of 6) breaks it, so the bound is tight.
+
+Each rule is also a concurrent assertion that runs in every test with
+assertions on and in ``make formal-sim``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - proof
+     - concurrent assertions
+   * - ``status``
+     - ``pmr_w1c_checker`` (each W1C register), ``pmr_reg_status_checker``
+   * - ``watchdog``
+     - ``pmr_wdog_checker``, bound to every ``pmr_wdog_count``
+   * - ``move_mux``
+     - ``pmr_move_mux_checker``, bound to ``pmr_top``
+   * - ``window``
+     - ``pmr_window_checker``
+   * - ``stepper``
+     - ``pmr_pi_checker`` and ``pmr_stepper_checker``
+       (``a_idle_code_still`` added)
+   * - ``cal_cross``
+     - ``pmr_cal_cross_checker``, bound to ``pmr_top``, with
+       ``pmr_cal_checker`` and ``pmr_cal_counter_checker``
+
+Planted faults
+~~~~~~~~~~~~~~
+
+A proof that cannot fail proves nothing, so each one was run on a copy of
+the tree with a one-line fault. Every fault below made its proof fail with
+a counterexample. None of them is kept in the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - proof
+     - fault
+     - failed rule
+   * - ``status``
+     - a clearing write wins over a STICKY event
+     - STICKY next value
+   * - ``status``
+     - a clearing write wins over a PARITY_PI event
+     - PARITY_PI next value
+   * - ``watchdog``
+     - the counter expires at 0 instead of 1, a cycle late
+     - expiry at the budget
+   * - ``move_mux``
+     - calibration gets ``mv_ready`` whatever the owner
+     - ready to the owner only
+   * - ``window``
+     - a window closes without ``close_ok``
+     - fall with work done
+   * - ``window``
+     - an early drop lowers ``maint_req``
+     - restore window
+   * - ``window``
+     - the interval comparison is strict
+     - rise when due
+   * - ``stepper``
+     - the output stage steps two codes
+     - one gray bit, neighbour code
+   * - ``stepper``
+     - ``LAUNCH_LEAD`` of 6
+     - ``SETTLE + 1`` between strobes
+   * - ``stepper``
+     - the strobe ignores the window
+     - strobe in the window
+   * - ``stepper``
+     - ``mv_ready`` does not wait for the recovery after ``rst_n``
+     - ``SETTLE + 1`` between strobes
+   * - ``stepper``
+     - an abort ends with a step in flight
+     - idle stepper leaves the code
+   * - ``cal_cross``
+     - a request may rise while the last acknowledge is still high
+     - count from the bundle of its request
+   * - ``cal_cross``
+     - the handshake guard is cut to one cycle
+     - count from the bundle of its request
+
+``make formal-sim`` fails as well with the faults of the move multiplexer,
+the window close, the watchdog, the STICKY write, the strobe window and the
+request guard.
+
+Findings
+~~~~~~~~
+
+* Owner codes 5 to 7 select the supervisor's move in ``pmr_move_mux`` but
+  give it no ``mv_ready``, so the stepper would take the move and the
+  supervisor would offer it again. The boot sequencer and the recovery
+  unit give only the five owner codes, so the proof leaves the others out,
+  and ``a_owner_code`` checks in every test that they never appear.
+* A watchdog counter comes out of ``rst_n`` with one cycle left, so a step
+  running in the first cycle after the reset would expire after one cycle
+  whatever its budget. The engines share ``rst_n`` and start no step in
+  that cycle, and the harness holds the steps low there.
+* After a window that closed normally, ``pmr_window_ctrl`` raises the next
+  request no earlier than the edge after the first edge with ``maint_ack``
+  low. After a request that ``init_done`` dropped in the cycle of its grant,
+  the rise can come at that first edge. Both meet the window protocol of the
+  interface note, and the proof states the rule in this form.
+
+Limits
+~~~~~~
+
+* The proofs run at the sizes in the table. Watchdog budgets above 3,
+  intervals above 7 and ``SETTLE`` above 7 are not proved, nor a change of
+  ``SETTLE`` during a walk.
+* Each harness resets its units once at the start, except the stepper
+  proof, where ``rst_n`` is free. A reset of one domain in the middle of a
+  count is left to the reset tests.
+* The window proof covers ``pmr_window_ctrl`` alone, and takes
+  ``seq_close``, ``seq_ready`` and ``close_ok`` as free inputs. How long
+  the sequencer takes to finish a window is bounded by watchdog 4, which
+  the watchdog proof covers.
+* The count crossing assumes that neither clock has more than two edges
+  between two edges of the other. The tone check rejects tones far from
+  the clock.
+* The invariant of BOOT_FINE asked for by branch coverage (the long tone
+  verdict is in before FINE is entered) is not proved yet.
+* The proofs run on the logic as Yosys reads it. Timing, the synchronizer
+  flops as real metastable cells and the X behaviour of registers without
+  reset are outside them.
 
 Mutants
 -------

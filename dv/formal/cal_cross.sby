@@ -1,10 +1,11 @@
 [options]
-mode prove
+mode bmc
+depth 140
 timeout 600
 multiclock on
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I . pmr_sync_bit.v pmr_cal_counter.v pmr_cal_ctrl.v pmr_formal_cal_cross.sv --top pmr_formal_cal_cross
