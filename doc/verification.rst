@@ -1079,7 +1079,7 @@ Line and branch coverage is not run yet.
 Formal proofs
 -------------
 
-Six properties of the block are proved with SymbiYosys, each on a small
+Seven proofs cover six properties of the block, proved with SymbiYosys, each on a small
 harness in ``dv/formal`` with one ``.sby`` file. A harness instantiates the
 units, models the side of the block that drives them with free inputs, and
 states the rules as immediate assertions over history registers, because
@@ -1117,6 +1117,11 @@ and the time-out of 600 s each fail the target.
        expiries.
      - ABC ``pdr``, unbounded
      - budgets 0 to 3
+   * - ``wdog_count``
+     - The same expiry rule for one ``pmr_wdog_count``, with the count
+       left named in a helper assertion so that induction closes.
+     - k-induction (yices), closes at depth 6, unbounded
+     - full 24-bit budget
    * - ``move_mux``
      - Every interpolator has one owner, only the owner gets ``mv_ready``,
        the stepper sees the owner's move and abort, and the stepper takes a
@@ -1166,8 +1171,8 @@ strobe to strobe. The design before that change meets the same bound with a
 slower walk. A launch one cycle earlier than the design's (``LAUNCH_LEAD``
 of 6) breaks it, so the bound is tight.
 
-Each rule is also a concurrent assertion that runs in every test with
-assertions on and in ``make formal-sim``.
+Each rule is also a concurrent assertion, bound into every top-level test
+and run in ``make formal-sim``.
 
 .. list-table::
    :header-rows: 1
@@ -1177,7 +1182,7 @@ assertions on and in ``make formal-sim``.
      - concurrent assertions
    * - ``status``
      - ``pmr_w1c_checker`` (each W1C register), ``pmr_reg_status_checker``
-   * - ``watchdog``
+   * - ``watchdog``, ``wdog_count``
      - ``pmr_wdog_checker``, bound to every ``pmr_wdog_count``
    * - ``move_mux``
      - ``pmr_move_mux_checker``, bound to ``pmr_top``
@@ -1213,6 +1218,13 @@ a counterexample. None of them is kept in the tree.
    * - ``watchdog``
      - the counter expires at 0 instead of 1, a cycle late
      - expiry at the budget
+   * - ``wdog_count``
+     - the counter expires at 0 instead of 1, a cycle late
+     - expiry at the budget
+   * - ``wdog_count``
+     - the top bit of the budget is dropped
+     - helper assertion, in the induction step (no counterexample within
+       the base depth, so the proof ends undecided and fails)
    * - ``move_mux``
      - calibration gets ``mv_ready`` whatever the owner
      - ready to the owner only
@@ -1272,8 +1284,9 @@ Findings
 Limits
 ~~~~~~
 
-* The proofs run at the sizes in the table. Watchdog budgets above 3,
-  intervals above 7 and ``SETTLE`` above 7 are not proved, nor a change of
+* The proofs run at the sizes in the table. Budgets above 3 are proved for
+  one counter alone, not with the step and restart wiring of
+  ``pmr_watchdog``. Intervals above 7 and ``SETTLE`` above 7 are not proved, nor a change of
   ``SETTLE`` during a walk.
 * Each harness resets its units once at the start, except the stepper
   proof, where ``rst_n`` is free. A reset of one domain in the middle of a
