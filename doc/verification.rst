@@ -1079,18 +1079,19 @@ Line and branch coverage is not run yet.
 Formal proofs
 -------------
 
-Seven proofs cover six properties of the block, proved with SymbiYosys, each on a small
-harness in ``dv/formal`` with one ``.sby`` file. A harness instantiates the
-units, models the side of the block that drives them with free inputs, and
-states the rules as immediate assertions over history registers, because
-the Yosys front end (``read_slang``) takes no sequences. Rules about the
-environment are built into the harness rather than assumed, so the same
-harness also runs in simulation with random inputs. The one assumption is
-the clock ratio of the count crossing.
+Seven proofs cover six properties of the block. Each runs in SymbiYosys
+on a small harness in ``dv/formal`` with one ``.sby`` file. A harness
+instantiates the units, models the side of the block that drives them with
+free inputs, and states the rules as immediate assertions over history
+registers, because the Yosys front end (``read_slang``) takes no sequences.
+Rules about the environment are built into the harness rather than assumed,
+so the same harness also runs in simulation with random inputs. The one
+assumption is the clock ratio of the count crossing.
 
 ``make formal`` runs the proofs, three at a time (``FORMAL_JOBS``), and
-then ``make formal-sim``, which runs every harness in simulation with the
-bound checkers of ``dv/sva`` (see ``tools/README.rst``). A proof passes
+then ``make formal-sim``, which runs each harness that has a testbench in
+``dv/formal/sim`` with random stimulus and the bound checkers of ``dv/sva``
+(see ``tools/README.rst``). A proof passes
 only when SymbiYosys reports PASS. A failed or undecided proof, an error
 and the time-out of 600 s each fail the target.
 
