@@ -1163,9 +1163,10 @@ handshake guard alone holds the first request for 32 cycles). The same
 proof at 160 steps passed in 7.5 minutes. An unbounded run with ABC ``pdr``
 had not finished after 20 minutes.
 
-On the shared machine ``make formal`` took 3 minutes with three jobs. The
-count crossing took 3 minutes of it, the watchdog proof 15 s and every other
-proof 3 s or less, and the harness runs in the simulator took 10 s.
+On the shared machine ``make formal`` took 3 to 3.5 minutes with three
+jobs. The count crossing took 3 minutes of it, the watchdog proof 15 s and
+every other proof 3 s or less, and the harness runs in the simulator took
+10 s.
 
 The stepper proof runs on the walk timing in which ``SETTLE`` counts from
 strobe to strobe. The design before that change meets the same bound with a
