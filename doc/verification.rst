@@ -1293,6 +1293,10 @@ Limits
 * Each harness resets its units once at the start, except the stepper
   proof, where ``rst_n`` is free. A reset of one domain in the middle of a
   count is left to the reset tests.
+* The stepper proof does not show that all three recovery cycles after
+  ``rst_n`` are needed. With one, a step cut by the reset still lands
+  before ``mv_ready`` rises, and the proof passes. It fails when ``mv_ready``
+  does not wait for the recovery at all.
 * The window proof covers ``pmr_window_ctrl`` alone, and takes
   ``seq_close``, ``seq_ready`` and ``close_ok`` as free inputs. How long
   the sequencer takes to finish a window is bounded by watchdog 4, which
