@@ -104,6 +104,9 @@ their reasons in `dv/coverage/exclusions.txt`). CI calls it through
 `.ci/run`, which installs the Debian packages it needs and checks that the
 tools are present. `make synth`, `make pnr`, `make eqcheck`, `make gatesim`,
 `make xstart` and `make mutants` run outside CI.
+`make formal` runs the SymbiYosys proofs of `dv/formal` and then the same
+harnesses in the simulator with the bound checkers (verification note,
+section Formal proofs).
 The tools behind each target are listed in `tools/README.rst`.
 
 ## Layout
@@ -309,4 +312,3 @@ The failing test runs are listed with their reasons in
   read the probe cannot run on a netlist.
 - The equivalence check runs with its control rule off, so glitches on
   clocks and resets and the clock crossings are not checked by it.
-- Formal proofs are not run yet.
