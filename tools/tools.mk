@@ -148,6 +148,7 @@ mutant-eq:
 check-tools:
 	@command -v $(GATESYN) >/dev/null || { echo "gatesyn is not on PATH"; exit 1; }
 	@$(GATESYN) --version
+	@command -v $(POPPY) >/dev/null || { echo "poppy is not on PATH"; exit 1; }
 
 .PHONY: check-tools
 
