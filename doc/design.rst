@@ -181,8 +181,8 @@ gate low for four tone cycles before the new window starts, so the monitor
 never counts across two windows. The monitor then reports a verdict for the
 cut window soon after the new LONG command. The real long window always
 closes before the last code of the sweep has been measured, so the
-supervisor keeps the last long verdict that arrives during CAL and, if none
-has arrived when CAL ends, waits for it in FINE. The two-cycle gap before the SHORT acknowledge keeps the gate's
+supervisor keeps the last long verdict that arrives during CAL and leaves
+CAL only once it has one. The two-cycle gap before the SHORT acknowledge keeps the gate's
 fall ahead of the acknowledge through the two synchronizers.
 
 Sweep
@@ -724,6 +724,16 @@ in fallback walks, the leveling engine in WL and the eye trainer in RDEYE
 and WREYE. ``cal_abort`` follows ``tm_lost`` during TONE, CAL and FINE, and
 also an expiry of watchdog 0 or 1. The abort is held until the calibration
 controller is idle.
+
+CAL waits for three events of the attempt: ``cal_done``, ``lb_done`` and the
+long verdict (``tm_long_done``). ``pmr_boot_cal`` latches each of them from
+the start of the sweep, so CAL can leave in the cycle of the last one, and a
+long verdict that comes in that cycle is latched as CAL leaves. FINE then
+lasts one cycle and takes the latched verdict. The long window closes at
+least 127 code steps before the last count ends, so the verdict never holds
+up a normal boot. A verdict that never comes keeps CAL waiting until
+watchdog 0 expires, which is why FINE needs no watchdog of its own and
+watchdog 1 guards the short window alone.
 
 A calibration attempt keeps a mask of the interpolators being calibrated
 (``tw_mask``), all 13 at attempt 0 and the failed ones on a retry. The top

@@ -323,10 +323,10 @@ shown in ``STATUS.STATE``.
      - short frequency window and its check
    * - CAL
      - 2
-     - sweep of all 13 interpolators and table build
+     - sweep of all 13 interpolators, table build and long window check
    * - FINE
      - 3
-     - long window check, valid flags set
+     - valid flags set from the checks, one cycle
    * - START
      - 4
      - linear moves of all 13 interpolators to ``START_CODE``
@@ -348,6 +348,13 @@ shown in ``STATUS.STATE``.
    * - RECHECK
      - 10
      - tone check of a recalibration, with ``init_done`` still high
+
+CAL ends only when the sweep, the table build and the long window verdict
+have all come, and FINE acts on the long verdict in its first cycle. The
+long window closes while the sweep still runs, so in a normal boot the
+verdict is already there when the build ends, and the wait costs no time.
+A verdict that never comes fails the attempt on watchdog 0 (section Errors
+and recovery, Watchdogs).
 
 At boot start every table is marked invalid. A tone that fails the short
 check skips CAL and FINE; a tone lost during TONE, CAL or FINE ends
@@ -985,16 +992,13 @@ counts as failed.
      - counts
      - on expiry
    * - 0
-     - in CAL, from the start of the sweep until both the sweep and the
-       table build have ended
+     - in CAL, from the start of the sweep until the sweep, the table
+       build and the long window verdict have all come
      - the sweep stops; the attempt fails for every interpolator being
        calibrated
    * - 1
-     - in TONE and RECHECK, from the short window request to its verdict;
-       in FINE, until the long verdict
-     - TONE, RECHECK: the short window is dropped and the tone check
-       fails. FINE: the attempt fails for every interpolator being
-       calibrated
+     - in TONE and RECHECK, from the short window request to its verdict
+     - the short window is dropped and the tone check fails
    * - 2
      - from the start of a leveling run to its end
      - the run stops; the attempt fails on every lane of the run
@@ -1049,7 +1053,7 @@ every retry is widened as below.
      - widened to
    * - calibration (CAL and FINE)
      - an interpolator whose table fails a check; every interpolator being
-       calibrated on an expiry of watchdog 0 or 1
+       calibrated on an expiry of watchdog 0
      - the failed interpolators
      - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
    * - tone check (TONE, RECHECK)
