@@ -64,7 +64,7 @@ module pmr_boot_cal (
   assign cal_fin = cal_seen_q | cal_done;
   assign lb_fin = lb_seen_q | lb_done;
   assign long_fin = long_seen_q | tm_long_done;
-  assign long_pass = tm_long_done ? tm_ratio_ok : long_ok_q;
+  assign long_pass = long_ok_q;
 
   // CALIBRATION ABORT
   // The abort is held until the calibration controller has gone idle, and
@@ -90,7 +90,7 @@ module pmr_boot_cal (
 
   // CALIBRATION PROGRESS
   // The long window closes while the sweep still runs, so its verdict is
-  // caught in CAL and used in FINE.
+  // caught in CAL, which waits for it, and used in FINE.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cal_seen_q  <= 1'b0;

@@ -429,42 +429,31 @@ module pmr_boot_seq (
                 ev_pi_fallback_q <= mask_q;
                 state_q          <= BOOT_START;
               end
-            end else if (cal_fin && lb_fin) begin
+            end else if (cal_fin && lb_fin && long_fin) begin
               state_q <= BOOT_FINE;
             end
           end
 
+          // A long verdict that comes in the last cycle of CAL is latched
+          // with the exit, so FINE always finds it in long_pass.
           BOOT_FINE: begin
-            if (long_fin) begin
-              tone_ok_q       <= long_pass;
-              ev_tone_ratio_q <= ~long_pass;
-              ev_table_fail_q <= |long_fail;
-              tv_set_q        <= long_pass ? (mask_q & lb_pass) : {PI_NUM{1'b0}};
-              fail_mono_q     <= (fail_mono_q & ~mask_q) | (lb_fail_mono & mask_q);
-              fail_gap_q      <= (fail_gap_q & ~mask_q) | (lb_fail_gap & mask_q);
-              fail_span_q     <= (fail_span_q & ~mask_q) | (lb_fail_span & mask_q);
-              seq_q           <= SEQ_HAND;
-              if (long_pass && (long_fail != {PI_NUM{1'b0}}) && retry_left) begin
-                attempt_q  <= attempt_q + 1'b1;
-                ev_retry_q <= 1'b1;
-                mask_q     <= long_fail;
-                state_q    <= BOOT_CAL;
-              end else begin
-                ev_fallback_q    <= long_pass & (long_fail != {PI_NUM{1'b0}});
-                ev_pi_fallback_q <= long_pass ? long_fail : {PI_NUM{1'b0}};
-                state_q          <= BOOT_START;
-              end
-            end else if (tone_expire) begin
-              seq_q <= SEQ_HAND;
-              if (retry_left) begin
-                attempt_q  <= attempt_q + 1'b1;
-                ev_retry_q <= 1'b1;
-                state_q    <= BOOT_CAL;
-              end else begin
-                ev_fallback_q    <= 1'b1;
-                ev_pi_fallback_q <= mask_q;
-                state_q          <= BOOT_START;
-              end
+            tone_ok_q       <= long_pass;
+            ev_tone_ratio_q <= ~long_pass;
+            ev_table_fail_q <= |long_fail;
+            tv_set_q        <= long_pass ? (mask_q & lb_pass) : {PI_NUM{1'b0}};
+            fail_mono_q     <= (fail_mono_q & ~mask_q) | (lb_fail_mono & mask_q);
+            fail_gap_q      <= (fail_gap_q & ~mask_q) | (lb_fail_gap & mask_q);
+            fail_span_q     <= (fail_span_q & ~mask_q) | (lb_fail_span & mask_q);
+            seq_q           <= SEQ_HAND;
+            if (long_pass && (long_fail != {PI_NUM{1'b0}}) && retry_left) begin
+              attempt_q  <= attempt_q + 1'b1;
+              ev_retry_q <= 1'b1;
+              mask_q     <= long_fail;
+              state_q    <= BOOT_CAL;
+            end else begin
+              ev_fallback_q    <= long_pass & (long_fail != {PI_NUM{1'b0}});
+              ev_pi_fallback_q <= long_pass ? long_fail : {PI_NUM{1'b0}};
+              state_q          <= BOOT_START;
             end
           end
 
@@ -682,8 +671,7 @@ module pmr_boot_seq (
   assign bs_wd_run = {
     in_train & (seq_q == SEQ_RUN) & (state_q != BOOT_WL),
     (state_q == BOOT_WL) & (seq_q == SEQ_RUN),
-    (((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN)) |
-        ((state_q == BOOT_FINE) & ~long_fin),
+    ((state_q == BOOT_TONE) | (state_q == BOOT_RECHECK)) & (seq_q == SEQ_RUN),
     (state_q == BOOT_CAL) & (seq_q == SEQ_RUN)
   };
 
