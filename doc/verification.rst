@@ -1193,18 +1193,24 @@ The other units named for this check hold their share or more
 ``pmr_reg_config`` and ``pmr_reg_status``). ``pmr_watchdog`` (1 candidate
 line), ``pmr_track_moves`` (6) and ``pmr_track_ram`` (1) have a share below
 one half and no row. The lines of M62 and M71 went away with later designs,
-so M73 and M74 were drawn for their files.
+so M73 and M74 were drawn for their files. M39 and M56 went away with the
+change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
+of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
+lines, one below its share, until a later draw adds one.
 
 Results
 ~~~~~~~
 
-The table holds 68 rows. ``make mutants-ci`` in a clean clone of the
-final design, with every baseline passing, gives 65 killed, 2 survived with
-a waiver (M52, M56) and 1 known survivor without one (M39), in about 10
-minutes on 8 idle cores. The table below gives the verdict of each row from
-the runs made during the work; where its design column says earlier, that
-clean run has judged it again with the same verdict. M34 and M46 were
-judged by that run alone.
+The table holds 66 rows. ``make mutants-ci`` in a clean clone of the
+design before the change to FINE, with every baseline passing, gave 65
+killed, 2 survived with a waiver (M52, M56) and 1 known survivor without
+one (M39), in about 10 minutes on 8 idle cores. M39 and M56 have left the
+table since (section Equivalent rows). The five rows in ``pmr_boot_seq``
+and ``pmr_boot_cal`` were run again on the new design and were killed, and
+the other rows change files that the change left alone. The table below
+gives the verdict of each row from the runs made during the work; where its
+design column says earlier, that clean run has judged it again with the
+same verdict. M34 and M46 were judged by that run alone.
 
 .. list-table::
    :header-rows: 1
@@ -1298,17 +1304,9 @@ judged by that run alone.
      - ``unit:tracker``
      - killed
      - current
-   * - M56
-     - ``top:long_verdict_change:1``
-     - survived, waived
-     - current
    * - M52
      - ``unit:tracker``
      - survived, waived
-     - current
-   * - M39
-     - ``top:long_check_short_sweep:1``
-     - survived
      - current
    * - M34
      - ``top:boot_train_full:1``
@@ -1322,32 +1320,33 @@ judged by that run alone.
 Equivalent rows
 ~~~~~~~~~~~~~~~
 
-Three rows are equivalent to the design in every run we could reason out
-or set up, one more than the two waivers allowed. M39 is therefore not
-waived. Its ``#survivor`` line in the table marks it as a known unmet row:
-``make mutants-ci`` reports it on a line of its own and counts it apart,
-and it does not fail the run, in the same way as a known issue of the test
-lists. It stays unmet until a test reaches the branch or the branch
-changes.
+M52 is the one row equivalent to the design. It widens a zero fill that
+the assignment cuts back to the width of ``nb_wr_step``, and
+``make mutant-eq ID=M52`` proves it equivalent from the reset. It is
+waived, and the table has no ``#survivor`` line.
 
-* M52 widens a zero fill that the assignment cuts back to the width of
-  ``nb_wr_step``. ``make mutant-eq ID=M52`` proves it equivalent from the
-  reset. It is waived.
-* M56 swaps the two sources of the long verdict that FINE uses, and M39
-  inverts the watchdog 1 branch that FINE takes while the long verdict is
-  missing. Both differ only when FINE is entered before the long verdict.
-  That never happens: the long window closes at least 127 code steps of the
-  sweep (a handshake and a walk of one code each) before the last count
-  ends, while the check takes ``QMAX`` + 4 cycles, 515 at most, and no
-  other check runs between the long verdict and FINE. The M39 mutant ran
-  exactly as the design in ``long_check_short_sweep`` (SETTLE 0, 16
-  samples, ``QMAX`` 511, a tone near 611 MHz), the setting closest to a late
-  verdict. M56 is waived. M39 is not, and survives that test, which it
-  names.
+M39 and M56 were equivalent as well, in every run we could reason out or
+set up. M39 inverted the watchdog 1 branch that FINE took while the long
+verdict was missing, and M56 swapped the two sources of the verdict that
+FINE read. Both differed from the design only when FINE was entered before
+the long verdict, which no run does, because the long window closes at
+least 127 code steps of the sweep before the last count ends. M56 was
+waived, and M39 was kept as a known survivor because a third waiver is not
+allowed.
 
-The watchdog 1 expiry in FINE that the interface note lists (section Errors
-and recovery, Watchdogs) can therefore never be reached, and no test
-exercises it.
+We removed that logic rather than keep the survivor. CAL now leaves only
+when the long verdict has been latched as well (interface note, section
+Boot), and FINE acts on the latched verdict in its first cycle with no
+watchdog of its own. The lines of both rows are gone, so the rows are
+marked ``#left`` and their ``#waived`` and ``#survivor`` lines were
+removed. The rule no longer rests on the timing of the sweep. The proof
+``boot_fine`` states it on ``pmr_boot_seq`` with its submodules and every
+input free: in FINE a long verdict has come since the sweep started, and
+``TONE_OK`` then takes the verdict that was latched. ABC ``pdr`` proves
+both without a bound in under a second. With the CAL exit back to the
+sweep and the build alone, or with the old choice of ``long_pass``, the
+proof fails with a counterexample. ``a_fine_has_long_verdict`` in
+``pmr_boot_fine_checker`` checks the first rule in every test.
 
 Tests written for the rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

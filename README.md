@@ -124,7 +124,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | recovery time | within the bound of the interface note (1,026 windows at reset settings) | retrains that pass 29 to 32 windows, 16 and 49 in `fault_parity`; fallbacks 70 to 89 windows | `make test`, fault list |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.68 ns; 101,149 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
-| mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
+| mutants | every one killed, at most two waived | 66 rows: 65 killed, M52 waived as equivalent (proved) | `make mutants-ci` |
 
 ## Known issues
 
@@ -179,12 +179,8 @@ The failing test runs are listed with their reasons in
   boot runs unlinearized.
 - Short calibrations (sample counts below 16,384) resolve fewer orders, so
   they need a lower `QMAX` to give valid tables.
-- Mutant M39 survives. Like M56 it changes a branch of the FINE state that
-  is taken only when the long tone verdict is missing, which cannot happen
-  because the long window closes well before the last count. With M52 and
-  M56 already waived, M39 is listed in the table as a known survivor and
-  `make mutants-ci` reports it apart. The watchdog expiry in FINE that the
-  interface note lists is never reached by any test.
+- Mutant M39 no longer survives, because CAL now waits for the long tone
+  verdict, which removed its FINE branch and the line of M56 (proof `boot_fine`).
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
