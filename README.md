@@ -143,7 +143,7 @@ The tools behind each target are listed in `tools/README.rst`.
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.0 %, branches 98.5 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
-| mutants | every one killed, at most two waived | 68 rows: 65 killed, 2 waived as equivalent (M52 proved, M56 reasoned), M39 survives as a known survivor (equivalent in every reachable run, a third waiver is not allowed) | `make mutants-ci` |
+| mutants | every one killed, at most two waived | 66 rows: 65 killed, M52 waived as equivalent (proved) | `make mutants-ci` |
 
 ## Layout and sign-off
 
@@ -293,16 +293,8 @@ The failing test runs are listed with their reasons in
   boot runs unlinearized.
 - Short calibrations (sample counts below 16,384) resolve fewer orders, so
   they need a lower `QMAX` to give valid tables.
-- Mutant M39 survives. Like M56 it changes a branch of the FINE state that
-  is taken only when the long tone verdict is missing, which cannot happen
-  because the long window closes well before the last count. With M52 and
-  M56 already waived, M39 is listed in the table as a known survivor and
-  `make mutants-ci` reports it apart. The watchdog expiry in FINE that the
-  interface note lists is never reached by any test. Every top-level test
-  asserts that FINE never comes before the long verdict
-  (`a_fine_has_long_verdict`), and coverage excludes the branch for that
-  reason. The invariant has not been proved formally, and the branch is
-  still in the RTL.
+- Mutant M39 no longer survives, because CAL now waits for the long tone
+  verdict, which removed its FINE branch and the line of M56 (proof `boot_fine`).
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
