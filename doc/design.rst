@@ -1585,9 +1585,13 @@ derived as in section Window length, and measured on the design by
 moves come from the closed loop of the tracking rules (``make track-loop``
 with the row's settings as ``LOOP_SET``, seeds 1, 2 and 3): the worst read
 DQS of near-ideal interpolators under the drift of the requirement, and
-the windows in which a working index moved, out of 800, with every eye
-still and its center half-way between two indices (``drift=0
-halfway=1``). ``still_eyes`` runs the still case on the design.
+the windows in which a working index moved, out of the 784 after the
+first 16, with every eye still and its center half-way between two indices
+(``drift=0 halfway=1``). The moves are counted apart for read DQS and
+write DQ, four lanes summed, and the column gives the range over the three
+seeds and both model sets. ``still_eyes`` runs the still case on the
+design. Only the last row holds a still half-way eye, with one write move
+on one seed, and it misses the drift target.
 
 .. list-table::
    :header-rows: 1
@@ -1598,24 +1602,24 @@ halfway=1``). ``still_eyes`` runs the still case on the design.
      - still-eye moves
    * - reset (``SPAN`` 1, ``TRK_READS`` 4, ``HYST`` 32, ``PERSIST`` 1)
      - 302 (300 measured)
-     - not yet measured
-     - not yet measured
+     - 0.85
+     - 180 to 405
    * - ``SPAN`` 2, ``TRK_READS`` 2
      - 370
-     - not yet measured
-     - not yet measured
+     - 0.86
+     - 171 to 502
    * - ``HYST`` 128
      - 302
-     - not yet measured
-     - not yet measured
+     - 0.96
+     - 57 to 77
    * - ``PERSIST`` 4
      - 302
-     - not yet measured
-     - not yet measured
+     - 1.04
+     - 16 to 82
    * - ``HYST`` 240, ``PERSIST`` 4
      - 302
-     - not yet measured
-     - not yet measured
+     - 1.23
+     - 0 to 1
 
 Reset settings
 ^^^^^^^^^^^^^^
