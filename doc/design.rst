@@ -1585,13 +1585,12 @@ derived as in section Window length, and measured on the design by
 moves come from the closed loop of the tracking rules (``make track-loop``
 with the row's settings as ``LOOP_SET``, seeds 1, 2 and 3): the worst read
 DQS of near-ideal interpolators under the drift of the requirement, and
-the windows in which a working index moved, out of the 784 after the
-first 16, with every eye still and its center half-way between two indices
+the windows in which a working index moved, out of 801, with every eye still and its center half-way between two indices
 (``drift=0 halfway=1``). The moves are counted apart for read DQS and
 write DQ, four lanes summed, and the column gives the range over the three
 seeds and both model sets. ``still_eyes`` runs the still case on the
-design. Only the last row holds a still half-way eye, with one write move
-on one seed, and it misses the drift target.
+design. Only the last row holds a still half-way eye, and it misses the
+drift target.
 
 .. list-table::
    :header-rows: 1
@@ -1602,7 +1601,7 @@ on one seed, and it misses the drift target.
      - still-eye moves
    * - reset (``SPAN`` 1, ``TRK_READS`` 4, ``HYST`` 32, ``PERSIST`` 1)
      - 302 (300 measured)
-     - 0.85
+     - 0.87
      - 180 to 405
    * - ``SPAN`` 2, ``TRK_READS`` 2
      - 370
@@ -1610,16 +1609,16 @@ on one seed, and it misses the drift target.
      - 171 to 502
    * - ``HYST`` 128
      - 302
-     - 0.96
-     - 57 to 77
+     - 0.97
+     - 57 to 78
    * - ``PERSIST`` 4
      - 302
-     - 1.04
+     - 1.07
      - 16 to 82
    * - ``HYST`` 240, ``PERSIST`` 4
      - 302
      - 1.23
-     - 0 to 1
+     - 0
 
 Reset settings
 ^^^^^^^^^^^^^^
