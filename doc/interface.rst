@@ -700,6 +700,12 @@ working code or estimate. A step that was launched but not strobed when the
 window closed is strobed first, as soon as the restore window opens. An
 early drop of the restore window leads to another restore window.
 
+The saves of step 3 are made at a single edge, the fourth after the edge at
+which the center-check read retired, or later when the command port is
+still busy then. They are made only when ``maint_ack`` is still high at
+that edge. A drop at that edge or earlier therefore leaves every working and
+last-good code as it was, and a drop after it keeps the saves.
+
 Window content
 ~~~~~~~~~~~~~~
 

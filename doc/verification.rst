@@ -763,8 +763,9 @@ here.
 
 * The first read probe point of the step Out is the first point visited,
   point m - 1, the innermost.
-* After an early drop, the saves of the window count as made when its
-  center-check read retired at least four cycles before the drop, and as
+* The saves of step 3 wait for the command port to go idle, which the
+  note does not time. After an early drop they count as made when the
+  center-check read retired at least five cycles before the drop, and as
   not made when it retired at the drop or later. In between either is
   accepted, and the codes of the restore window or ``WORK`` tell which.
 * ``TRK_EDGE`` and ``CENTER_FAIL`` are read 100 cycles after the fall of

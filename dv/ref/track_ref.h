@@ -173,7 +173,7 @@ class Tracker {
  public:
   Settings settings;
   std::vector<train_ref::Table> tables;  // as read back, one per interpolator
-  unsigned drop_margin = 4;  // cycles either side of the save after a drop
+  unsigned drop_margin = 5;  // saves survive a drop this late after the center read
   unsigned late_cycles = 4;  // a step launched before a drop may land this late
 
   // working indices after a boot and the lanes' trained edges
