@@ -47,7 +47,7 @@ module pmr_window_ctrl (
   output win_restore;  // the open or requested window is a restore window
   output win_drop;  // pulse
   output win_end;  // pulse, maint_req fell at the end of a window
-  output win_withdraw;  // a waiting command must be dropped
+  output win_withdraw;  // level, no command may wait for its grant
   // STATUS
   output [15:0] trk_windows;
   output [LEN_W-1:0] trk_win_len_max;
@@ -141,6 +141,15 @@ module pmr_window_ctrl (
     end
   end
 
+  // WITHDRAWAL
+  // In mission the port takes no command and keeps none waiting unless the
+  // window is granted now. The drop alone is not enough, because an engine
+  // stopped by the registered drop pulse still offers commands for two more
+  // cycles.
+  wire withdraw;
+
+  assign withdraw = drop || (init_done && !(req_q && maint_ack));
+
   // PULSES
   reg drop_pulse_q;
   reg end_pulse_q;
@@ -197,7 +206,7 @@ module pmr_window_ctrl (
   assign win_restore = restore_q;
   assign win_drop = drop_pulse_q;
   assign win_end = end_pulse_q;
-  assign win_withdraw = drop;
+  assign win_withdraw = withdraw;
   assign trk_windows = windows_q;
   assign trk_win_len_max = len_max_q;
 
