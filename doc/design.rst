@@ -1166,8 +1166,9 @@ wide. Lane vectors carry lane L in bit L.
    * - ``tp_withdraw``
      - tracker
      - command port
-     - level, ``maint_ack`` fell early; a command still waiting for its
-       grant is dropped and no new one is taken
+     - level, high in mission whenever ``maint_req`` and ``maint_ack`` are
+       not both high, and at an early drop; a command still waiting for
+       its grant is dropped and no new one is taken
    * - ``tp_res_match``
      - command port
      - tracker
@@ -1348,6 +1349,15 @@ takes ``mv_abort``, the aborted walk resumes when the restore window opens
 and the return waits for it. The port tracks MPR and leveling mode from the
 commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``), which tells the
 restore window which exit to send.
+
+The withdrawal is a level and not a pulse of the drop edge. The eye
+trainer of a retrain slot learns of the drop only through the registered
+``WIN_DROP`` pulse and the supervisor's abort, so it still offers the
+commands of its point for two cycles after the drop. In mission the port
+therefore takes no command and keeps none waiting unless ``maint_req`` and
+``maint_ack`` are both high, which also covers every other owner that
+might offer a command outside a granted window. The engine that offered it
+simply waits, and its abort then ends the offer.
 
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the

@@ -214,7 +214,10 @@ The controller model and ``StepMonitor`` add these checks to those above.
 * After ``init_done``, training commands are granted only while
   ``maint_ack`` is high, and ``trn_req`` must be low at every edge with
   ``maint_ack`` low. A request may fall without its grant only at an early
-  drop or at the fall of ``init_done``.
+  drop or at the fall of ``init_done``. The bound checker
+  ``pmr_top_train_checker`` asserts the same rule on every top-level test:
+  after an edge in mission at which ``maint_req`` and ``maint_ack`` were
+  not both high, ``trn_req`` is low unless ``init_done`` fell at that edge.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
   before its grant. After an early drop it stays high as the request of the
   restore window, which the controller grants again, and it must not fall
