@@ -219,11 +219,13 @@ PMR_TEST(lin_target) {
 }
 
 // BACKWARD STEPS AT THE WRAP
+// No shorter form, because at 256 samples a code a table of seed 1 fails
+// its checks.
 PMR_TEST(backstep_wrap) {
   std::mt19937_64 rng(args.seed);
   calref::Config ref;
-  ref.sample_log2 = args.quick ? 8 : 10;
-  ref.qmax = args.quick ? 16 : 64;
+  ref.sample_log2 = 10;
+  ref.qmax = 64;
   BenchConfig cfg;
   cfg.seed = args.seed;
   cfg.tone_mhz = pick_tone(ref, cfg.clk_mhz, rng);

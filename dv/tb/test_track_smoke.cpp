@@ -304,7 +304,7 @@ PMR_TEST(track_window_budget) {
   if (!env.boot()) return env.bench.errors();
   env.enable_tracking();
   channel.start(env.bench.clk_cycles + 1);
-  env.run_windows(args.quick ? 12 : 24);
+  env.run_windows(args.quick ? kSettleWindows + 4 : 24);
   env.check_intervals();
   report_channel(env.bench, channel, kInterval);
   std::vector<unsigned> sorted = env.maint.lengths;
