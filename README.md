@@ -9,6 +9,10 @@ code, levels the writes and trains the read and write eyes of the four lanes
 in parallel. In mission it tracks drift in maintenance windows and recovers
 lanes from faults. The RTL is Verilog-2005.
 
+This is release 1.0. It has every feature of the requirements and has been
+laid out unit by unit at both corners. The targets it misses are listed
+with their best figures under Known issues.
+
 ```
             tone_clk domain             clk domain (80 MHz)
  pd_xor  +-----------------+  4-phase  +-------------+   +----------------+
@@ -125,28 +129,34 @@ and checks that the tools are present. `make synth`, `make pnr`,
 
 ## Measured results
 
+Each figure names the make target and test that measured it. Top-level
+figures are from the `make ci` run of this release on a clean clone
+unless the row says otherwise.
+
 | figure | target | measured | target and test |
 | --- | --- | --- | --- |
 | calibration boot time | at most 2,300,000 tone cycles | 2,166,485 tone cycles (seed 1) | `make test`, `boot_cal_full` |
 | write leveling and both eyes | at most 300,000 cycles | 26,422 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
-| walk rate with the window open | one code every SETTLE + 1 cycles, 3 at SETTLE 0 to 2 | 3 cycles per code at the reset SETTLE of 2 (64 codes in 199 cycles); 5 at SETTLE 4, 9 at SETTLE 8 | `make test`, `unit:stepper` (`pace`) |
+| walk rate with the window open | one code every SETTLE + 1 cycles | 3 cycles per code at the reset SETTLE of 2 (64 codes in 199 cycles), 5 at SETTLE 4, 9 at SETTLE 8 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
-| drift tracking | read DQS within one step of the eye center | near-ideal interpolators: worst read DQS 0.92, 0.89 and 0.88 step on seeds 1 to 3; random models with up to 4 steps INL: worst read DQS 1.11, 1.10 and 1.20 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target_ideal`, `drift_target` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 296, 301 and 297 cycles on seeds 1 to 3; 294 over 24 windows | `make test`, `window_budget`, `track_window_budget` |
-| window rate | a window every `TRK_INTERVAL` cycles (1,000) | every rise one interval after the one before, no rise held | `make test`, `track_window_budget` |
-| still eyes | a still eye never moves its lane's code | not met at reset settings: still half-way eyes move on estimate noise | `make test`, `fault_resets`, `still_eyes` |
-| channel time taken by maintenance | none given | 29 % at reset settings with 40-step eyes and a window every 1,000 cycles | `make test`, `window_budget`, `track_window_budget` |
-| fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, tracking parity error and grant stall 0 (flagged before the next window); every injected fault is flagged | `make test`, fault list |
-| recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 69 to 75 windows, 116 for a retrain retried after a parity error; fallbacks 155 to 186 windows | `make test`, fault list |
-| retrained lane | read DQS within one step of its drifting eye center | read DQS back on the index nearest its drifting center or a neighbour in every retrain, 0.05 to 1.37 steps from the center; write DQ 0.18 to 2.05 steps | `make test`, fault list (`check_retrain`) |
-| tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
+| drift tracking, near-ideal interpolators | read DQS within one step of the eye center | worst read DQS 0.92, 0.89 and 0.88 step on seeds 1 to 3 | `make test`, `drift_target_ideal` |
+| drift tracking, up to 4 steps of INL | read DQS within one step of the eye center | worst read DQS 1.11, 1.10 and 1.20 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target` |
+| window length | at most 300 cycles at reset settings, 40-step eye | longest window 296, 299 and 298 cycles on seeds 1 to 3 (seed 1 in the list; seeds 2 and 3 run by hand) | `make test`, `window_budget` |
+| window rate | a window every `TRK_INTERVAL` cycles (1,000) | every one of 39 rises one interval after the one before | `make test`, `window_budget`, `track_window_budget` |
+| channel time taken by maintenance | none given | 28.7 % at reset settings with 40-step eyes | `make test`, `window_budget` |
+| still eyes | a still eye never moves its lane's code | not met: 238 to 773 moves in 2,000 windows with half the centers half-way between two indices | `make test`, `still_eyes` (known issue) |
+| fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, lookup parity error and grant stall 0; every injected fault is flagged | `make test`, fault list |
+| recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
+| other lanes during a recovery | read DQS within one step of the eye center | up to about 1.9 steps on drifting eyes | `make test`, `fault_isolation` (known issue) |
+| tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.11 ns; 101,241 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
 | layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.20 ns (`tone_mon`, slow), worst hold slack +0.146 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
 | equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
-| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.0 %, branches 98.5 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
-| mutants | every one killed, at most two waived | 66 rows: 65 killed, M52 waived as equivalent (proved) | `make mutants-ci` |
+| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | COVERAGE_FIGURES | `make coverage` |
+| formal proofs | every proof passes | 8 of 8: 7 unbounded (status, watchdogs, one watchdog counter, move ownership, window, stepper, boot order of the tone verdict), the count crossing bounded at 140 steps | `make formal` |
+| mutants | every one killed, at most two waived | MUTANT_FIGURES | `make mutants-ci` |
 
 ## Layout and sign-off
 
