@@ -352,6 +352,8 @@ void CtrlModel::clk_before_edge(Bench &b) {
     if (done) {
       for (int l = 0; l < dram::kLanes; l++)
         busy_until = std::max(busy_until, rec.retired_at[l]);
+      window_retired++;
+      last_retired = edge;
       it = open_reads.erase(it);
     } else {
       ++it;
@@ -413,6 +415,9 @@ bool CtrlModel::drop_due(uint64_t edge) {
         due = window_reads > p.skip && !open_reads.empty() &&
               edge >= last_read + 1 + p.delay;
         break;
+      case DROP_RETIRED:
+        due = window_retired > p.skip && edge >= last_retired + 1 + p.delay;
+        break;
     }
     if (due) {
       p.fired = true;
@@ -453,7 +458,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         dropped = restore_wait = false;
         windows.push_back(w);
         if (init_seen) mission_grants++;
-        window_changes = window_strobes = window_reads = 0;
+        window_changes = window_strobes = window_reads = window_retired = 0;
       }
       break;
     case ACK_HIGH:

@@ -96,8 +96,9 @@ enum DropEvent {
   DROP_STROBE,   // delay cycles after a strobe past the first skip
   DROP_MPR,      // delay cycles after MPR_ENTER, still in MPR mode
   DROP_WL,       // delay cycles after WL_ENTER, still leveling
-  DROP_READ      // delay cycles after a read past the first skip, with a
+  DROP_READ,     // delay cycles after a read past the first skip, with a
                  // read in flight
+  DROP_RETIRED   // delay cycles after a read past the first skip retired
 };
 
 struct DropPlan {
@@ -222,8 +223,10 @@ class CtrlModel : public Agent {
   unsigned window_changes = 0;
   unsigned window_strobes = 0;
   unsigned window_reads = 0;
+  unsigned window_retired = 0;
   uint64_t last_change = 0;
   uint64_t last_read = 0;
+  uint64_t last_retired = 0;
   uint64_t mode_since = 0;
 
   // application data as the controller wrote it

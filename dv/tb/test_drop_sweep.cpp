@@ -10,6 +10,7 @@ namespace {
 
 const unsigned kEarlyEnd = 120;   // center check and its saves lie in here
 const unsigned kLateEnd = 1200;   // past the longest window at reset settings
+const unsigned kRetiredEnd = 8;   // the saves follow the center check's read
 
 // Drop delays after the grant, every cycle over the start of a window and
 // coarser over the rest of it. The saves of step 3 take a single cycle, which
@@ -47,6 +48,18 @@ PMR_TEST(drop_sweep) {
     env.ctrl.drops.push_back(plan);
     window += 3;
   }
+
+  // The saves come at one edge a few cycles after the center check's read
+  // has retired, wherever the read latency puts it, so drops are also timed
+  // from that retirement.
+  for (unsigned delay = 0; delay < kRetiredEnd; delay++) {
+    DropPlan plan;
+    plan.window = window;
+    plan.event = DROP_RETIRED;
+    plan.delay = delay;
+    env.ctrl.drops.push_back(plan);
+    window += 3;
+  }
   env.run(uint64_t(window + 4) * cfg.interval);
 
   // every window outlasts the dense part, so each of its drops must fire
@@ -54,11 +67,13 @@ PMR_TEST(drop_sweep) {
   unsigned early_missed = 0;
   for (const DropPlan &plan : env.ctrl.drops) {
     fired += plan.fired;
-    if (!plan.fired && plan.delay < kEarlyEnd) early_missed++;
+    if (!plan.fired && (plan.event == DROP_RETIRED || plan.delay < kEarlyEnd)) early_missed++;
   }
   env.bench.info("%u of %zu drops fired, delays 1 to %u cycles after the grant", fired,
                  env.ctrl.drops.size(), delays.back());
-  if (early_missed) env.fail("%u drops within %u cycles of the grant did not fire", early_missed, kEarlyEnd);
+  if (early_missed)
+    env.fail("%u drops within %u cycles of the grant or timed from a read did not fire", early_missed,
+             kEarlyEnd);
   if (env.ref.stats.restores < fired)
     env.fail("%u restore windows after %u drops", env.ref.stats.restores, fired);
   if (!(env.bench.apb_read(PMR_STICKY) & PMR_STK_WIN_DROP)) env.fail("STICKY.WIN_DROP clear");
