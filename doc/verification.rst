@@ -742,10 +742,11 @@ the target of the requirement, while write DQ is held to the budget only.
        RETRAIN_OK and tracking of that lane again
    * - ``drop_sweep``
      - early drops at every delay from 1 to 119 cycles after the grant and
-       then every 15 cycles (25 in the short form) to 1,200, one in every
-       third window: every drop within 120 cycles fires, each is followed by
-       a restore window, ``WIN_DROP`` is set, and the tracking reference
-       checks every window
+       then every 15 cycles (25 in the short form) to 1,200, then at 0 to 7
+       cycles after the center check's read retired, one in every third
+       window: every drop within 120 cycles and every drop timed from the
+       read fires, each is followed by a restore window, ``WIN_DROP`` is
+       set, and the tracking reference checks every window
    * - ``mission_resets``
      - ``rst_n`` at a random cycle of a window and right after a code change
        of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
@@ -1315,11 +1316,12 @@ cycle.
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
      - 1,015, 40
    * - ``c_drop_move``, ``c_drop_center``, ``c_drop_save``, ``c_drop_out``,
-       ``c_drop_read_probe``, ``c_drop_read_return``,
-       ``c_drop_write_probe``, ``c_drop_write_return``
-     - an early drop of ``maint_ack`` in window steps 1 to 8 (step 2 with
-       its drain, steps 5 and 7 with their commands, drains and steps)
-     - 7, 37, 2, 91, 23, 6, 13, 5
+       ``c_drop_read_probe``, ``c_drop_write_probe``, ``c_drop_return``,
+       ``c_drop_read_back``
+     - an early drop of ``maint_ack`` in window steps 1 to 7 (step 2 with
+       its drain, step 5 of a read and of a write window with its commands,
+       drains and steps, step 7 with its commands and drain)
+     - not counted on the design with one edge a window; hit, see below
    * - ``c_drop_slot``
      - an early drop in the slot of a retrain
      - 4
@@ -1350,11 +1352,18 @@ cycle.
      - 1,247, 1,156, 1,156, 1,157, 1,102, 1,126
 
 ``c_drop_save`` is hit by ``drop_sweep`` alone, because step 3 lasts one
-cycle.
+cycle. Its place moves with the read latency of the center check, so the
+test also times eight drops from the retirement of that read, one cycle
+apart.
+
+The counts of this table come from the run on the design before the
+maintenance window was redesigned. The drop points were renamed for the
+new steps, and the release run of ``make coverage`` hits every point of
+the list, as its own report shows, without counts copied here.
 
 The window steps are named by the state encoding of ``pmr_track_seq``
-(``ST_MOVE`` to ``ST_WRET`` and ``ST_SLOT``), which the bind of
-``dv/sva/pmr_track_seq_cover.sv`` maps to steps 1 to 8 of the interface
+(``ST_MOVE`` to ``ST_BDRAIN`` and ``ST_SLOT``), which the bind of
+``dv/sva/pmr_track_seq_cover.sv`` maps to steps 1 to 7 of the interface
 note, section Mission. A change of that encoding must be followed there.
 
 Gaps
