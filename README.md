@@ -137,17 +137,17 @@ The tools behind each target are listed in `tools/README.rst`.
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 69 to 75 windows, 116 for a retrain retried after a parity error; fallbacks 155 to 186 windows | `make test`, fault list |
 | retrained lane | read DQS within one step of its drifting eye center | read DQS back on the index nearest its drifting center or a neighbour in every retrain, 0.05 to 1.37 steps from the center; write DQ 0.18 to 2.05 steps | `make test`, fault list (`check_retrain`) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | worst setup slack +0.11 ns; 101,241 cells, 17,543 flops, 1.77 mm² with the SRAM macro | `make synth` |
-| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.20 ns (`tone_mon`, slow), worst hold slack +0.146 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
-| equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
-| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
+| synthesis, slow corner, 80 MHz | no negative slack | not met: worst setup slack −0.34 ns (`p7_pair_sum_q` of the table merge), total −0.66 ns over three endpoints; 106,287 cells, 18,017 flops, 1.83 mm² with the SRAM macro | `make synth` |
+| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +2.70 ns (`recovery`, slow), worst hold slack +0.147 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
+| equivalence of each routed unit to its RTL | equivalent | 16 of 17 equivalent; the proof of the whole block had not ended after 12 minutes | `make pnr`, `make eqcheck` |
+| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passed it on the RTL of 4267b17 | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.0 %, branches 98.5 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | mutants | every one killed, at most two waived | 66 rows: 65 killed, M52 waived as equivalent (proved) | `make mutants-ci` |
 
 ## Layout and sign-off
 
-The block has about 101,000 cells, so `make pnr` lays it out unit by unit,
+The block has about 106,000 cells, so `make pnr` lays it out unit by unit,
 from one flow configuration (`syn/config.mk`) and one SDC
 (`syn/pmr_top.sdc`). Each unit is a module directly below `pmr_top`, or the
 whole block. It is synthesized alone with that module as top, and the flow
@@ -175,30 +175,38 @@ corner. The flow repairs hold to a margin of 0.2 ns. The check fails on a
 missing report or a line it cannot read. The equivalence checker then proves
 the routed netlist of the unit equal to its RTL.
 
-| unit | modules | cells, synthesis | area, µm² | setup slack slow, ns | setup slack fast, ns | hold slack slow, ns | hold slack fast, ns | equivalence |
-| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `cal_counter` | `pmr_cal_counter` (tone domain) | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
-| `cal_ctrl` | `pmr_cal_ctrl` | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
-| `tone_mon` | `pmr_tone_mon` | 2,447 | 41,985 | 3.200 | 6.844 | 0.386 | 0.201 | equivalent |
-| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 26,071 | 459,239 | 4.779 | 5.690 | 0.351 | 0.197 | equivalent |
-| `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
-| `move_mux` | `pmr_move_mux` | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
-| `stepper` | `pmr_stepper`, one of 13 | 529 | 11,922 | 3.652 | 5.174 | 0.407 | 0.198 | equivalent |
-| `pi_out` | `pmr_pi_out`, one of 13 | 50 | 1,825 | 7.225 | 8.473 | 0.494 | 0.206 | equivalent |
-| `train_port` | `pmr_train_port`, `pmr_match_count` | 2,768 | 54,446 | 4.386 | 5.474 | 0.339 | 0.197 | equivalent |
-| `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 4,394 | 81,018 | 6.758 | 8.262 | 0.400 | 0.197 | equivalent |
-| `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 6,682 | 123,203 | 4.734 | 5.622 | 0.315 | 0.172 | equivalent |
-| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 1,238 | 34,648 | 4.728 | 5.611 | 0.448 | 0.199 | equivalent |
-| `recovery` | `pmr_recovery` | 1,233 | 26,750 | 4.179 | 5.368 | 0.348 | 0.195 | equivalent |
-| `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
-| `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 4,523 | 108,476 | 3.872 | 5.255 | 0.442 | 0.203 | equivalent |
-| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 35,696 | 585,901 | 4.477 | 5.497 | 0.254 | 0.195 | equivalent |
-| `top` | the whole block | 101,241 | 1,851,843 | 3.768 | 5.666 | 0.202 | 0.146 | equivalent |
+| unit | modules | RTL | cells, synthesis | area, µm² | setup slack slow, ns | setup slack fast, ns | hold slack slow, ns | hold slack fast, ns | equivalence |
+| --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `cal_counter` | `pmr_cal_counter` (tone domain) | 4267b17 | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
+| `cal_ctrl` | `pmr_cal_ctrl` | 4267b17 | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
+| `tone_mon` | `pmr_tone_mon` | 4267b17 | 2,447 | 41,985 | 3.200 | 6.844 | 0.386 | 0.201 | equivalent |
+| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 4267b17 | 26,071 | 459,239 | 4.779 | 5.690 | 0.351 | 0.197 | equivalent |
+| `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 4267b17 | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
+| `move_mux` | `pmr_move_mux` | 4267b17 | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
+| `stepper` | `pmr_stepper`, one of 13 | 229c16a | 533 | 12,015 | 3.630 | 5.165 | 0.375 | 0.201 | equivalent |
+| `pi_out` | `pmr_pi_out`, one of 13 | 4267b17 | 50 | 1,825 | 7.225 | 8.473 | 0.494 | 0.206 | equivalent |
+| `train_port` | `pmr_train_port`, `pmr_match_count` | 229c16a | 2,793 | 54,423 | 4.322 | 5.445 | 0.369 | 0.201 | equivalent |
+| `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 229c16a | 4,365 | 80,480 | 6.673 | 8.229 | 0.376 | 0.195 | equivalent |
+| `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 229c16a | 6,620 | 122,926 | 4.717 | 5.610 | 0.308 | 0.197 | equivalent |
+| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 5d1e6ec | 1,170 | 34,180 | 5.748 | 7.859 | 0.441 | 0.200 | equivalent |
+| `recovery` | `pmr_recovery` | 229c16a | 1,502 | 31,572 | 2.701 | 5.197 | 0.424 | 0.195 | equivalent |
+| `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 4267b17 | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
+| `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 5d1e6ec | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
+| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 229c16a | 40,450 | 651,192 | 4.530 | 5.512 | 0.273 | 0.197 | equivalent |
+| `top` | the whole block | 5d1e6ec | 106,287 | 1,920,703 | 3.780 | 5.590 | 0.236 | 0.147 | not ended |
 
 Areas are those of the placed standard cells and the macro. Every unit was
 routed with no unrouted net and no router DRC violation. Without `top`, the
-units hold 101,298 synthesized cells, counting the stepper and its output
+units hold 106,297 synthesized cells, counting the stepper and its output
 stage 13 times.
+
+The RTL column gives the commit each unit was laid out from. The units
+whose modules or include files changed after commit 4267b17 were laid out
+again on the final RTL. Six of them were run on commit 229c16a, whose RTL
+of these modules is the same as that of 5d1e6ec, and `boot_seq`,
+`apb_regs` and the whole block on 5d1e6ec. The other eight units keep the
+figures taken on 4267b17. Their modules have not changed since, and none
+of the constants they read from the include files has changed.
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
@@ -295,6 +303,14 @@ The failing test runs are listed with their reasons in
   they need a lower `QMAX` to give valid tables.
 - Mutant M39 no longer survives, because CAL now waits for the long tone
   verdict, which removed its FINE branch and the line of M56 (proof `boot_fine`).
+- Synthesis of the whole block misses 80 MHz (`make synth`). Its timing
+  uses ideal clocks and wires estimated from fan-out, before any repair.
+  Two bits of the pair sum of the table merge (`p7_pair_sum_q[25:24]`)
+  fail by 0.34 and 0.31 ns, on the path from the pending counts
+  (`st_count_q`) through the pick and the phase select to the adder, and
+  one bit of the tone monitor (`p1_rhs_q[33]`) by 0.01 ns. The RTL of both
+  units is unchanged since commit 4267b17, for which +0.11 ns was recorded.
+  The routed block meets setup by 3.780 ns at the slow corner.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
