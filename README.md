@@ -139,8 +139,8 @@ The tools behind each target are listed in `tools/README.rst`.
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz by the rule at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | not met: worst setup slack −0.34 ns (`p7_pair_sum_q` of the table merge), total −0.66 ns over three endpoints; 106,287 cells, 18,017 flops, 1.83 mm² with the SRAM macro | `make synth` |
 | layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +2.70 ns (`recovery`, slow), worst hold slack +0.147 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
-| equivalence of each routed unit to its RTL | equivalent | 16 of 17 equivalent; the proof of the whole block had not ended after 12 minutes | `make pnr`, `make eqcheck` |
-| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passed it on the RTL of 4267b17 | `make gatesim` |
+| equivalence of each routed unit to its RTL | equivalent | not met: 16 of 17 equivalent; the whole block is inconclusive after 26 minutes, with no difference found and 1,342 registers left unpaired | `make pnr`, `make eqcheck` |
+| synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.0 %, branches 98.5 %, 41 of 41 cover points, 10 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | mutants | every one killed, at most two waived | 66 rows: 65 killed, M52 waived as equivalent (proved) | `make mutants-ci` |
@@ -193,7 +193,7 @@ the routed netlist of the unit equal to its RTL.
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 4267b17 | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 5d1e6ec | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
 | `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 229c16a | 40,450 | 651,192 | 4.530 | 5.512 | 0.273 | 0.197 | equivalent |
-| `top` | the whole block | 5d1e6ec | 106,287 | 1,920,703 | 3.780 | 5.590 | 0.236 | 0.147 | not ended |
+| `top` | the whole block | 5d1e6ec | 106,287 | 1,920,703 | 3.780 | 5.590 | 0.236 | 0.147 | inconclusive |
 
 Areas are those of the placed standard cells and the macro. Every unit was
 routed with no unrouted net and no router DRC violation. Without `top`, the
@@ -311,6 +311,12 @@ The failing test runs are listed with their reasons in
   one bit of the tone monitor (`p1_rhs_q[33]`) by 0.01 ns. The RTL of both
   units is unchanged since commit 4267b17, for which +0.11 ns was recorded.
   The routed block meets setup by 3.780 ns at the slow corner.
+- The routed netlist of the whole block is not proven equal to its RTL.
+  On commit 5d1e6ec the equivalence checker found no difference but paired
+  too few registers to conclude (1,342 left unpaired, among them 255 bits
+  of eight-bit registers), and asked for the resets to be named. Every
+  unit below the top is proven, the tracker among them. On 4267b17 the
+  same job proved the whole block equivalent.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
