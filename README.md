@@ -313,10 +313,9 @@ The failing test runs are listed with their reasons in
   The routed block meets setup by 3.780 ns at the slow corner.
 - The routed netlist of the whole block is not proven equal to its RTL.
   On commit 5d1e6ec the equivalence checker found no difference but paired
-  too few registers to conclude (1,342 left unpaired, among them 255 bits
-  of eight-bit registers), and asked for the resets to be named. Every
-  unit below the top is proven, the tracker among them. On 4267b17 the
-  same job proved the whole block equivalent.
+  too few registers to conclude (1,342 left unpaired), and asked for the
+  resets to be named. Every unit below the top is proven, the tracker
+  among them. On 4267b17 the same job proved the whole block equivalent.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
