@@ -1263,8 +1263,8 @@ the target on one cover point, ``c_drop_save``, which ``drop_sweep`` had
 hit before the window was redesigned and missed after it. The test now
 also times drops from the retirement of the center check's read (section
 Tracking tests), and the short form of ``drop_sweep`` on the instrumented
-build hits the point. The whole target was not run again after that
-change.
+build of the release hits the point once (seed 1). The whole target was
+not run again after that change.
 
 .. list-table::
    :header-rows: 1
