@@ -9,9 +9,12 @@ code, levels the writes and trains the read and write eyes of the four lanes
 in parallel. In mission it tracks drift in maintenance windows and recovers
 lanes from faults. The RTL is Verilog-2005.
 
-This is release 1.0. It has every feature of the requirements and has been
-laid out unit by unit at both corners. The targets it misses are listed
-with their best figures under Known issues.
+This tree is the candidate for release 1.0. It has every feature of the
+requirements and has been laid out unit by unit at both corners. Two
+sign-off checks of the release are still open: the synthesis slack of the
+table merge and the equivalence proof of the whole routed block. They and
+the targets the block misses are listed with their best figures under
+Known issues.
 
 ```
             tone_clk domain             clk domain (80 MHz)
@@ -235,9 +238,9 @@ and `pslverr` are known in every cycle from the last cycle of reset on.
 
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported
-apart. Release 1.0 has every feature of the requirements. None of the
-entries below is a corruption of data or a hang of the block. Two are
-rules that software must keep, and they are marked so.
+apart. None of the entries below is a known corruption of data or a hang
+of the block. Two are rules that software must keep, and they are listed
+apart.
 
 Targets missed or met without margin:
 
