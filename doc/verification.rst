@@ -1263,8 +1263,10 @@ the target on one cover point, ``c_drop_save``, which ``drop_sweep`` had
 hit before the window was redesigned and missed after it. The test now
 also times drops from the retirement of the center check's read (section
 Tracking tests), and the short form of ``drop_sweep`` on the instrumented
-build of the release hits the point once (seed 1). The whole target was
-not run again after that change.
+build of the release hits the point once (seed 1). ``make coverage`` run
+again alone on the final tree at eight jobs passed, with the same line and
+branch figures and all 41 cover points hit, in 6 minutes of tests on
+builds that were already there.
 
 .. list-table::
    :header-rows: 1
@@ -1280,8 +1282,7 @@ not run again after that change.
      - 1,580 of 1,604, 98.5 %
    * - cover points hit
      - all
-     - 40 of 41 in the release run, ``c_drop_save`` hit since by the
-       changed ``drop_sweep``
+     - 40 of 41 in the release run, 41 of 41 in the run on the final tree
    * - tests run
      - every listed test once, every unit testbench
      - 121 runs, top-level tests and unit testbenches
