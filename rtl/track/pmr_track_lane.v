@@ -66,6 +66,7 @@ module pmr_track_lane (
 
   `include "pmr_defs.vh"
   `include "pmr_trk_defs.vh"
+  `include "pmr_phase.vh"
 
   input clk;
   input rst_n;
@@ -137,16 +138,6 @@ module pmr_track_lane (
   output [TRK_EDGE_NUM*EDGE_REG_W-1:0] trk_edge;
 
   localparam [PHASE_W-1:0] HALF_STEP_UNITS = 16'd256;
-
-  // PHASE OF AN ENTRY
-  function [PHASE_W-1:0] phase_of;
-    input [CODE_W-1:0] index;
-    input [RES_W-1:0] residue;
-    begin
-      phase_of = {index, {STEP_SHIFT{1'b0}}} +
-          {{(PHASE_W - RES_W - RES_SHIFT) {residue[RES_W-1]}}, residue, {RES_SHIFT{1'b0}}};
-    end
-  endfunction
 
   // ARMING
   reg armed_q;

@@ -35,6 +35,7 @@ module pmr_track_probe (
 
   `include "pmr_defs.vh"
   `include "pmr_trk_defs.vh"
+  `include "pmr_phase.vh"
 
   input clk;
   input rst_n;
@@ -81,16 +82,6 @@ module pmr_track_probe (
   localparam [PHASE_W-1:0] HOLD_READ = 16'd512;  // one step
   localparam [PHASE_W-1:0] HOLD_WRITE = 16'd1024;  // two steps
   localparam [MSUM_W+GAIN_THIRD_SHIFT+1:0] THIRD_ROUND = 23'd2048;
-
-  // PHASE OF AN ENTRY
-  function [PHASE_W-1:0] phase_of;
-    input [CODE_W-1:0] index;
-    input [RES_W-1:0] residue;
-    begin
-      phase_of = {index, {STEP_SHIFT{1'b0}}} +
-          {{(PHASE_W - RES_W - RES_SHIFT) {residue[RES_W-1]}}, residue, {RES_SHIFT{1'b0}}};
-    end
-  endfunction
 
   // POINT RESULTS
   // An expired read is left out of the pass fraction, so only the reads
