@@ -911,10 +911,10 @@ walk.
 eye run and returns to IDLE without a walk.
 
 A tracking step is judged when a window ends, for the lanes tracked in
-that window and still tracked then. A tracker abort (``rc_trk_abort``) fails
-every lane tracked in the window. The abort follows an expiry of watchdog
-4, of watchdog 5 while the tracker owns the port, or of watchdog 6 on one
-of the tracker's steppers.
+that window and still tracked then. A tracker abort (``rc_trk_abort``) that
+comes before the window is judged fails every lane tracked in the window.
+The abort follows an expiry of watchdog 4, of watchdog 5 while the tracker
+owns the port, or of watchdog 6 on one of the tracker's steppers.
 
 Watchdogs
 ~~~~~~~~~
@@ -1362,8 +1362,11 @@ simply waits, and its abort then ends the offer.
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
-closes. The stepper owners and the command port stay with the tracker while
-``maint_req`` is high, so that return can finish after ``init_done`` falls.
+closes. A watchdog abort that finds the tracker past its steps with no slot
+given (``ST_CLOSE``), or in a restore window, is ignored, and that window
+closes normally. The stepper owners and the command port stay with the
+tracker while ``maint_req`` is high, so that return can finish after
+``init_done`` falls.
 A window that ends this way or by an early drop starts no accumulation, and
 the next preparation clears the window estimates that its probes left, so
 none of it reaches the history. A failed preparation held for step 1 is

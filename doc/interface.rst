@@ -1047,7 +1047,11 @@ at every restart.
 An expiry raises ``WDOG`` and bit n of ``WDOG_STATUS``. The engine of the
 step is aborted, which ends its run with no result field changed and no
 ``WL_FAIL`` or ``EYE_FAIL``, once its reads have drained. The step then
-counts as failed.
+counts as failed. An expiry of watchdog 0, 1, 2 or 3 at the edge at which
+its step ends, or of watchdog 4 at the edge at which its window ends (the
+fall of ``maint_req`` or an early drop), comes too late to stop the step.
+It is reported in ``WDOG_STATUS`` and ``STICKY.WDOG`` and has no other
+effect.
 
 .. list-table::
    :header-rows: 1
@@ -1073,8 +1077,15 @@ counts as failed.
    * - 4
      - in mission, from the rise of ``maint_ack`` until the slot starts or
        the window ends
-     - the tracker ends the window by the abort rule below; the tracking
-       step fails on every tracked lane
+     - an expiry before the edge at which the window ends fails the
+       tracking step of every tracked lane. With g the first edge at which
+       ``maint_ack`` is high, the expiry comes at edge g + ``WDOG4`` and
+       sets ``WDOG_STATUS`` bit 4 at the next edge. In a tracking window the
+       tracker takes no command and makes no save from edge
+       g + ``WDOG4`` + 3 and cuts the window short by the abort rule below,
+       unless it had finished its steps and given no slot when it acts on
+       the expiry, in which case the window closes normally and counts. A
+       restore window runs to its end
    * - 5
      - while a command waits for its grant or a read is unretired; it
        restarts at every grant and every retired read
