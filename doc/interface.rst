@@ -637,8 +637,10 @@ lane is tracked.
 Window protocol
 ~~~~~~~~~~~~~~~
 
-* The first rise of ``maint_req`` comes ``WINDOW_INTERVAL`` cycles after the
-  first cycle in which tracking is enabled. Each later rise comes
+* The first rise of ``maint_req`` comes at edge e + ``WINDOW_INTERVAL``,
+  where e is the edge after which ``init_done`` and ``TRACK_EN`` are first
+  both high (for a write of ``TRACK_EN``, the edge that completes it).
+  Each later rise comes
   ``WINDOW_INTERVAL`` cycles after the previous one (a rise at edge t is
   followed by a rise at edge t + ``WINDOW_INTERVAL``), however long the
   controller takes to grant. A rise that falls due while a window is still
@@ -646,9 +648,11 @@ Window protocol
   window, or before the next tracking window is prepared (section Decision),
   is delayed until the first edge at which none of these holds. A
   ``WINDOW_INTERVAL`` of 0 acts as 1.
-* The controller raises ``maint_ack`` to open the window and must hold it
-  until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
-  not raise ``maint_req`` again before it has seen ``maint_ack`` low.
+* The controller raises ``maint_ack`` to open the window and holds it until
+  ``maint_req`` falls. It may also drop it earlier, which the block handles
+  as an early drop (below). After the fall it drops ``maint_ack``, and the
+  block does not raise ``maint_req`` again before it has seen ``maint_ack``
+  low.
 * The block drops ``maint_req`` only when every stepper is settled, no
   strobe is pending, the command port is idle and no read is in flight.
   The two exceptions are an early drop of ``maint_ack`` and the fall of
@@ -658,7 +662,10 @@ Window protocol
 * The controller must not grant a command (``trn_gnt``) in a cycle in which
   ``maint_ack`` is low while ``init_done`` is high.
 * A window requested or granted runs to its end when ``TRACK_EN`` is
-  cleared. No new window is requested while tracking is disabled.
+  cleared. No new window is requested while tracking is disabled. When it
+  is enabled again, also before that window has ended, tracking starts
+  after the window as after a first enable (n = 0, every tracked lane armed
+  again).
 * When ``init_done`` falls (a recalibration), a request that has not been
   granted falls at the next edge. A window already granted is ended by the
   abort rule of section Errors and recovery: no further probe, the reads
@@ -900,11 +907,12 @@ Accumulation
 ~~~~~~~~~~~~
 
 Each edge keeps a history of eight slots. When tracking window n ends
-without an early drop, slot ``n mod 8`` of every edge of every tracked
-interpolator takes ``W_e`` and is marked valid if the edge was probed, and
-is marked invalid otherwise. Then, for each such edge, with A' = ``ACC``
-after its limits, the valid slots among ``(n - j) mod 8`` for j = 0 to
-A' - 1 are counted (cnt). When cnt is above 0,
+without an early drop, slot ``n mod 8`` of every edge of every
+interpolator tracked when the window was prepared, also one whose lane
+becomes faulty in that window, takes ``W_e`` and is marked valid if the
+edge was probed, and is marked invalid otherwise. Then, for each such edge,
+with A' = ``ACC`` after its limits, the valid slots among ``(n - j) mod 8``
+for j = 0 to A' - 1 are counted (cnt). When cnt is above 0,
 
 * ``S = sum over those valid slots of sd(slot - E)``,
 * ``E = (E + ((S * Q(cnt) + 2^15) >>> 16)) mod 2^16``,
