@@ -701,17 +701,20 @@ arrival-window rules, and their results are discarded.
 The restore window first waits until no read is in flight. It then sends
 MPR_EXIT when an MPR_ENTER has been taken with no MPR_EXIT taken after it,
 and WL_EXIT likewise for WL_ENTER. It moves every interpolator that the
-tracker owns back to its working code (``MV_WORK``), which is a raw move
-with no table lookup, and ends. It sends no other command and updates no
-working code or estimate. A step that was launched but not strobed when the
-window closed is strobed first, as soon as the restore window opens. An
-early drop of the restore window leads to another restore window.
+tracker owns back to its working code with no table lookup (``MV_WORK``),
+which restores its index and residue, and ends. It sends no other command
+and updates no working code or estimate. A step that was launched but not
+strobed when the window closed is strobed first, as soon as the restore
+window opens. An early drop of the restore window leads to another restore
+window.
 
 The saves of step 3 are made at a single edge, the fourth after the edge at
 which the center-check read retired, or later when the command port is
-still busy then. They are made only when ``maint_ack`` is still high at
-that edge. A drop at that edge or earlier therefore leaves every working and
-last-good code as it was, and a drop after it keeps the saves.
+still busy then (a command waiting for its grant, a read not retired or a
+write burst still to leave). They are made only when ``maint_ack`` is
+still high at that edge. A drop at that edge or earlier therefore leaves
+every working and last-good code as it was, and a drop after it keeps the
+saves.
 
 Window content
 ~~~~~~~~~~~~~~
@@ -737,7 +740,8 @@ With ``c = n mod 4``, a tracking window runs these steps in order.
 #. Saves. In every lane that passed, each interpolator that completed its
    move in step 1 has its working and last-good codes set to the new code.
    A lane that failed keeps its working codes, and its interpolators return
-   to them in step 6.
+   to them in step 6. Saves made before the tracker acts on an abort stand,
+   and no save is made after it.
 #. Out. Every interpolator that probes an edge in this window moves to its
    first probe point by a raw move (``MV_RAW``) to the raw code of the
    table entry, all at once.
