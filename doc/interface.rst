@@ -1146,7 +1146,8 @@ every retry is widened as below.
      - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
    * - tone check (TONE, RECHECK)
      - an expiry of watchdog 1
-     - the short window
+     - the short window, requested about 512 cycles after the expiry so
+       that no late report of the dropped window is taken for its own
      - not widened
    * - write leveling
      - a lane with no edge or a parity error; every lane of the run on an
@@ -1281,9 +1282,9 @@ read refresh), and attempt a of a refresh has the margin ``m = 8 * 2^a``
 with ``READS`` reads a point at attempt 0 and ``RETRY_CFG.READS`` on a
 retry. It passes only when its eye holds neither its first nor its last
 point, unless it sweeps 128 points, because an eye that reaches an end of
-the sweep may go on past it. An attempt that fails on this rule leaves the
-edge and center fields of its run, and its interpolator returns to its
-last-good code as after any failed attempt. A passing refresh sets the edge
+the sweep may go on past it. An attempt that fails on this rule keeps the
+edge and center fields that its run wrote, and its interpolator returns to
+its last-good code as after any failed attempt. A passing refresh sets the edge
 and center fields of its kind and makes its center the working and
 last-good code, as an eye run does. The write refresh reads back with read
 DQS on the center of the first read eye.
@@ -1444,11 +1445,15 @@ with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
 Lost tone and parity in mission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A lost tone raises ``TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles of the
-last tone edge, and ``irq`` when enabled. In mission nothing else
-follows: no code moves, and tracking and retrains go on. A recalibration
-is refused while the tone is lost and accepted once the tone has returned
-and passed the check of RECHECK.
+A lost tone raises ``STATUS.TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles
+of the last tone edge. ``STICKY.TONE_LOST``, and ``irq`` when enabled, is
+raised with it when ``STATUS.TONE_LOST`` has been low at some time since
+the last controller reset, and also when a boot meets a lost tone (Boot
+section). A tone lost ever since reset shows only in
+``STATUS.TONE_LOST``. In mission nothing else follows: no code moves, and
+tracking and retrains go on. A recalibration is refused while the tone is
+lost and accepted once the tone has returned and passed the check of
+RECHECK.
 
 A parity error on a lookup in mission fails its move, which leaves the code
 where it is, and raises ``PARITY`` and the interpolator's ``PARITY_PI``
@@ -1625,7 +1630,8 @@ these bits and only writes and resets clear them, so a boot clears none.
    * - 0x030
      - TONE_SHORT
      - RO
-     - [16:0] N_S of the last short window
+     - [16:0] N_S of the last short window, or after a short window
+       dropped by watchdog 1 the count reached when it was cut
    * - 0x034
      - TONE_LONG
      - RO
@@ -1772,7 +1778,8 @@ these bits and only writes and resets clear them, so a boot clears none.
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO
-     - entry of index k of interpolator ``TBL_SEL``: [6:0] code;
+     - entry of index k of interpolator ``TBL_SEL`` as stored in the SRAM,
+       also for an invalid table, whose lookups do not use it: [6:0] code;
        [15:8] residue; [16] stored parity bit; [17] parity error. A read
        with ``TBL_SEL`` above 12 completes with ``pslverr``.
 
