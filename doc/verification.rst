@@ -16,8 +16,18 @@ line of the test lists (``dv/tests/*.list``, a test name and a seed per
 line). It prints one line per test and a last line ``N passed, M failed``.
 A test passes only when it ends with no error. A crash, a test that prints
 nothing, a wall-clock time-out and the testbench's own cycle watchdog all
-count as failures. Tests listed in ``dv/tests/known_issues.list`` still run,
-and are reported as known issues without failing the target.
+count as failures.
+
+A run that fails for a known reason is listed in
+``dv/tests/known_issues.list`` as ``test_name seed /pattern/ reason``, the
+pattern being a Python regular expression. It is reported as a known issue,
+and does not fail the target, only when it ends on the test's own FAIL line
+with exit status 1, prints one ERROR line for each error it counts, and
+every ERROR line matches the pattern. Any other end
+fails the target as usual, with the reason printed as a note: a crash, the
+time-out, the cycle watchdog, an exception, errors past the print limit of
+40 per bench, an assertion of a bound checker, a message of the simulator
+or an ERROR line that the pattern does not match.
 
 Models
 ------

@@ -21,16 +21,45 @@ def read_rows(path):
     return rows
 
 
+KNOWN_ROW = re.compile(r"(\S+)\s+(\d+)\s+/((?:\\.|[^/\\])+)/\s+(\S.*)")
+
+# Lines that no known-issue row waives: the cycle watchdog, an exception out
+# of a test, errors past the print limit, an assertion of a bound checker and
+# every error of the simulator itself
+NEVER_WAIVED = re.compile(r"^ERROR (watchdog ended the test|exception: |further errors not printed)"
+                          r"|assertion failure\(s\) reported by the model|%(Error|Fatal)")
+
+
 def read_known(path):
     known = {}
     if not path or not os.path.exists(path):
         return known
     for number, text in read_rows(path):
-        fields = text.split(None, 2)
-        if len(fields) < 3 or not fields[1].isdigit():
-            sys.exit(f"{path}:{number}: expected 'test_name seed reason'")
-        known[(fields[0], fields[1])] = fields[2]
+        row = KNOWN_ROW.fullmatch(text)
+        if not row:
+            sys.exit(f"{path}:{number}: expected 'test_name seed /pattern/ reason'")
+        name, seed, pattern, reason = row.groups()
+        try:
+            known[(name, seed)] = (re.compile(pattern), reason)
+        except re.error as problem:
+            sys.exit(f"{path}:{number}: pattern: {problem}")
     return known
+
+
+def unnamed_failure(name, seed, code, output, pattern):
+    """Why a failing run is not the failure that its known-issue row names,
+    or None when it is."""
+    lines = [line for line in output.decode(errors="replace").splitlines() if line.strip()]
+    verdict = re.fullmatch(rf"FAIL {re.escape(name)} {seed} \((\d+) errors\)", lines[-1]) if lines else None
+    if code != 1 or not verdict:
+        return "the run did not end on the test's own FAIL line"
+    for line in lines:
+        if NEVER_WAIVED.search(line) or (line.startswith("ERROR") and not pattern.search(line)):
+            return f"not the known failure: {line}"
+    errors = sum(line.startswith("ERROR") for line in lines)
+    if int(verdict.group(1)) != errors:
+        return f"{verdict.group(1)} errors counted, {errors} ERROR lines printed"
+    return None
 
 
 def top_tests(binary, lists, once=False, quick=False):
@@ -79,14 +108,14 @@ def run_one(test, log_dir, timeout_s):
         else:
             verdict = None
     except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or b""
+        output, code = expired.stdout or b"", None
         verdict = f"wall-clock limit of {timeout_s} s"
     except OSError as problem:
-        output = str(problem).encode()
+        output, code = str(problem).encode(), None
         verdict = "could not start"
     with open(log_path, "wb") as handle:
         handle.write(output)
-    return name, seed, verdict, time.monotonic() - start, log_path
+    return name, seed, verdict, code, output, time.monotonic() - start, log_path
 
 
 def main():
@@ -94,7 +123,7 @@ def main():
     parser.add_argument("lists", nargs="*", help="files of 'test_name seed' lines")
     parser.add_argument("--top", required=True, help="top-level test binary")
     parser.add_argument("--units", help="manifest of 'unit binary seeds..' lines")
-    parser.add_argument("--known", help="file of 'test_name seed reason' lines")
+    parser.add_argument("--known", help="file of 'test_name seed /pattern/ reason' lines")
     parser.add_argument("--logs", default="build/tests")
     parser.add_argument("--once", action="store_true",
                         help="run each test on the first seed it is listed with")
@@ -117,18 +146,23 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = [pool.submit(run_one, test, args.logs, args.timeout) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
-            name, seed, verdict, seconds, log_path = job.result()
-            reason = known.pop((name, seed), None)
+            name, seed, verdict, code, output, seconds, log_path = job.result()
+            pattern, reason = known.pop((name, seed), (None, None))
             if verdict is None:
                 passed += 1
                 note = "  (listed as known issue, now passes)" if reason else ""
                 print(f"PASS  {name} {seed}  {seconds:.1f} s{note}", flush=True)
-            elif reason is not None:
+                continue
+            problem = unnamed_failure(name, seed, code, output, pattern) if reason else None
+            if reason and not problem:
                 known_failed += 1
                 print(f"KNOWN {name} {seed}  {verdict}, {reason}  [{log_path}]", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {name} {seed}  {verdict}  [{log_path}]", flush=True)
+                continue
+            failed += 1
+            print(f"FAIL  {name} {seed}  {verdict}  [{log_path}]", flush=True)
+            if reason:
+                print(f"      {problem}\n      known issue of this run, not waived: {reason}",
+                      flush=True)
 
     for (name, seed) in known:
         if not args.once:
