@@ -1383,8 +1383,8 @@ from acceptance to ``mv_done`` (section Code stepper, Walk rate).
 The longest case puts the probe base one index outward (an edge estimate
 just below a grid point, or the first window after arming) and has a
 move in step 1. The read DQS then walks 20 codes out, one between the
-points and 21 back. The longest column takes every latency at 32 and every
-grant within two cycles.
+points and 21 back. The longest column takes every latency at 32 and
+assumes that every grant comes within two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1436,8 +1436,21 @@ grant within two cycles.
      - **289**
 
 The read window has no margin in its longest case, and the write window
-about 10 cycles. ``window_budget`` measures the longest window over three
-seeds of about 40 windows each (299, 300 and 297 cycles), and
+about 10 cycles. The controller model does not keep the assumption on
+grants. It grants with probability 0.7 in each cycle, so the wait for a
+grant has no bound, and no fixed window content can keep every window
+within 300 cycles. The probe walks of a read window also reach 22 codes
+out and 23 back in the runs below, where the derivation takes 20 and 21.
+The window length target is therefore not met at reset settings.
+
+``window_length`` (``make test``) measures 1,500 windows on each of seeds 1
+to 4 under the controller model, with 40-step eyes drifting one step per
+20,000 cycles. The median window lasts 276 to 278 cycles, and 9 to 48
+windows of each seed last more than 300. Every one of them is a read window
+with a move in step 1. The longest lasts 314 cycles (seed 2), with walks
+of 22 codes out and 23 back and grants that waited 12 cycles in all and at
+most 4 at a time. Over about 40 windows each, ``window_budget`` measures
+296, 299 and 298 cycles on seeds 1 to 3 (seeds 2 and 3 run by hand) and
 ``track_window_budget`` 290 cycles over 24 windows, with every window
 rising exactly one interval after the one before.
 
@@ -1591,7 +1604,7 @@ Trade table
 
 Each row changes the reset settings as named. The longest window is
 derived as in section Window length, and measured on the design by
-``window_budget`` for the reset row. The worst read DQS and the still-eye
+``window_length`` (``make test``) for the reset row. The worst read DQS and the still-eye
 moves come from the closed loop of the tracking rules (``make track-loop``
 with the row's settings as ``LOOP_SET``, seeds 1, 2 and 3): the worst read
 DQS of near-ideal interpolators under the drift of the requirement, and
@@ -1610,7 +1623,7 @@ drift target.
      - worst read DQS
      - still-eye moves
    * - reset (``SPAN`` 1, ``TRK_READS`` 4, ``HYST`` 32, ``PERSIST`` 1)
-     - 302 (300 measured)
+     - 302 (314 measured)
      - 0.87
      - 180 to 405
    * - ``SPAN`` 2, ``TRK_READS`` 2

@@ -156,7 +156,7 @@ Second review
      - high
      - Windows probe one edge each in a fixed rotation, and the design
        note derives their length.
-     - ``window_budget`` (longest 299, 300 and 297 cycles on seeds 1 to
+     - ``window_budget`` (longest 296, 299 and 298 cycles on seeds 1 to
        3) and ``track_window_budget`` (290), every window rising one
        interval after the one before
    * - Skipping raw codes that run backwards discards the codes nearest the
@@ -194,8 +194,8 @@ tracker and the error supervisor were built.
        points of four reads in flight together, write probes to probe
        words read back at home, probe entries fetched ahead, and a walk
        of one code every three cycles.
-     - ``window_budget``, ``track_window_budget``; the longest case of the
-       design note (302 cycles) has no margin
+     - ``window_budget``, ``track_window_budget``, ``window_length``; not
+       met, see the design note, section Window length
    * - A 40-step eye centered at index 4 has its edges near 57,344 and
        12,288 units, and their mean lies on the far side of the circle.
      - high
@@ -295,8 +295,8 @@ interface and design notes, before its RTL.
      - Read-backs go out back to back, both interpolators return in one
        step, and write windows skip the read DQS return. The longest case
        is derived with the outward base and a move (302 cycles).
-     - ``window_budget``, ``track_window_budget``; no margin left, listed
-       in the README
+     - ``window_budget``, ``track_window_budget``, ``window_length``; not
+       met, see the design note, section Window length
    * - Two indices on one raw code 1.2 steps behind the grid: with
        ``SPAN`` 1 both points fail for ever, the probe base never moves
        and the read DQS falls 17 steps behind in 800 windows with no

@@ -742,6 +742,19 @@ the target of the requirement, while write DQ is held to the budget only.
        the one before. The share of cycles with ``maint_req`` or
        ``maint_ack`` high is printed as the channel time that maintenance
        takes.
+   * - ``window_length``
+     - the window length under the controller of the design note's
+       derivation (section Window length): 40-step eyes whose centers
+       drift one step per 20,000 cycles in runs of 20,000 to 200,000
+       cycles, commands granted with probability 0.7 in each cycle with no
+       bound on the wait, read latencies uniform over 4 to 32 cycles, and
+       windows granted within 40 cycles. 1,500 tracking windows (200 in the
+       short form) on each of seeds 1 to 4, failing on every window over
+       300 cycles. The longest window and every window over the limit are
+       printed with their walks and grant waits. The target is not met: 9 to
+       48 windows of each seed last more than 300 cycles, up to 314 (seed
+       2), and the four runs are listed as known issues. A run takes about
+       45 seconds.
    * - ``track_window_budget``
      - the same budget, rise rule and share on ideal interpolators with
        windows counted from the ports alone

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "../models/ctrl_model.h"
@@ -1544,24 +1545,77 @@ PMR_TEST(still_eyes) {
   return env.finish();
 }
 
-// The longest window at reset settings with 40-step eyes, against 300
-// cycles. The lower bound of each window's content by the note is printed
-// with it: one step of a walk takes at least SETTLE + 1 cycles, a read at
-// least LAT_MIN cycles before its lane moves and a pattern write WR_LAT
-// cycles.
-PMR_TEST(window_budget) {
-  const uint64_t kLimit = 300;
+// WINDOW LENGTH
+namespace {
+
+const uint64_t kWindowLimit = 300;
+
+// Time that the commands of the design wait for trn_gnt, one entry per
+// command taken, in cycles with trn_req high and trn_gnt low
+class GrantWatch : public Agent {
+ public:
+  struct Taken {
+    uint64_t cycle;
+    unsigned wait;
+  };
+  std::vector<Taken> taken;
+
+  // summed and longest wait of the commands taken in [from, to]
+  void waits(uint64_t from, uint64_t to, unsigned &total, unsigned &longest) {
+    total = longest = 0;
+    while (cursor < taken.size() && taken[cursor].cycle < from) cursor++;
+    for (size_t i = cursor; i < taken.size() && taken[i].cycle <= to; i++) {
+      total += taken[i].wait;
+      longest = std::max(longest, taken[i].wait);
+    }
+  }
+
+  // The controller model sets trn_gnt in its own call ahead of this one.
+  void clk_before_edge(Bench &bench) override {
+    if (!bench.top->trn_req) {
+      wait = 0;
+      return;
+    }
+    if (!bench.top->trn_gnt) {
+      wait++;
+      return;
+    }
+    taken.push_back({bench.clk_cycles + 1, wait});
+    wait = 0;
+  }
+
+ private:
+  unsigned wait = 0;
+  size_t cursor = 0;
+};
+
+// The longest window at reset settings with 40-step eyes against 300 cycles.
+// The longest window and every window over the limit are printed with their
+// walks, grant waits and the lower bound of their content by the note: one
+// step of a walk takes at least SETTLE + 1 cycles, a read at least LAT_MIN
+// cycles before its lane moves and a pattern write WR_LAT cycles. With
+// windows at zero the run lasts cycles, otherwise until that many tracking
+// windows have closed.
+int window_length_run(const TestArgs &args, uint64_t cycles, unsigned windows,
+                      bool drifting) {
   MissionConfig cfg;
   cfg.settle = PMR_SETTLE_RESET;
   cfg.rd_width_min = cfg.rd_width_max = 40;
   cfg.wr_width_min = cfg.wr_width_max = 40;
   MissionEnv env(args.seed, cfg);
-  // Grants come within 40 cycles, so that a window of 300 cycles leaves
-  // every rise of maint_req due on its interval.
+  // Windows are granted within 40 cycles, so that a window of 300 cycles
+  // leaves every rise of maint_req due on its interval. Commands inside a
+  // window are granted with probability 0.7 in each cycle and may wait
+  // without bound.
   env.ctrl.cfg.ack_long_prob = 0.0;
   ChannelWatch channel;
+  GrantWatch grants;
   env.bench.add_agent(&channel);
+  env.bench.add_agent(&grants);
   uint64_t least = 0;
+  uint64_t worst_length = 0;
+  std::string worst;
+  unsigned over = 0, over_write = 0, over_moved = 0;
   env.on_window = [&](const track_ref::WindowLog &log) {
     if (log.early() || env.ref.restore_due()) return;
     const track_ref::Plan &p = env.ref.plan();
@@ -1588,40 +1642,109 @@ PMR_TEST(window_budget) {
     for (int pi = 0; pi < track_ref::kPiNum; pi++)
       if (p.decided[pi] && p.moved[pi] != p.work[pi]) moves = 1;
     int points = p.write ? p.write_steps : p.read_steps;
-    uint64_t cycles = moves * step + 2 + c.lat_min + out * step;
-    if (points) cycles += (points - 1) * step + back * step;
+    uint64_t content = moves * step + 2 + c.lat_min + out * step;
+    if (points) content += (points - 1) * step + back * step;
     if (p.write)
-      cycles += points * (per + c.wr_lat) + points * per + c.lat_min;
+      content += points * (per + c.wr_lat) + points * per + c.lat_min;
     else
-      cycles += points * (per + c.lat_min);
-    least = std::max(least, cycles);
+      content += points * (per + c.lat_min);
+    least = std::max(least, content);
+
+    uint64_t length = log.close - log.grant;
+    if (length <= kWindowLimit && length <= worst_length) return;
+    unsigned waited, longest_wait;
+    grants.waits(log.grant, log.close, waited, longest_wait);
+    char text[400];
+    std::snprintf(text, sizeof text,
+                  "window %u (%s) lasted %llu cycles from the rise of "
+                  "maint_ack to the fall of maint_req, %s, walks of %llu "
+                  "codes out and %llu back, grants waited %u cycles in all "
+                  "and %u at most, content of at least %llu cycles",
+                  env.ref.n() - 1, p.write ? "write" : "read",
+                  (unsigned long long)length,
+                  moves ? "a move in step 1" : "no move",
+                  (unsigned long long)out, (unsigned long long)back, waited,
+                  longest_wait, (unsigned long long)content);
+    if (length > worst_length) {
+      worst_length = length;
+      worst = text;
+    }
+    if (length <= kWindowLimit) return;
+    over_write += p.write;
+    over_moved += moves;
+    if (over++ < 10)
+      env.fail("%s; limit %llu", text, (unsigned long long)kWindowLimit);
   };
+
   env.power_on();
   env.configure();
   if (!env.boot()) return env.finish();
   for (int l = 0; l < dram::kLanes; l++)
     env.bench.info("lane %d: read eye %.2f steps, write eye %.2f steps", l,
                    env.dram.lane[l].rd_width, env.dram.lane[l].wr_width);
+  if (windows) cycles = uint64_t(windows) * 2 * cfg.interval;
+  if (drifting)
+    for (DramLane &d : env.dram.lane) {
+      d.rd_drift.randomize(env.rng, cycles, kDriftRate, 20000, 200000, 1.0);
+      d.wr_drift.randomize(env.rng, cycles, kDriftRate, 20000, 200000, 1.0);
+    }
   env.start_tracking();
   channel.start(env.enabled_at);
-  env.run(args.quick ? 20000 : 40000);
+  if (windows)
+    env.run(cycles, [&] { return env.ref.stats.tracking >= windows; });
+  else
+    env.run(cycles);
 
-  uint64_t longest = 0;
+  std::vector<unsigned> lengths;
   for (const WindowRecord &w : env.ctrl.windows)
-    if (w.mission && !w.early && w.req_fall) longest = std::max(longest, w.length());
+    if (w.mission && !w.early && w.req_fall) lengths.push_back(w.length());
+  std::sort(lengths.begin(), lengths.end());
+  uint64_t longest = lengths.empty() ? 0 : lengths.back();
+  size_t above = lengths.end() - std::upper_bound(lengths.begin(), lengths.end(),
+                                                  unsigned(kWindowLimit));
   uint32_t status = env.bench.apb_read(PMR_TRK_STATUS);
   env.bench.info("longest window %llu cycles from the rise of maint_ack to "
                  "the fall of maint_req (WIN_LEN_MAX %u), limit %llu; the "
                  "note's window content needs at least %llu",
                  (unsigned long long)longest, PMR_TRK_WIN_LEN_MAX(status),
-                 (unsigned long long)kLimit, (unsigned long long)least);
+                 (unsigned long long)kWindowLimit, (unsigned long long)least);
+  if (!lengths.empty())
+    env.bench.info("RESULT %s seed %llu: %zu windows, median %u cycles, "
+                   "99.9th percentile %u, longest %llu, %zu above %llu",
+                   args.name.c_str(), (unsigned long long)args.seed,
+                   lengths.size(),
+                   lengths[lengths.size() / 2],
+                   lengths[lengths.size() * 999 / 1000],
+                   (unsigned long long)longest, above,
+                   (unsigned long long)kWindowLimit);
+  if (!worst.empty()) env.bench.info("longest: %s", worst.c_str());
+  if (over)
+    env.bench.info("%u windows above %llu: %u read and %u write, %u with a "
+                   "move in step 1",
+                   over, (unsigned long long)kWindowLimit, over - over_write,
+                   over_write, over_moved);
   report_channel(env.bench, channel, cfg.interval);
-  if (env.ref.stats.tracking < 8)
-    env.fail("only %u tracking windows ran", env.ref.stats.tracking);
-  if (longest > kLimit)
+  unsigned wanted = windows ? windows : 8;
+  if (env.ref.stats.tracking < wanted)
+    env.fail("only %u tracking windows ran, %u wanted", env.ref.stats.tracking,
+             wanted);
+  if (longest > kWindowLimit)
     env.fail("longest window %llu cycles, above %llu",
-             (unsigned long long)longest, (unsigned long long)kLimit);
+             (unsigned long long)longest, (unsigned long long)kWindowLimit);
   return env.finish();
+}
+
+}  // namespace
+
+PMR_TEST(window_budget) {
+  return window_length_run(args, args.quick ? 20000 : 40000, 0, false);
+}
+
+// The window length under the controller of the note's derivation, over
+// many windows: 40-step eyes whose centers drift one step per 20,000 cycles
+// in runs of 20,000 to 200,000 cycles.
+PMR_TEST(window_length) {
+  return window_length_run(args, 0, args.quick ? 200 : 1500, true);
 }
 
 // EARLY DROPS
