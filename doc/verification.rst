@@ -26,7 +26,7 @@ with exit status 1, prints one ERROR line for each error it counts, and
 every ERROR line matches the pattern. Any other end
 fails the target as usual, with the reason printed as a note: a crash, the
 time-out, the cycle watchdog, an exception, errors past the print limit of
-40 per bench, an assertion of a bound checker, a message of the simulator
+40 per bench, an assertion of a bound checker, an error of the simulator
 or an ERROR line that the pattern does not match.
 
 Models
