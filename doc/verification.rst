@@ -16,8 +16,18 @@ line of the test lists (``dv/tests/*.list``, a test name and a seed per
 line). It prints one line per test and a last line ``N passed, M failed``.
 A test passes only when it ends with no error. A crash, a test that prints
 nothing, a wall-clock time-out and the testbench's own cycle watchdog all
-count as failures. Tests listed in ``dv/tests/known_issues.list`` still run,
-and are reported as known issues without failing the target.
+count as failures.
+
+A run that fails for a known reason is listed in
+``dv/tests/known_issues.list`` as ``test_name seed /pattern/ reason``, the
+pattern being a Python regular expression. It is reported as a known issue,
+and does not fail the target, only when it ends on the test's own FAIL line
+with exit status 1, prints one ERROR line for each error it counts, and
+every ERROR line matches the pattern. Any other end
+fails the target as usual, with the reason printed as a note: a crash, the
+time-out, the cycle watchdog, an exception, errors past the print limit of
+40 per bench, an assertion of a bound checker, an error of the simulator
+or an ERROR line that the pattern does not match.
 
 Models
 ------
@@ -735,6 +745,19 @@ the target of the requirement, while write DQ is held to the budget only.
        the one before. The share of cycles with ``maint_req`` or
        ``maint_ack`` high is printed as the channel time that maintenance
        takes.
+   * - ``window_length``
+     - the window length under the controller of the design note's
+       derivation (section Window length): 40-step eyes whose centers
+       drift one step per 20,000 cycles in runs of 20,000 to 200,000
+       cycles, commands granted with probability 0.7 in each cycle with no
+       bound on the wait, read latencies uniform over 4 to 32 cycles, and
+       windows granted within 40 cycles. 1,500 tracking windows (200 in the
+       short form) on each of seeds 1 to 4, failing on every window over
+       300 cycles. The longest window and every window over the limit are
+       printed with their walks and grant waits. The target is not met: 9 to
+       48 windows of each seed last more than 300 cycles, up to 314 (seed
+       2), and the four runs are listed as known issues. A run takes about
+       45 seconds.
    * - ``track_window_budget``
      - the same budget, rise rule and share on ideal interpolators with
        windows counted from the ports alone
