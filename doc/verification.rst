@@ -630,11 +630,15 @@ comes one interval after the one before. A rise that falls due earlier may
 wait until two cycles after the last window has ended and its grant is low,
 and until 420 cycles after the fall of ``maint_req`` that ended it, the
 longest preparation that the interface note allows (section Mission,
-Decision). The first rise is checked more loosely than at the edge that
-the interface note gives. It is accepted from ``WINDOW_INTERVAL`` - 1 to
-``WINDOW_INTERVAL`` + 3 cycles after the cycle that follows the ``TRK_CFG``
-write, and up to 420 cycles after that cycle when the interval is shorter.
-The register tests accept it at that edge or the next. The first few
+Decision). The first rise after ``TRK_CFG`` enables tracking must come
+exactly ``WINDOW_INTERVAL`` edges after the edge that completes the write
+when the interval is 421 cycles or more, because the preparation has
+finished by then. With a shorter interval it may come from the due edge
+up to 421 edges after the write, the longest preparation and one edge
+more. The register tests check the first rise in the same way. With the
+first rise expected one edge later in a copy of the testbench,
+``drift_wrap`` and ``regs_windows_mission`` seed 1 failed on every first
+rise. The first few
 mismatches of each kind are printed and the others counted.
 
 The drift tests measure the distance in steps between the phase of read

@@ -235,9 +235,9 @@ int edge_field(int estimate, int work) {
 // lets the rise come at t, or at t + 1 where the block registers it first.
 RiseBounds rise_bounds(const RiseCause &cause) {
   RiseBounds bounds;
-  bounds.first = std::max({cause.due_first, cause.ack_low,
+  bounds.first = std::max({cause.due, cause.ack_low,
                            cause.prepare_start + 1});
-  bounds.last = std::max({cause.due_last, cause.ack_low + 1,
+  bounds.last = std::max({cause.due, cause.ack_low + 1,
                           cause.prepare_start + kPrepareCycles});
   return bounds;
 }

@@ -274,11 +274,9 @@ class Tracker {
 // edge t is first seen high or low after edge t.
 const uint64_t kPrepareCycles = 420;  // preparation, at most
 
-// What a rise of maint_req waits for. The interval may fall due at one of
-// two edges when it is counted from a cycle rather than from an edge.
+// What a rise of maint_req waits for
 struct RiseCause {
-  uint64_t due_first = 0;
-  uint64_t due_last = 0;
+  uint64_t due = 0;            // edge at which the interval falls due
   uint64_t ack_low = 0;        // first edge at which maint_ack is seen low
                                // after the last window, 0 for the first rise
   uint64_t prepare_start = 0;  // edge at which the preparation starts

@@ -858,7 +858,9 @@ void MissionEnv::check_registers() {
 // Every rise comes WINDOW_INTERVAL cycles after the one before. A rise due
 // earlier waits for the last window, its restore window included, to close,
 // for its grant to be seen low, and for the next window to be prepared,
-// which takes at most kPrepareCycles after the fall of maint_req.
+// which takes at most kPrepareCycles after the fall of maint_req. The first
+// rise is due WINDOW_INTERVAL edges after the edge that took the TRK_CFG
+// write, and only a preparation still running then may hold it.
 void MissionEnv::check_interval() {
   if (!tracking) return;
   std::vector<const WindowRecord *> grants;
@@ -873,12 +875,15 @@ void MissionEnv::check_interval() {
     return;
   }
   uint64_t interval = std::max(1u, cfg.interval);
-  int64_t first = int64_t(rises[0]) - int64_t(enabled_at);
-  int64_t first_latest = std::max(int64_t(interval) + 3, int64_t(kPrepareCycles));
-  if (first < int64_t(interval) - 1 || first > first_latest)
-    fail("first maint_req %lld cycles after TRK_CFG enabled tracking, "
-         "interval %llu",
-         (long long)first, (unsigned long long)interval);
+  uint64_t write_edge = enabled_at - 1;
+  uint64_t first_due = write_edge + interval;
+  uint64_t first_latest = std::max(first_due, enabled_at + kPrepareCycles);
+  if (rises[0] < first_due || rises[0] > first_latest)
+    fail("first maint_req at edge %llu, due at %llu (TRK_CFG write taken at "
+         "%llu, interval %llu), allowed up to %llu",
+         (unsigned long long)rises[0], (unsigned long long)first_due,
+         (unsigned long long)write_edge, (unsigned long long)interval,
+         (unsigned long long)first_latest);
   unsigned late = 0;
   for (size_t i = 1; i < rises.size(); i++) {
     uint64_t due = rises[i - 1] + interval;

@@ -2607,9 +2607,9 @@ const uint32_t kNoProbes = PMR_TRK_CFG_RESET & ~PMR_TRK_EDGE_SET_MASK;
 
 // Rises from index first on, where rise first is the first after tracking
 // was enabled by a TRK_CFG write taken at edge enabled. interval(i) is the
-// WINDOW_INTERVAL that times rise i. Tracking becomes enabled in the cycle
-// after the write and the first interval counts from that cycle, so the
-// first rise may come at either of two edges.
+// WINDOW_INTERVAL that times rise i. The first rise is due at edge
+// enabled + interval(first) and comes exactly then unless the preparation,
+// which starts in the cycle after the write, is still running.
 void check_rises(RegEnv &env, size_t first, uint64_t enabled,
                  const std::function<uint64_t(size_t)> &interval) {
   Bench &bench = env.bench;
@@ -2619,11 +2619,10 @@ void check_rises(RegEnv &env, size_t first, uint64_t enabled,
   for (size_t i = first; i < rises.size(); i++) {
     track_ref::RiseCause cause;
     if (i == first) {
-      cause.due_first = enabled + interval(i);
-      cause.due_last = cause.due_first + 1;
+      cause.due = enabled + interval(i);
       cause.prepare_start = enabled + 1;
     } else {
-      cause.due_first = cause.due_last = rises[i - 1] + interval(i);
+      cause.due = rises[i - 1] + interval(i);
       // the window of the rise before, ended by its fall
       uint64_t fall = 0;
       for (uint64_t end : ends)
@@ -2653,7 +2652,7 @@ void check_rises(RegEnv &env, size_t first, uint64_t enabled,
                   i, static_cast<unsigned long long>(rises[i]),
                   static_cast<unsigned long long>(bounds.first),
                   static_cast<unsigned long long>(bounds.last),
-                  static_cast<unsigned long long>(cause.due_first),
+                  static_cast<unsigned long long>(cause.due),
                   static_cast<unsigned long long>(cause.ack_low),
                   static_cast<unsigned long long>(cause.prepare_start));
     else
