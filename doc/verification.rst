@@ -394,7 +394,8 @@ Top-level tests
        budgets (retry passes), and a lost tone (no retry)
    * - ``wdog_maint_ack``
      - ``maint_ack`` withheld for five intervals (nothing moves, no
-       watchdog), then a tracker budget of 16 cycles for one window
+       watchdog), then a tracker budget of 16 cycles for one window, then
+       a budget that expires on the fall of ``maint_req``
    * - ``wdog_step``
      - the START walk of CK/CA cut by the stepper budget; it stays where it
        stopped and training follows it
@@ -443,6 +444,28 @@ reference expects the write refresh and then the read refresh, each over
 the points of the interface note, and takes the edges and centers of a
 passed retrain from the refreshes. A retrain that a parity error
 cuts short is checked on its outcome alone.
+
+The tracker watchdog is checked at its edges in ``wdog_maint_ack``, with g
+the first edge at which ``maint_ack`` is high. Under a budget of 16 cycles
+``irq``, with only ``STICKY.WDOG`` enabled, must rise at edge
+g + ``WDOG4`` + 1. No command may be taken from edge g + ``WDOG4`` + 3 to
+the end of the window, and every ``WORK`` register must read after the
+window as it did before. A save is allowed four edges after the
+center-check read retired, so the ``WORK`` check needs that read to retire
+at edge g + ``WDOG4`` - 1 or later, and the test fails when it retired
+earlier.
+
+For the expiry on the fall, the eyes are stopped, no edge is probed and the
+controller grants every command at once with a fixed read latency, so the
+windows repeat their length. ``WDOG4`` is set to the length of the last
+window, counted in edges from g to the fall of ``maint_req``. When the next
+window ends on that edge, ``irq`` must rise at the edge after the fall,
+``WDOG_STATUS`` must show bit 4 and ``STICKY`` must hold ``WDOG`` without
+``RETRY``, ``WIN_DROP``, ``FALLBACK`` or ``LANE_FAULT``. The window counts,
+so the next window must check the next center pattern. A window of
+another length is tried again, up to six times, and the test fails when
+none ends on the edge of its budget. Each of these checks failed on seed 1
+in a copy of the testbench that expected a wrong edge or value.
 
 Where the interface note leaves a reading open, the tests take these.
 
@@ -534,7 +557,8 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
    * - a ``maint_ack`` that never comes
      - ``wdog_maint_ack`` 1
      - five intervals without a grant (nothing moves, no watchdog, no
-       window counted), then a tracker budget of 16 cycles
+       window counted), then a tracker budget of 16 cycles checked at the
+       edges of the expiry, and a budget equal to the window length
    * - the other engine budgets
      - ``wdog_engines`` 1, 2; ``wdog_step`` 1
      - leveling and eye budgets of 3,000 cycles, and a START walk cut by

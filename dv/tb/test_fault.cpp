@@ -1410,8 +1410,197 @@ PMR_TEST(wdog_tone) {
   return env.finish();
 }
 
+// TRACKER WATCHDOG
+namespace {
+
+// edge at which a window ended, 0 while it is open
+uint64_t window_end(const WindowRecord &w) {
+  if (w.req_fall) return w.req_fall;
+  if (w.early || w.cut) return w.ack_fall;
+  return 0;
+}
+
+// center-check pattern of a tracking window, -1 when it took no PAT_WRITE
+int center_pattern(const CtrlModel &ctrl, const WindowRecord &w) {
+  uint64_t end = window_end(w);
+  for (const CmdRecord &cmd : ctrl.cmds)
+    if (cmd.cycle >= w.ack_rise && cmd.cycle <= end &&
+        (cmd.cmd & 0xF) == ctrl::kPatWrite)
+      return cmd.cmd >> 4;
+  return -1;
+}
+
+void read_work(FaultEnv &env, uint32_t *work) {
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    work[pi] = env.bench.apb_read(PMR_WORK(pi));
+}
+
+// Grants the next window under a tracker budget and returns its index in the
+// controller log once it has ended, or -1 when none ended in time.
+long window_under_budget(FaultEnv &env, uint32_t budget) {
+  Bench &b = env.bench;
+  const CtrlModel &ctrl = env.train.ctrl;
+  b.apb_write(PMR_WDOG(PMR_WDOG_WIN), budget);
+  size_t index = ctrl.windows.size();
+  if (!b.run_until([&] { return ctrl.windows.size() > index &&
+                                window_end(ctrl.windows[index]) != 0; },
+                   4 * env.interval)) {
+    env.fail("no window ended under a tracker budget of %u", budget);
+    return -1;
+  }
+  return long(index);
+}
+
+// The expiry comes at edge g + budget, with g the first edge of the grant,
+// and sets WDOG_STATUS and STICKY.WDOG, so irq with only WDOG enabled, at the
+// next edge. From edge g + budget + 3 the tracker takes no command and
+// makes no save.
+void check_early_expiry(FaultEnv &env, uint32_t budget) {
+  Bench &b = env.bench;
+  const CtrlModel &ctrl = env.train.ctrl;
+  uint32_t work_before[PiBank::kPiNum];
+  read_work(env, work_before);
+  b.apb_write(PMR_IRQ_EN, PMR_STK_WDOG);
+  uint64_t set_at = b.clk_cycles;
+  long index = window_under_budget(env, budget);
+  if (index < 0) return;
+  const WindowRecord w = ctrl.windows[size_t(index)];
+  uint64_t expiry = w.ack_rise + budget;
+  uint64_t quiet = expiry + 3;
+  uint64_t end = window_end(w);
+  b.info("window granted at edge %llu, budget %u: expiry due at %llu, "
+         "window ended at %llu",
+         (unsigned long long)w.ack_rise, budget, (unsigned long long)expiry,
+         (unsigned long long)end);
+  if (end <= expiry) {
+    env.fail("window ended at edge %llu, before the expiry at %llu",
+             (unsigned long long)end, (unsigned long long)expiry);
+    return;
+  }
+
+  // status edge
+  uint64_t rise = env.irq.first_after(set_at);
+  if (rise != expiry + 1)
+    env.fail("irq (WDOG) rose at edge %llu, expected %llu, the edge after "
+             "the expiry",
+             (unsigned long long)rise, (unsigned long long)(expiry + 1));
+
+  // commands
+  unsigned late = 0;
+  for (const CmdRecord &cmd : ctrl.cmds) {
+    if (cmd.cycle < quiet || cmd.cycle > end) continue;
+    if (late++ < 4)
+      env.fail("command 0x%02x taken at edge %llu, after the tracker acted on "
+               "the expiry at %llu",
+               cmd.cmd, (unsigned long long)cmd.cycle,
+               (unsigned long long)quiet);
+  }
+  if (late > 4) env.fail("%u more commands taken after the expiry", late - 4);
+
+  // Saves come four edges or more after the center-check read retired, so
+  // WORK can only have changed in this window by a save at quiet or later
+  // when that read retired at quiet - 5 or later.
+  uint64_t retired = 0;
+  bool center_read = false;
+  for (const ReadRecord &r : ctrl.reads) {
+    if (r.opcode != ctrl::kPatRead || r.taken < w.ack_rise || r.taken > end)
+      continue;
+    center_read = true;
+    for (int l = 0; l < dram::kLanes; l++)
+      retired = std::max(retired, r.retired[l] ? r.retired_at[l] : end);
+    break;
+  }
+  if (center_read && retired + 4 < quiet) {
+    env.fail("center-check read retired at edge %llu, so a save before edge "
+             "%llu is allowed and WORK cannot show a late one",
+             (unsigned long long)retired, (unsigned long long)quiet);
+    return;
+  }
+  uint32_t work_after[PiBank::kPiNum];
+  read_work(env, work_after);
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    if (work_after[pi] != work_before[pi])
+      env.fail("WORK%d 0x%08x after the aborted window, 0x%08x before it", pi,
+               work_after[pi], work_before[pi]);
+}
+
+// An expiry on the edge at which maint_req falls is only reported: no retry,
+// and the window counts, so the next center check uses the next pattern.
+// The budget is the length of the window before, which the controller
+// settings below make repeat. A window of another length is tried again.
+void check_expiry_on_fall(FaultEnv &env) {
+  Bench &b = env.bench;
+  CtrlModel &ctrl = env.train.ctrl;
+  // The eyes stop while the lanes are still off their marks, so the
+  // isolation marks are taken again once tracking has come to rest.
+  for (int l = 0; l < dram::kLanes; l++) env.drift.rate[l] = 0.0;
+  env.end_isolation();
+  ctrl.cfg.gnt_prob = 1.0;
+  ctrl.cfg.stall_prob = 0.0;
+  ctrl.cfg.lat_fixed = true;
+  ctrl.cfg.lat_value = (ctrl.cfg.lat_min + ctrl.cfg.lat_max) / 2;
+  b.apb_write(PMR_TRK_CFG, env.trk_cfg & ~PMR_TRK_EDGE_SET_MASK);
+  env.wait_windows(3);
+  env.wait_between_windows();
+  env.mark_isolation(0);
+
+  const int kAttempts = 6;
+  for (int attempt = 0; attempt < kAttempts; attempt++) {
+    env.wait_between_windows();
+    env.poll();
+    const WindowRecord &last = ctrl.windows.back();
+    if (last.early || !last.req_fall) {
+      env.fail("window before the budget did not end with a fall");
+      return;
+    }
+    uint32_t budget = uint32_t(last.req_fall - last.ack_rise);
+    clear_status(env);
+    b.apb_write(PMR_IRQ_EN, PMR_STK_WDOG);
+    uint64_t set_at = b.clk_cycles;
+    long index = window_under_budget(env, budget);
+    b.apb_write(PMR_WDOG(PMR_WDOG_WIN), env.wdog[PMR_WDOG_WIN]);
+    if (index < 0) return;
+    const WindowRecord w = ctrl.windows[size_t(index)];
+    if (w.early || w.req_fall != w.ack_rise + budget) {
+      b.info("attempt %d: budget %u, window granted at %llu ended at %llu; "
+             "trying again",
+             attempt, budget, (unsigned long long)w.ack_rise,
+             (unsigned long long)window_end(w));
+      env.wait_windows(3);
+      continue;
+    }
+    b.info("attempt %d: budget %u, expiry on the fall of maint_req at edge "
+           "%llu",
+           attempt, budget, (unsigned long long)w.req_fall);
+
+    uint64_t rise = env.irq.first_after(set_at);
+    if (rise != w.req_fall + 1)
+      env.fail("irq (WDOG) rose at edge %llu, expected %llu",
+               (unsigned long long)rise, (unsigned long long)(w.req_fall + 1));
+    env.wait_windows(2);
+    expect_watchdogs(env, PMR_WDOG_BIT(PMR_WDOG_WIN), "expiry on the fall");
+    expect_sticky_bits(env, 0,
+                       PMR_STK_RETRY | PMR_STK_WIN_DROP | PMR_STK_FALLBACK |
+                           PMR_STK_LANE_FAULT,
+                       "expiry on the fall");
+    int pattern = center_pattern(ctrl, w);
+    int next = size_t(index) + 1 < ctrl.windows.size()
+                   ? center_pattern(ctrl, ctrl.windows[size_t(index) + 1])
+                   : -1;
+    if (pattern < 0 || next != (pattern + 1) % 4)
+      env.fail("center pattern %d in the window of the expiry and %d in the "
+               "next, expected the next to count on",
+               pattern, next);
+    return;
+  }
+  env.fail("no window in %d ended on the edge of its tracker budget",
+           kAttempts);
+}
+
+}  // namespace
+
 // maint_ack withheld for five intervals, then a tracker budget too short
-// for one window
+// for one window, then one that runs out on the fall of maint_req
 PMR_TEST(wdog_maint_ack) {
   FaultEnv env(args.seed);
   Bench &b = env.bench;
@@ -1450,15 +1639,15 @@ PMR_TEST(wdog_maint_ack) {
   env.wait_between_windows();
   env.poll();
   clear_status(env);
-  b.apb_write(PMR_WDOG(PMR_WDOG_WIN), 16);
   uint64_t budget_set = b.clk_cycles;
-  if (b.run_until([&] { return b.apb_read(PMR_WDOG_STATUS) != 0; },
-                  4 * env.interval)) {
-    env.report_latency("tracker budget",
-                       env.latency(budget_set, b.clk_cycles));
-  } else {
+  check_early_expiry(env, 16);
+  b.apb_write(PMR_IRQ_EN, env.irq_en);
+  if (b.apb_read(PMR_WDOG_STATUS) != PMR_WDOG_BIT(PMR_WDOG_WIN)) {
     env.fail("tracker watchdog did not expire on a budget of 16 cycles");
     env.report_latency("tracker budget", kNotFlagged);
+  } else {
+    env.report_latency("tracker budget",
+                       env.latency(budget_set, b.clk_cycles));
   }
   b.apb_write(PMR_WDOG(PMR_WDOG_WIN), env.wdog[PMR_WDOG_WIN]);
   env.wait_between_windows();
@@ -1474,6 +1663,11 @@ PMR_TEST(wdog_maint_ack) {
   expect_sticky_bits(env, PMR_STK_RETRY,
                      PMR_STK_FALLBACK | PMR_STK_LANE_FAULT, "tracker budget");
   env.check_isolation("after the tracker abort");
+
+  // a budget that runs out on the fall of maint_req
+  check_expiry_on_fall(env);
+  b.apb_write(PMR_IRQ_EN, env.irq_en);
+  env.check_isolation("after the expiry on the fall");
   return env.finish();
 }
 
