@@ -394,7 +394,8 @@ Top-level tests
        budgets (retry passes), and a lost tone (no retry)
    * - ``wdog_maint_ack``
      - ``maint_ack`` withheld for five intervals (nothing moves, no
-       watchdog), then a tracker budget of 16 cycles for one window
+       watchdog), then a tracker budget of 16 cycles for one window, then
+       a budget that expires on the fall of ``maint_req``
    * - ``wdog_step``
      - the START walk of CK/CA cut by the stepper budget; it stays where it
        stopped and training follows it
@@ -443,6 +444,28 @@ reference expects the write refresh and then the read refresh, each over
 the points of the interface note, and takes the edges and centers of a
 passed retrain from the refreshes. A retrain that a parity error
 cuts short is checked on its outcome alone.
+
+The tracker watchdog is checked at its edges in ``wdog_maint_ack``, with g
+the first edge at which ``maint_ack`` is high. Under a budget of 16 cycles
+``irq``, with only ``STICKY.WDOG`` enabled, must rise at edge
+g + ``WDOG4`` + 1. No command may be taken from edge g + ``WDOG4`` + 3 to
+the end of the window, and every ``WORK`` register must read after the
+window as it did before. A save is allowed four edges after the
+center-check read retired, so the ``WORK`` check needs that read to retire
+at edge g + ``WDOG4`` - 1 or later, and the test fails when it retired
+earlier.
+
+For the expiry on the fall, the eyes are stopped, no edge is probed and the
+controller grants every command at once with a fixed read latency, so the
+windows repeat their length. ``WDOG4`` is set to the length of the last
+window, counted in edges from g to the fall of ``maint_req``. When the next
+window ends on that edge, ``irq`` must rise at the edge after the fall,
+``WDOG_STATUS`` must show bit 4 and ``STICKY`` must hold ``WDOG`` without
+``RETRY``, ``WIN_DROP``, ``FALLBACK`` or ``LANE_FAULT``. The window counts,
+so the next window must check the next center pattern. A window of
+another length is tried again, up to six times, and the test fails when
+none ends on the edge of its budget. Each of these checks failed on seed 1
+in a copy of the testbench that expected a wrong edge or value.
 
 Where the interface note leaves a reading open, the tests take these.
 
@@ -534,7 +557,8 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
    * - a ``maint_ack`` that never comes
      - ``wdog_maint_ack`` 1
      - five intervals without a grant (nothing moves, no watchdog, no
-       window counted), then a tracker budget of 16 cycles
+       window counted), then a tracker budget of 16 cycles checked at the
+       edges of the expiry, and a budget equal to the window length
    * - the other engine budgets
      - ``wdog_engines`` 1, 2; ``wdog_step`` 1
      - leveling and eye budgets of 3,000 cycles, and a START walk cut by
@@ -630,11 +654,15 @@ comes one interval after the one before. A rise that falls due earlier may
 wait until two cycles after the last window has ended and its grant is low,
 and until 420 cycles after the fall of ``maint_req`` that ended it, the
 longest preparation that the interface note allows (section Mission,
-Decision). The first rise is checked more loosely than at the edge that
-the interface note gives. It is accepted from ``WINDOW_INTERVAL`` - 1 to
-``WINDOW_INTERVAL`` + 3 cycles after the cycle that follows the ``TRK_CFG``
-write, and up to 420 cycles after that cycle when the interval is shorter.
-The register tests accept it at that edge or the next. The first few
+Decision). The first rise after ``TRK_CFG`` enables tracking must come
+exactly ``WINDOW_INTERVAL`` edges after the edge that completes the write
+when the interval is 421 cycles or more, because the preparation has
+finished by then. With a shorter interval it may come from the due edge
+up to 421 edges after the write, the longest preparation and one edge
+more. The register tests check the first rise in the same way. With the
+first rise expected one edge later in a copy of the testbench,
+``drift_wrap`` and ``regs_windows_mission`` seed 1 failed on every first
+rise. The first few
 mismatches of each kind are printed and the others counted.
 
 The drift tests measure the distance in steps between the phase of read
