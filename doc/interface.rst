@@ -1105,8 +1105,16 @@ Retries
 A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
 run and each later attempt is a retry, which raises ``RETRY`` at its start.
 ``RECOV_STATUS.ATTEMPT`` shows the attempt of the boot step or retrain step
-in progress, and after it ends that of the last one. A retry runs only on what failed, and
-every retry is widened as below.
+in progress, and after it ends that of the last one, in a boot, in mission
+and from the end of a boot into the mission. A step is in progress from the
+start of its first run (in mission, its first slice), so ATTEMPT reads 0
+from then until the step retries, and START, which is never retried, reads
+0. A retry shows from its start. After a reset ATTEMPT reads 0. The tone
+check of RECHECK is not shown, because ``RECOV_STATUS`` shows the mission
+while it runs. A refused recalibration therefore leaves ATTEMPT as it was,
+and after a passing one ATTEMPT keeps its value until the sweep of CAL
+starts. A retry runs only on what failed, and every retry is widened as
+below.
 
 .. list-table::
    :header-rows: 1
