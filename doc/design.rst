@@ -833,6 +833,12 @@ trained interpolators of the failed lanes to their last-good codes with
 is aborted ends with its done pulse once its port has drained, and the
 sequencer counts every lane of that run as failed.
 
+The attempt counter returns to 0 as soon as a step ends, because the next
+step's widening depends on it. The attempt shown in ``RECOV_STATUS``
+(``bs_attempt``) therefore has a register of its own, which is loaded when a
+run of any step starts and when a retry is decided, and keeps the last
+step's attempt in between.
+
 A ``CTRL.BOOT`` in DONE goes to RECHECK, where the short window runs with
 the mission untouched. On a pass the sequencer clears the valid flags,
 drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
@@ -889,6 +895,11 @@ compares the new fields with the first and last points of the sweep, and a
 run whose eye touches either fails the attempt. A passing retrain also
 clears the streak bit of its lane, which starts its row of center checks
 again.
+
+In mission ``recov_attempt`` comes from the supervisor's own copy of the
+shown attempt. It follows ``bs_attempt`` while ``bs_mission`` is low and is
+loaded from the retrain's attempt counter with every ``eye_start`` of a
+retrain run and every retry, so a tracking walk or a recalibration's tone check leaves it alone.
 
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the

@@ -1109,7 +1109,10 @@ refresh that fails in every attempt, the
 retry and fallback counts and the fallback interpolators, that no
 interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
-eye and window watchdogs, and a boot in the middle of a retrain.
+eye and window watchdogs, and a boot in the middle of a retrain. It also
+follows ``ATTEMPT`` in every cycle from the boot's value through a retrain
+whose read eye and read refresh pass on their retries, a retrain that falls
+back, tracking retries with their walk and a recalibration up to its sweep.
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,

@@ -194,6 +194,7 @@ module pmr_boot_seq (
   reg mission_q;
   reg tone_ok_q;
   reg [RETRY_W-1:0] attempt_q;
+  reg [RETRY_W-1:0] shown_q;  // ATTEMPT field, held between steps
   reg aborting_q;  // the engine run was aborted and has not ended yet
   reg [LANE_NUM-1:0] lanes_q;  // lanes of the run in progress
   reg [LANE_NUM-1:0] fail_lanes_q;
@@ -288,6 +289,7 @@ module pmr_boot_seq (
       mission_q          <= 1'b0;
       tone_ok_q          <= 1'b0;
       attempt_q          <= {RETRY_W{1'b0}};
+      shown_q            <= {RETRY_W{1'b0}};
       aborting_q         <= 1'b0;
       lanes_q            <= ALL_LANES;
       fail_lanes_q       <= {LANE_NUM{1'b0}};
@@ -368,6 +370,7 @@ module pmr_boot_seq (
                   owner_q <= OWN_CAL;
                 end
                 short_start_q <= 1'b1;
+                shown_q       <= attempt_q;
                 seq_q         <= SEQ_RUN;
               end
             end else if ((state_q == BOOT_RECHECK) && tm_lost) begin
@@ -377,6 +380,7 @@ module pmr_boot_seq (
               seq_q <= SEQ_HAND;
               if (retry_left) begin
                 attempt_q  <= attempt_q + 1'b1;
+                shown_q    <= attempt_q + 1'b1;
                 ev_retry_q <= 1'b1;
               end else if (state_q == BOOT_RECHECK) begin
                 ev_recal_refused_q <= 1'b1;
@@ -416,6 +420,7 @@ module pmr_boot_seq (
                 mission_q     <= 1'b0;
                 owner_q       <= OWN_CAL;
                 sweep_start_q <= 1'b1;
+                shown_q       <= attempt_q;
                 log2_q        <= (attempt_q == {RETRY_W{1'b0}}) ? cfg_log2 : wide_log2;
                 seq_q         <= SEQ_RUN;
               end
@@ -423,6 +428,7 @@ module pmr_boot_seq (
               seq_q <= SEQ_HAND;
               if (retry_left) begin
                 attempt_q  <= attempt_q + 1'b1;
+                shown_q    <= attempt_q + 1'b1;
                 ev_retry_q <= 1'b1;
               end else begin
                 ev_fallback_q    <= 1'b1;
@@ -447,6 +453,7 @@ module pmr_boot_seq (
             seq_q           <= SEQ_HAND;
             if (long_pass && (long_fail != {PI_NUM{1'b0}}) && retry_left) begin
               attempt_q  <= attempt_q + 1'b1;
+              shown_q    <= attempt_q + 1'b1;
               ev_retry_q <= 1'b1;
               mask_q     <= long_fail;
               state_q    <= BOOT_CAL;
@@ -462,6 +469,7 @@ module pmr_boot_seq (
               if (move_go) begin
                 owner_q   <= OWN_SUP;
                 attempt_q <= {RETRY_W{1'b0}};
+                shown_q   <= {RETRY_W{1'b0}};
                 seq_q     <= SEQ_RUN;
               end
             end else if (seq_q == SEQ_RUN) begin
@@ -485,6 +493,7 @@ module pmr_boot_seq (
                   eye_mode_wr_q <= (state_q == BOOT_WREYE);
                   wl_start_q    <= (state_q == BOOT_WL);
                   eye_start_q   <= (state_q != BOOT_WL);
+                  shown_q       <= attempt_q;
                   aborting_q    <= 1'b0;
                   seq_q         <= SEQ_RUN;
                 end
@@ -511,6 +520,7 @@ module pmr_boot_seq (
                     seq_q     <= (next_train == BOOT_FINISH) ? SEQ_SETTLE : SEQ_HAND;
                   end else if (retry_left) begin
                     attempt_q  <= attempt_q + 1'b1;
+                    shown_q    <= attempt_q + 1'b1;
                     ev_retry_q <= 1'b1;
                     lanes_q    <= fail_lanes_q;
                     seq_q      <= SEQ_HAND;
@@ -640,7 +650,7 @@ module pmr_boot_seq (
   assign bs_ev_fallback = ev_fallback_q;
   assign bs_ev_pi_fallback = ev_pi_fallback_q;
   assign bs_ev_lane_fallback = ev_lane_fallback_q;
-  assign bs_attempt = attempt_q;
+  assign bs_attempt = shown_q;
   assign bs_recov_state = recov_state;
   assign bs_failed_lanes = failed_lanes_q;
   assign init_done = init_done_q;

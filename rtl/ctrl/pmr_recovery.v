@@ -858,6 +858,24 @@ module pmr_recovery (
     end
   end
 
+  // The boot's attempt is copied while the boot runs, so that it stays shown
+  // in mission until the first retrain run starts. A pick loads 0 at once,
+  // because RECOV_STATE shows the new lane from that edge. A tracking
+  // fallback walk starts no eye run and leaves the value alone.
+  reg [RETRY_W-1:0] shown_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q <= {RETRY_W{1'b0}};
+    end else if (!bs_mission) begin
+      shown_q <= bs_attempt;
+    end else if (pick_retrain) begin
+      shown_q <= {RETRY_W{1'b0}};
+    end else if (eye_start_q || ev_retry_q) begin
+      shown_q <= attempt_q;
+    end
+  end
+
   // OUTPUTS
   assign ev_retry = bs_ev_retry | ev_retry_q | trk_retry_q;
   assign ev_fallback = bs_ev_fallback | ev_fallback_q;
@@ -871,7 +889,7 @@ module pmr_recovery (
   assign lane_center_fail = center_fail_q;
   assign recov_state = bs_mission ? mission_state : bs_recov_state;
   assign recov_lane = lane_q;
-  assign recov_attempt = bs_mission ? attempt_q : bs_attempt;
+  assign recov_attempt = bs_mission ? shown_q : bs_attempt;
   assign recov_detect = detect_q;
   assign mission_idle = (rseq_q == RSEQ_IDLE) & ~maint_req & ~win_open;
   assign win_slot_req = in_mission & ~cancel_q &

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -879,6 +880,114 @@ int test_queued_not_watched(uint64_t seed) {
   return b.report.errors;
 }
 
+// RECOV_STATUS.ATTEMPT shows the attempt of the retrain step in progress and
+// after it ends that of the last one, from the hand-over of the boot's value
+// on. A step starts with its first slice, and a retry shows from its RETRY.
+// Tracking retries and walks and the tone check of a recalibration leave it
+// alone. The expected value follows those events, with two cycles allowed for
+// it to change.
+int test_attempt_shown(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.sweep_points = 16;
+  b.reset();
+  int lanes[kLanes] = {0, 1, 2, 3};
+  std::shuffle(lanes, lanes + kLanes, rng);
+  int refreshed = lanes[0];  // read eye and read refresh each pass on their retry
+  int failing = lanes[1];    // write eye fails in every attempt
+  int tracked = lanes[2];    // tracking step fails in every window
+
+  int want = 0;
+  uint64_t changed = 0;
+  int mismatches = 0;
+  auto expect_now = [&](const char *where) {
+    if (b.dut->recov_attempt == want || b.cycle - changed <= 2) return;
+    if (mismatches++ < 5) b.report.error("ATTEMPT %d, expected %d (%s)", b.dut->recov_attempt, want, where);
+  };
+  auto set_want = [&](int value) {
+    if (value != want) changed = b.cycle;
+    want = value;
+  };
+  // one cycle of the bench, with the events of the edge just taken
+  auto watch = [&](const char *where) {
+    b.step();
+    if (b.dut->eye_start && !b.dut->eye_wide) set_want(0);
+    if (b.dut->ev_retry && b.dut->lane_retraining != 0) set_want(want + 1);
+    expect_now(where);
+  };
+  auto watch_until = [&](const std::function<bool()> &done, int limit, const char *where) {
+    for (int i = 0; i < limit && !done(); i++) watch(where);
+    return done();
+  };
+
+  // the boot's last step passed at attempt 2
+  b.dut->init_done = 0;
+  b.dut->bs_mission = 0;
+  b.dut->bs_attempt = 2;
+  for (int i = 0; i < 20; i++) b.tick();
+  set_want(2);
+  expect_now("boot");
+  b.dut->init_done = 1;
+  b.dut->bs_mission = 1;
+  b.tick();
+  for (int i = 0; i < 3 * kInterval; i++) watch("mission, before any retrain");
+
+  // read eye: attempt 0 fails, the retry passes; read refresh likewise
+  b.center_bad[refreshed] = true;
+  b.rd_eye_bad[refreshed] = true;
+  b.refresh_open_ends = 1;
+  if (!watch_until([&] { return b.eye_starts > 0; }, 6 * kInterval, "waiting for the first slice"))
+    b.report.error("retrain of lane %d never started", refreshed);
+  b.center_bad[refreshed] = false;
+  if (!watch_until([&] { return b.retries > 0; }, 6 * kInterval, "read eye, attempt 0"))
+    b.report.error("read eye not retried");
+  b.rd_eye_bad[refreshed] = false;
+  if (!watch_until([&] { return b.retrain_oks > 0; }, 80 * kInterval, "retrain"))
+    b.report.error("no RETRAIN_OK");
+  if (b.retries != 2) b.report.error("%d retries in the retrain, expected 2", b.retries);
+  for (int i = 0; i < 3 * kInterval; i++) watch("after RETRAIN_OK");
+  if (b.dut->recov_attempt != 1) b.report.error("ATTEMPT %d after RETRAIN_OK, expected 1", b.dut->recov_attempt);
+
+  // write eye fails in every attempt and falls back
+  b.center_bad[failing] = true;
+  b.wr_eye_bad[failing] = true;
+  if (!watch_until([&] { return b.fallbacks > 0; }, 120 * kInterval, "failing retrain"))
+    b.report.error("no FALLBACK");
+  b.center_bad[failing] = false;
+  for (int i = 0; i < 2 * kInterval; i++) watch("after FALLBACK");
+  if (b.dut->recov_attempt != b.retry_max)
+    b.report.error("ATTEMPT %d after FALLBACK, expected %d", b.dut->recov_attempt, b.retry_max);
+
+  // tracking retries and a tracking fallback walk
+  int retries_before = b.retries;
+  b.trk_fail_lane = tracked;
+  if (!watch_until([&] { return b.fallbacks > 1; }, (b.retry_max + 4) * kInterval, "tracking fallback"))
+    b.report.error("no tracking fallback");
+  b.trk_fail_lane = -1;
+  for (int i = 0; i < 2 * kInterval; i++) watch("after the tracking walk");
+  if (b.retries != retries_before + b.retry_max)
+    b.report.error("%d tracking retries, expected %d", b.retries - retries_before, b.retry_max);
+
+  // a recalibration whose tone check retried passes: the mission's value
+  // stays until the sweep of CAL starts at attempt 0
+  b.dut->bs_attempt = 1;
+  b.dut->init_done = 0;
+  b.dut->bs_boot_start = 1;
+  b.tick();
+  b.dut->bs_boot_start = 0;
+  for (int i = 0; i < 50; i++) {
+    b.tick();
+    expect_now("recalibration before the sweep");
+  }
+  b.dut->bs_attempt = 0;
+  b.dut->bs_mission = 0;
+  b.tick();
+  set_want(0);
+  changed = 0;
+  expect_now("sweep of CAL");
+  return b.report.errors;
+}
+
 struct TestCase {
   const char *name;
   int (*run)(uint64_t);
@@ -890,6 +999,7 @@ const TestCase kTests[] = {
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
     {"queued_not_watched", test_queued_not_watched}, {"refresh_fallback", test_refresh_fallback},
     {"row_after_retrain", test_row_after_retrain}, {"refresh_unbracketed", test_refresh_unbracketed},
+    {"attempt_shown", test_attempt_shown},
 };
 
 }  // namespace
