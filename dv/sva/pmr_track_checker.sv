@@ -107,8 +107,10 @@ module pmr_track_checker (
       (drop || dropped_q) |-> (trk_mv_valid & trk_mv_ready) == '0)
   else $error("tracker move taken after an early drop");
 
+  // save_work is registered, so a save seen at one edge was decided at the
+  // edge before, and a save decided just ahead of the drop edge is kept.
   a_no_save_after_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) (drop || dropped_q) |-> save_work == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (drop || dropped_q) |=> save_work == '0)
   else $error("working code saved after an early drop");
 
   a_no_move_outside_window :
