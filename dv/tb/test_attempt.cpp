@@ -237,7 +237,8 @@ PMR_TEST(attempt_boot_retry) {
 // A BOOT THAT FALLS BACK IN ITS LAST STEP
 // One lane's write eye has vanished, so the write eye fails all four
 // attempts and the lane's write DQ falls back. ATTEMPT reads 3 from the last
-// retry through DONE. A recalibration starts its tone check at 0, and a
+// retry through DONE and through the tone check of a recalibration, which
+// RECOV_STATUS does not show, and 0 once the sweep of CAL has started. A
 // controller reset clears it.
 PMR_TEST(attempt_boot_fallback) {
   FaultEnv env(args.seed);
@@ -258,25 +259,30 @@ PMR_TEST(attempt_boot_fallback) {
     env.fail("LANE_FALLBACK 0x%x, expected lane %d", b.apb_read(PMR_LANE_FALLBACK), lane);
 
   expect_steps(env, "write eye", boot.in_state(PMR_BOOT_WREYE), env.retry.retry_max);
-  std::vector<unsigned> kept = boot.in_state(PMR_BOOT_FINISH);
-  for (unsigned a : boot.in_state(PMR_BOOT_DONE)) kept.push_back(a);
-  expect_kept(env, "a boot whose write eye fell back after its last attempt (FINISH and DONE)", kept,
-              env.retry.retry_max);
 
-  // the recalibration's first state runs its attempt 0
+  // recalibration, with tracking off so that no window delays the sweep
   b.apb_write(PMR_CTRL, PMR_CTRL_BOOT | kAllEnables);
   Readings recal;
   uint64_t limit = b.clk_cycles + 200000;
-  while (b.clk_cycles < limit && recal.list.empty()) {
+  bool cal_zero = false;
+  while (b.clk_cycles < limit && !cal_zero) {
     uint32_t state = PMR_STATUS_STATE(b.apb_read(PMR_STATUS));
-    if (state != PMR_BOOT_DONE) recal.take(b, state);
+    if (state != PMR_BOOT_DONE && state != PMR_BOOT_RECHECK && state != PMR_BOOT_CAL) break;
+    if (state == PMR_BOOT_DONE) continue;
+    recal.take(b, state);
+    cal_zero = !recal.list.empty() && recal.list.back().state == PMR_BOOT_CAL &&
+               recal.list.back().attempt() == 0;
   }
-  if (recal.list.empty()) {
-    env.fail("the recalibration never left DONE");
-  } else if (recal.list.front().attempt() != 0) {
-    env.fail("RECOV_STATUS 0x%08x in state %u of a recalibration, expected ATTEMPT 0",
-             recal.list.front().recov, recal.list.front().state);
-  }
+  std::vector<unsigned> kept = boot.in_state(PMR_BOOT_FINISH);
+  for (unsigned a : boot.in_state(PMR_BOOT_DONE)) kept.push_back(a);
+  for (unsigned a : recal.in_state(PMR_BOOT_RECHECK)) kept.push_back(a);
+  expect_kept(env, "a boot whose write eye fell back after its last attempt (FINISH, DONE, RECHECK)",
+              kept, env.retry.retry_max);
+  if (recal.in_state(PMR_BOOT_RECHECK).empty())
+    env.fail("no reading of RECOV_STATUS in RECHECK");
+  if (!cal_zero)
+    env.fail("RECOV_STATUS.ATTEMPT never read 0 in CAL of the recalibration (%s in CAL)",
+             tally(recal.in_state(PMR_BOOT_CAL)).c_str());
   expect_reset_value(env);
   return env.finish();
 }
