@@ -910,6 +910,15 @@ walk.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused
 eye run and returns to IDLE without a walk.
 
+The supervisor judges a slice in the cycle in which SETTLE ends, and a
+``win_drop`` or ``bs_boot_start`` pulse up to that cycle counts. A drop
+then fails the attempt and a boot cancels it, and a run that has paused is
+aborted too, because the eye trainer takes ``eye_start`` only when idle and
+would otherwise stay paused. A drop that comes in END, after the judgement,
+keeps the outcome, and the slot ends with no ``win_slot_done``. A
+``win_slot_go`` in the cycle of a ``win_drop`` pulse is not taken, so no
+slot starts in a window that has closed.
+
 A tracking step is judged when a window ends, for the lanes tracked in
 that window and still tracked then. A tracker abort (``rc_trk_abort``) fails
 every lane tracked in the window. The abort follows an expiry of watchdog
@@ -1001,7 +1010,8 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, registers
      - pulse, ``maint_ack`` fell while ``maint_req`` was high; every
        engine stops issuing moves and commands and drains the port; a slot
-       in progress ends with no ``win_slot_done``
+       in progress ends with no ``win_slot_done``, and a ``win_slot_done``
+       in the cycle of the pulse was handed back at the drop edge
    * - ``win_slot_req``
      - supervisor
      - tracker

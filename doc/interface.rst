@@ -1297,10 +1297,14 @@ next slice goes on from the next point. The slice in which a run ends also
 makes its final move, or the return of a failed lane to its last-good code,
 and the next step or attempt starts in the next slot. A dropped window
 (``WIN_DROP``) during a slot stops the slice and ends the slot, and the
-attempt fails. A step of the slice that was launched but not strobed
-completes in the restore window. The error supervisor then walks the lane to
-its last-good codes in its next slot, which does nothing else, and the retry
-starts in the slot after that. The restore window itself moves only the
+attempt fails, also when the slice has just paused. A step of the slice
+that was launched but not strobed completes in the restore window. The
+error supervisor then walks the lane to its last-good codes in its next
+slot, which does nothing else, and the retry starts in the slot after that.
+A window that drops at the edge at which its slot would start has no slot,
+and a drop in the last cycles of a slot, once the error supervisor has
+judged the slice (design note, section Error supervisor), keeps the outcome
+of the slice. The restore window itself moves only the
 tracker's interpolators. A walk to the last-good codes that a dropped window
 cuts, after a failed attempt or for a fallback, is made again in the next
 slot, and ``FALLBACK`` is raised once that walk has ended.

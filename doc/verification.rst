@@ -1109,7 +1109,13 @@ refresh that fails in every attempt, the
 retry and fallback counts and the fallback interpolators, that no
 interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
-eye and window watchdogs, and a boot in the middle of a retrain.
+eye and window watchdogs, and a boot in the middle of a retrain. Case
+``drop_races`` meets the ends of a slot with the drop pulse: a slot offered
+in the cycle of the pulse, and a drop 0, 1 and 2 cycles after a slice
+paused (RUN, the judgement in SETTLE, END), with the outcome and the next
+two slots that the design note gives for each. The eye model fails the run
+on an ``eye_start`` while a run is open or paused, and the window model on
+a ``win_slot_done`` with no slot in progress.
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,

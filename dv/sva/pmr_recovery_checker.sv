@@ -159,6 +159,11 @@ module pmr_recovery_checker (
       win_slot_go
   ));
 
+  // The eye trainer takes eye_start only when idle, so a run that paused
+  // must be resumed or aborted before another starts.
+  a_start_no_run_open :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_start |-> !run_open_q);
+
   a_resume_paused_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       bs_mission && eye_resume |-> run_open_q && !eye_start);

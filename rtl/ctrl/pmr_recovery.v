@@ -351,6 +351,12 @@ module pmr_recovery (
   assign win_rise = win_open & ~win_open_q;
   assign win_fall = ~win_open & win_open_q;
 
+  // A slot offered in the cycle of the drop pulse belongs to a window that
+  // has already closed, so it is not taken.
+  wire slot_go;
+
+  assign slot_go = win_slot_go & ~win_drop;
+
   always @* begin
     new_detect = detect_q;
     for (lane = LANE_NUM - 1; lane >= 0; lane = lane - 1) begin
@@ -428,7 +434,7 @@ module pmr_recovery (
         win_tracked_q <= track_lanes;
         win_failed_q  <= NO_LANES;
       end else begin
-        if (win_slot_go) begin
+        if (slot_go) begin
           slot_seen_q <= 1'b1;
         end
         if (trk_center_valid) begin
@@ -486,7 +492,7 @@ module pmr_recovery (
   wire handover;
   wire [LANE_NUM-1:0] pick_bit;
 
-  assign pick = (rseq_q == RSEQ_IDLE) & in_mission & ~cancel_q & win_slot_go & (waiting != NO_LANES);
+  assign pick = (rseq_q == RSEQ_IDLE) & in_mission & ~cancel_q & slot_go & (waiting != NO_LANES);
   assign pick_bit = {{(LANE_NUM - 1) {1'b0}}, 1'b1} << pick_lane;
   assign pick_fall = pick & ((trk_fall_q & pick_bit) != NO_LANES);
   assign pick_retrain = pick & ~pick_fall;
@@ -530,6 +536,9 @@ module pmr_recovery (
   // parked on its last-good codes and belongs to nobody that moves it.
   wire slice_end;
   wire abort_now;
+  wire run_paused;
+  wire slot_cut;
+  wire settle_cancel;
   wire step_ok;
   wire retry_left;
   wire moves_over;
@@ -539,6 +548,13 @@ module pmr_recovery (
   assign slice_end = eye_pause | eye_done;
   assign abort_now = (rseq_q == RSEQ_RUN) & ~aborting_q & ~slice_end &
       (eye_expire | win_drop | cancel_q | bs_boot_start);
+
+  // The slice is judged as SETTLE ends, and a drop or a boot up to that
+  // cycle counts. A run that paused is then aborted unless the next slot
+  // resumes it, because the eye trainer takes eye_start only when idle.
+  assign run_paused = ~run_end_q & ~aborting_q;
+  assign slot_cut = dropped_q | (win_drop & slot_q);
+  assign settle_cancel = cancel_q | bs_boot_start;
   assign step_ok = step_wr ? |(wr_ok & lane_bit) : |(rd_ok & lane_bit);
   assign retry_left = (attempt_q < cfg_retry_max);
   assign done_pend_d = done_pend_q & ~mv_done & ~(~move_pend_q & st_settled);
@@ -600,7 +616,7 @@ module pmr_recovery (
 
       // A slot that finds nothing to do, or comes during a cancel, is handed
       // back at once so that the window can close.
-      if (win_slot_go && !pick && !((rseq_q == RSEQ_WAIT) && !cancel_q)) begin
+      if (slot_go && !pick && !((rseq_q == RSEQ_WAIT) && !cancel_q)) begin
         slot_done_q <= 1'b1;
       end
 
@@ -648,14 +664,14 @@ module pmr_recovery (
           end else if (cancel_q) begin
             park_due_q <= 1'b0;
             rseq_q     <= RSEQ_IDLE;
-          end else if (win_slot_go && park_due_q) begin
+          end else if (slot_go && park_due_q) begin
             slot_q       <= 1'b1;
             dropped_q    <= 1'b0;
             park_due_q   <= 1'b0;
             lane_owner_q <= LOWN_SUP;
             fall_load    <= lane_all_pis;
             rseq_q       <= RSEQ_FALL;
-          end else if (win_slot_go) begin
+          end else if (slot_go) begin
             slot_q       <= 1'b1;
             dropped_q    <= 1'b0;
             aborting_q   <= 1'b0;
@@ -677,11 +693,12 @@ module pmr_recovery (
 
         RSEQ_SETTLE: begin
           if (tp_idle && lane_settled) begin
-            if (cancel_q) begin
+            if (settle_cancel) begin
+              eye_abort_q <= run_paused;
+              rseq_q      <= RSEQ_END;
+            end else if (run_paused && !slot_cut) begin
               rseq_q <= RSEQ_END;
-            end else if (!run_end_q && !aborting_q && !dropped_q) begin
-              rseq_q <= RSEQ_END;
-            end else if (run_ok_q && !unbracketed) begin
+            end else if (run_ok_q && !slot_cut && !unbracketed) begin
               save_q    <= trained_pis;
               attempt_q <= {RETRY_W{1'b0}};
               started_q <= 1'b0;
@@ -702,8 +719,9 @@ module pmr_recovery (
               // The walk back needs a window. After a dropped window it
               // waits for the next slot rather than straddle the restore
               // window, which moves only the tracker's own interpolators.
-              started_q <= 1'b0;
-              if (dropped_q) begin
+              eye_abort_q <= run_paused;
+              started_q   <= 1'b0;
+              if (slot_cut) begin
                 park_due_q <= 1'b1;
                 rseq_q     <= RSEQ_END;
               end else begin
@@ -737,7 +755,7 @@ module pmr_recovery (
 
         default: begin
           slot_q       <= 1'b0;
-          slot_done_q  <= slot_q;
+          slot_done_q  <= slot_q & ~win_drop;
           lane_owner_q <= LOWN_TRK;
           if (handover) begin
             lane_q      <= pick_lane;

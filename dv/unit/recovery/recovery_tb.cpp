@@ -104,6 +104,9 @@ class Bench {
   int trk_fail_lane = -1;        // fails its tracking step in every window
   bool drop_next_slot = false;
   bool stall_next_slice = false;  // the eye model never ends the slice
+  bool drop_with_slot = false;    // the next slot is offered in the cycle of a drop pulse
+  int drop_after_pause = -1;      // cycles from the next pause to a drop, -1 for none
+  int pause_countdown = -1;
 
   // REGISTER MODEL
   int lane_fallback = 0;
@@ -117,6 +120,7 @@ class Bench {
   int slot_done_count = 0;
   int slot_drops = 0;
   int slot_cancels = 0;
+  int late_slot_dones = 0;  // handed back after the window dropped
 
   // SLOT LOG
   struct SlotRecord {
@@ -147,6 +151,7 @@ class Bench {
 
   // STEPPER MODEL
   int move_timer[kPis] = {};
+  int moves_taken = 0;
 
   // EVENT COUNTS
   int lane_faults = 0;
@@ -266,6 +271,7 @@ class Bench {
     window_model();
     eye_model();
     stepper_model();
+    pause_drop_model();
     if (wdog_eye) dut->wd_expire |= 1 << kWdogEye;
     if (wdog_win) dut->wd_expire |= 1 << kWdogWin;
     tick();
@@ -289,6 +295,10 @@ class Bench {
       lane_fallback |= dut->ev_lane_fallback;
     }
     if (dut->rc_trk_abort) trk_aborts++;
+    if (dut->win_slot_done && !slot_active) {
+      late_slot_dones++;
+      report.error("win_slot_done with no slot in progress");
+    }
     for (int pi = 0; pi < kPis; pi++)
       if (dut->sup_save >> pi & 1) saves[pi]++;
 
@@ -344,6 +354,16 @@ class Bench {
         dut->trk_fail_lanes = 1 << trk_fail_lane;
       }
     }
+    if (win_phase == kSlotAt && drop_with_slot && dut->win_slot_req) {
+      // The slot and the drop pulse meet, so the window has closed before
+      // the slot could start.
+      drop_with_slot = false;
+      dut->win_slot_go = 1;
+      dut->win_drop = 1;
+      slot_drops++;
+      close_window();
+      return;
+    }
     if (win_phase == kSlotAt) {
       if (dut->win_slot_req) {
         dut->win_slot_go = 1;
@@ -369,6 +389,25 @@ class Bench {
       slot_active = false;
       close_window();
     }
+  }
+
+  // A drop pulse a set number of cycles after the slice pauses, 0 for the
+  // cycle of eye_pause itself.
+  void pause_drop_model() {
+    if (!slot_active) pause_countdown = -1;
+    if (drop_after_pause < 0 || !slot_active) return;
+    if (pause_countdown < 0) {
+      if (!dut->eye_pause) return;
+      pause_countdown = drop_after_pause;
+    }
+    if (pause_countdown-- > 0) return;
+    drop_after_pause = -1;
+    pause_countdown = -1;
+    dut->win_drop = 1;
+    slot_drops++;
+    slot_log.back().dropped = true;
+    slot_active = false;
+    close_window();
   }
 
   void close_window() {
@@ -499,6 +538,7 @@ class Bench {
     for (int pi = 0; pi < kPis; pi++) {
       if (!(ready >> pi & 1)) continue;
       move_timer[pi] = kMoveCycles;
+      moves_taken++;
       if (slot_active) slot_log.back().moves++;
     }
     dut->sup_mv_ready = ready;
@@ -810,6 +850,75 @@ int test_drop_and_expiry(uint64_t seed) {
   return b.report.errors;
 }
 
+// Drops that meet the ends of a slot. A slot offered in the cycle of the
+// drop pulse is not taken. A drop with the pause of a slice, or in the
+// cycle in which the supervisor judges it, fails the attempt and aborts the
+// paused run, the next slot only walks the lane and the retry starts in the
+// slot after it. A drop as the slot is handed back keeps the slice, and the
+// next slot resumes it. No slot is handed back after its window dropped.
+int test_drop_races(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.slots > 1; }, 8 * kInterval);
+  b.center_bad[lane] = false;
+
+  // slot and drop in the same cycle
+  int drops = b.slot_drops;
+  b.drop_with_slot = true;
+  b.run_until([&] { return b.slot_drops > drops; }, 2 * kInterval);
+  if (b.slot_drops == drops) b.report.error("no slot offered with a drop");
+  int runs = b.eye_starts + b.eye_resumes;
+  int moves = b.moves_taken;
+  int retries = b.retries;
+  b.run(kInterval / 2);
+  if (b.eye_starts + b.eye_resumes != runs || b.moves_taken != moves || b.retries != retries)
+    b.report.error("slot taken with the drop: %d eye runs, %d moves, %d retries", b.eye_starts + b.eye_resumes - runs,
+                   b.moves_taken - moves, b.retries - retries);
+
+  for (int delay = 0; delay <= 2; delay++) {
+    drops = b.slot_drops;
+    retries = b.retries;
+    int starts = b.eye_starts;
+    b.drop_after_pause = delay;
+    b.run_until([&] { return b.slot_drops > drops; }, 6 * kInterval);
+    if (b.slot_drops == drops) {
+      b.report.error("no pause to drop at, delay %d", delay);
+      continue;
+    }
+    size_t dropped = b.slot_log.size() - 1;
+    b.run_until([&] { return b.slot_log.size() >= dropped + 3 && !b.slot_active; }, 5 * kInterval);
+    if (b.slot_log.size() < dropped + 3) {
+      b.report.error("no two slots after the drop at delay %d", delay);
+      continue;
+    }
+    const Bench::SlotRecord &next = b.slot_log[dropped + 1];
+    const Bench::SlotRecord &after = b.slot_log[dropped + 2];
+    if (delay < 2) {
+      if (b.retries != retries + 1) b.report.error("delay %d: %d retries, expected 1", delay, b.retries - retries);
+      if (next.eye_runs != 0 || next.moves != kPisPerLane)
+        b.report.error("delay %d: slot after the drop has %d eye runs and %d moves, expected 0 and %d", delay,
+                       next.eye_runs, next.moves, kPisPerLane);
+      if (after.eye_runs != 1 || b.eye_starts != starts + 1)
+        b.report.error("delay %d: retry slot has %d eye runs, %d starts", delay, after.eye_runs,
+                       b.eye_starts - starts);
+    } else {
+      if (b.retries != retries) b.report.error("delay %d: %d retries, expected 0", delay, b.retries - retries);
+      if (next.eye_runs != 1 || next.moves != 0 || b.eye_starts != starts)
+        b.report.error("delay %d: slot after the drop has %d eye runs, %d moves, %d starts, expected a resume",
+                       delay, next.eye_runs, next.moves, b.eye_starts - starts);
+    }
+  }
+
+  b.run_until([&] { return b.retrain_oks > 0; }, 80 * kInterval);
+  if (b.retrain_oks != 1) b.report.error("no RETRAIN_OK after the drops");
+  if (b.late_slot_dones != 0) b.report.error("%d slots handed back after their window dropped", b.late_slot_dones);
+  return b.report.errors;
+}
+
 // A boot cancels a retrain, the queue empties and no walk or fallback follows.
 int test_boot_cancel(uint64_t seed) {
   Bench b;
@@ -890,6 +999,7 @@ const TestCase kTests[] = {
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
     {"queued_not_watched", test_queued_not_watched}, {"refresh_fallback", test_refresh_fallback},
     {"row_after_retrain", test_row_after_retrain}, {"refresh_unbracketed", test_refresh_unbracketed},
+    {"drop_races", test_drop_races},
 };
 
 }  // namespace
