@@ -1021,7 +1021,9 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - pulse, the slot starts; the port is idle and owned by the
        supervisor until ``win_slot_done``; a slot the supervisor has no
-       use for is handed back in the next cycle
+       use for is handed back in the next cycle; given only when
+       ``maint_ack`` is high at its edge, so never with or after
+       ``win_drop`` in the same window
    * - ``win_slot_done``
      - supervisor
      - tracker
@@ -1366,8 +1368,13 @@ trainer of a retrain slot learns of the drop only through the registered
 commands of its point for two cycles after the drop. In mission the port
 therefore takes no command and keeps none waiting unless ``maint_req`` and
 ``maint_ack`` are both high, which also covers every other owner that
-might offer a command outside a granted window. The engine that offered it
-simply waits, and its abort then ends the offer.
+might offer a command outside a granted window. From a drop until the
+window ends, the withdrawal also holds through the restore grant and lifts
+only while the restore window has an exit to send or waiting in the port
+(``seq_exit``). The grant alone is not enough, because the controller can
+grant the restore window one cycle after the drop, while the eye trainer
+still offers. The engine that offered simply waits, and its abort then
+ends the offer.
 
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the

@@ -687,9 +687,10 @@ interval goes on counting from the rise of the dropped window.
 A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
 until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
-low, and the command is never sent. A watchdog abort or the fall of
-``init_done`` withdraws nothing, because the window is still open. Reads already taken retire by the
-arrival-window rules, and their results are discarded.
+low, and the command is never sent, not even in the restore window. A
+watchdog abort or the fall of ``init_done`` withdraws nothing, because the
+window is still open. Reads already taken retire by the arrival-window
+rules, and their results are discarded.
 
 The restore window first waits until no read is in flight. It then sends
 MPR_EXIT when an MPR_ENTER has been taken with no MPR_EXIT taken after it,

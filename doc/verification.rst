@@ -218,6 +218,9 @@ The controller model and ``StepMonitor`` add these checks to those above.
   ``pmr_top_train_checker`` asserts the same rule on every top-level test:
   after an edge in mission at which ``maint_req`` and ``maint_ack`` were
   not both high, ``trn_req`` is low unless ``init_done`` fell at that edge.
+  From an early drop until ``maint_req`` falls it takes only MPR_EXIT or
+  WL_EXIT, and only while that mode is open by the commands taken
+  (``a_restore_exits_only``).
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
   before its grant. After an early drop it stays high as the request of the
   restore window, which the controller grants again, and it must not fall
@@ -237,6 +240,11 @@ The controller model and ``StepMonitor`` add these checks to those above.
   window ends allow. A repeated raw code widens the set until a later code
   narrows it, and a window cut short widens it by one step. Interpolators
   named in ``unchecked`` (a lane in a retrain, for example) are left out.
+* Inside the block, the tracker's bound checker asserts that no
+  ``win_slot_go`` comes from the edge of an early drop until ``maint_req``
+  falls (``a_no_slot_after_drop``), and the supervisor's that no eye run
+  starts while another is open or paused (``a_start_no_run_open``). A
+  ``win_slot_done`` after the drop pulse already fails ``a_slot_done_once``.
 
 Readings of the interface note
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1129,7 +1137,11 @@ step sequencer with the command port and steppers played as always ready.
 It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
 ``TRACK_EN`` is cleared at four different points and set again, the report
 of a failed preparation in step 1 of its window and its loss on an abort,
-and that a lane with a failed move saves nothing.
+and that a lane with a failed move saves nothing. With slots asked for, it
+drops windows from three cycles before to two after the edge of
+``win_slot_go``, with restore grants 0 to 3 cycles later, and checks that
+no slot is given at or after the drop edge and that the withdrawal stays
+up until the restore window ends.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
@@ -1477,7 +1489,10 @@ and the time-out of 600 s each fail the target.
        ``close_ok`` (steppers settled, no strobe pending, port idle), or
        after ``init_done`` fell. It rises at exactly the first edge at which
        a rise is due. An early drop keeps it high as a restore window until
-       the grant, and a window ends at the edge after its work is done.
+       the grant, and a window ends at the edge after its work is done. No
+       command may wait in mission unless the window is granted, and from
+       an early drop until ``maint_req`` falls only while ``seq_exit`` is
+       high.
      - ABC ``pdr``, unbounded
      - ``WINDOW_INTERVAL`` 0 to 7
    * - ``stepper``

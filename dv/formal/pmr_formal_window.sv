@@ -11,6 +11,7 @@ module pmr_formal_window (
     release_ack,
     seq_close,
     seq_ready,
+    seq_exit,
     close_ok
 );
 
@@ -30,6 +31,7 @@ module pmr_formal_window (
   input release_ack;  // controller lowers maint_ack after maint_req fell
   input seq_close;
   input seq_ready;
+  input seq_exit;
   input close_ok;
 
   wire maint_req;
@@ -68,6 +70,7 @@ module pmr_formal_window (
       .maint_ack      (maint_ack),
       .seq_close      (seq_close),
       .seq_ready      (seq_ready),
+      .seq_exit       (seq_exit),
       .close_ok       (close_ok),
       .track_on       (track_on),
       .win_open       (win_open),
@@ -117,6 +120,19 @@ module pmr_formal_window (
       track_q <= 1'b0;
     end else begin
       track_q <= init_done && cfg_track_en;
+    end
+  end
+
+  // An early drop was seen at an edge and maint_req has not fallen since.
+  reg restoring_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restoring_q <= 1'b0;
+    end else if (!maint_req) begin
+      restoring_q <= 1'b0;
+    end else if (ack_q && !maint_ack) begin
+      restoring_q <= 1'b1;
     end
   end
 
@@ -199,6 +215,19 @@ module pmr_formal_window (
         assert (!maint_req && win_end);
       end
       assert (!win_end || (req_q && !maint_req));
+
+      // No command may wait in mission unless the window is granted now,
+      // and from an early drop until the window ends only the exits of the
+      // restore window may.
+      if (init_done && !(maint_req && maint_ack)) begin
+        assert (win_withdraw);
+      end
+      if (maint_req && ack_q && !maint_ack) begin
+        assert (win_withdraw);
+      end
+      if (restoring_q && maint_req && !seq_exit) begin
+        assert (win_withdraw);
+      end
     end
   end
 

@@ -8,8 +8,54 @@ module pmr_top_train_checker (
     input logic init_done,
     input logic maint_req,
     input logic maint_ack,
-    input logic trn_req
+    input logic trn_req,
+    input logic [7:0] trn_cmd,
+    input logic trn_gnt
 );
+
+  localparam logic [3:0] OP_WL_ENTER = 4'd1;
+  localparam logic [3:0] OP_WL_EXIT = 4'd3;
+  localparam logic [3:0] OP_MPR_ENTER = 4'd4;
+  localparam logic [3:0] OP_MPR_EXIT = 4'd6;
+
+  // MODES AND RESTORE WINDOWS
+  // Modes follow the commands taken. A restore is pending or open from an
+  // early drop until maint_req falls.
+  logic taken;
+  logic [3:0] op;
+  logic ack_q;
+  logic restoring_q;
+  logic mpr_open_q;
+  logic wl_open_q;
+
+  assign taken = trn_req && trn_gnt;
+  assign op = trn_cmd[3:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+      restoring_q <= 1'b0;
+      mpr_open_q <= 1'b0;
+      wl_open_q <= 1'b0;
+    end else begin
+      ack_q <= maint_ack;
+      if (!maint_req) begin
+        restoring_q <= 1'b0;
+      end else if (init_done && ack_q && !maint_ack) begin
+        restoring_q <= 1'b1;
+      end
+      if (taken && op == OP_MPR_ENTER) begin
+        mpr_open_q <= 1'b1;
+      end else if (taken && op == OP_MPR_EXIT) begin
+        mpr_open_q <= 1'b0;
+      end
+      if (taken && op == OP_WL_ENTER) begin
+        wl_open_q <= 1'b1;
+      end else if (taken && op == OP_WL_EXIT) begin
+        wl_open_q <= 1'b0;
+      end
+    end
+  end
 
   // STROBE RULE
   a_no_strobe_in_flight :
@@ -25,6 +71,14 @@ module pmr_top_train_checker (
       init_done && !(maint_req && maint_ack) |=> !(trn_req && init_done))
   else $error("trn_req high in mission without a granted window");
 
+  // RESTORE WINDOW
+  // From an early drop until the window ends the controller takes only the
+  // exit of a mode left open.
+  a_restore_exits_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restoring_q && taken |-> (op == OP_MPR_EXIT && mpr_open_q) || (op == OP_WL_EXIT && wl_open_q))
+  else $error("command %0d taken between an early drop and the end of its restore window", op);
+
 endmodule
 
 bind pmr_top pmr_top_train_checker u_top_train_checker (
@@ -35,5 +89,7 @@ bind pmr_top pmr_top_train_checker u_top_train_checker (
     .init_done(init_done),
     .maint_req(maint_req),
     .maint_ack(maint_ack),
-    .trn_req(trn_req)
+    .trn_req(trn_req),
+    .trn_cmd(trn_cmd),
+    .trn_gnt(trn_gnt)
 );

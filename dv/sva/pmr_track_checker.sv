@@ -21,7 +21,8 @@ module pmr_track_checker (
     input logic fetch_busy,
     input logic [3:0] rc_track_lanes,
     input logic trk_fail,
-    input logic [3:0] trk_fail_lanes
+    input logic [3:0] trk_fail_lanes,
+    input logic win_slot_go
 );
 
   localparam int PI_NUM = 13;
@@ -31,6 +32,7 @@ module pmr_track_checker (
   // EARLY DROP
   logic drop;
   logic dropped_q;
+  logic restore_q;  // from the drop edge until maint_req falls
   logic ack_prev_q;
 
   assign drop = init_done && maint_req && !maint_ack && ack_prev_q;
@@ -40,6 +42,16 @@ module pmr_track_checker (
       ack_prev_q <= 1'b0;
     end else begin
       ack_prev_q <= maint_ack;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_q <= 1'b0;
+    end else if (!maint_req) begin
+      restore_q <= 1'b0;
+    end else if (drop) begin
+      restore_q <= 1'b1;
     end
   end
 
@@ -110,6 +122,10 @@ module pmr_track_checker (
   a_no_save_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n) (drop || dropped_q) |-> save_work == '0)
   else $error("working code saved after an early drop");
+
+  a_no_slot_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) win_slot_go |-> !restore_q)
+  else $error("slot given at or after an early drop of its window");
 
   a_no_move_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -262,5 +278,6 @@ bind pmr_drift_tracker pmr_track_checker u_track_checker (
     .fetch_busy(fetch_busy),
     .rc_track_lanes(rc_track_lanes),
     .trk_fail(trk_fail),
-    .trk_fail_lanes(trk_fail_lanes)
+    .trk_fail_lanes(trk_fail_lanes),
+    .win_slot_go(win_slot_go)
 );

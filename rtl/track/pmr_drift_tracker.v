@@ -212,6 +212,7 @@ module pmr_drift_tracker (
   wire win_end;
   wire seq_close;
   wire seq_ready;
+  wire seq_exit;
   wire close_ok;
   wire moves_busy;
 
@@ -227,6 +228,7 @@ module pmr_drift_tracker (
       .maint_ack      (maint_ack),
       .seq_close      (seq_close),
       .seq_ready      (seq_ready),
+      .seq_exit       (seq_exit),
       .close_ok       (close_ok),
       .track_on       (track_on),
       .win_open       (win_open),
@@ -308,6 +310,7 @@ module pmr_drift_tracker (
       .win_end         (win_end),
       .seq_close       (seq_close),
       .seq_ready       (seq_ready),
+      .seq_exit        (seq_exit),
       .prep_start      (prep_start),
       .rc_track_lanes  (rc_track_lanes),
       .rc_trk_abort    (rc_trk_abort),

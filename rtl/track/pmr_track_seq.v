@@ -15,6 +15,7 @@ module pmr_track_seq (
     win_end,
     seq_close,
     seq_ready,
+    seq_exit,
     prep_start,
     rc_track_lanes,
     rc_trk_abort,
@@ -100,6 +101,7 @@ module pmr_track_seq (
   input win_end;  // pulse
   output seq_close;
   output seq_ready;
+  output seq_exit;  // level, an exit of the restore window is offered or waits
   output prep_start;  // pulse
   // ERROR SUPERVISOR
   input [LANE_NUM-1:0] rc_track_lanes;
@@ -729,13 +731,14 @@ module pmr_track_seq (
       end
       fail_q <= fail_pulse && win_live && (step_fail_lanes != {LANE_NUM{1'b0}});
       fail_lanes_q <= (fail_pulse && win_live) ? step_fail_lanes : {LANE_NUM{1'b0}};
-      slot_go_q <= slot_pulse;
+      slot_go_q <= slot_pulse && win_live;
     end
   end
 
   // OUTPUTS
   assign seq_close = state_q == ST_CLOSE;
   assign seq_ready = (state_q == ST_READY) && track_on && !track_lost_q;
+  assign seq_exit = (state_q == ST_REXIT) && (cmd_exit_left || !tp_idle);
   assign prep_start = init_done && (((state_q == ST_OFF) && track_on) ||
       ((state_q == ST_CLOSE) && win_end));
   assign arm = (arm_pulse && track_on) ? rc_track_lanes & ~armed : {LANE_NUM{1'b0}};

@@ -10,6 +10,7 @@ module pmr_window_ctrl (
     maint_ack,
     seq_close,
     seq_ready,
+    seq_exit,
     close_ok,
     track_on,
     win_open,
@@ -40,6 +41,7 @@ module pmr_window_ctrl (
   // SEQUENCER
   input seq_close;  // level, the window's work is done
   input seq_ready;  // level, the next tracking window is prepared
+  input seq_exit;  // level, the restore window sends its mode exits
   input close_ok;  // steppers settled, nothing pending, port idle
   output track_on;
   output win_open;  // request and grant seen at the last edge
@@ -143,12 +145,13 @@ module pmr_window_ctrl (
 
   // WITHDRAWAL
   // In mission the port takes no command and keeps none waiting unless the
-  // window is granted now. The drop alone is not enough, because an engine
-  // stopped by the registered drop pulse still offers commands for two more
-  // cycles.
+  // window is granted now. From a drop until the restore window ends it
+  // takes only the exits of that window. The grant alone is not enough,
+  // because an engine stopped by the registered drop pulse still offers
+  // commands for two more cycles, and the restore grant can come by then.
   wire withdraw;
 
-  assign withdraw = drop || (init_done && !(req_q && maint_ack));
+  assign withdraw = drop || (init_done && !(req_q && maint_ack)) || (restore_q && !seq_exit);
 
   // PULSES
   reg drop_pulse_q;

@@ -15,6 +15,7 @@ module pmr_formal_window_tb;
   reg seq_close = 1'b0;
   reg seq_ready = 1'b0;
   reg close_ok = 1'b0;
+  reg seq_exit = 1'b0;
   integer windows = 0;
   integer drops = 0;
 
@@ -31,6 +32,7 @@ module pmr_formal_window_tb;
       .release_ack     (release_ack),
       .seq_close       (seq_close),
       .seq_ready       (seq_ready),
+      .seq_exit        (seq_exit),
       .close_ok        (close_ok)
   );
 
@@ -56,6 +58,7 @@ module pmr_formal_window_tb;
       seq_close = $urandom_range(3) == 0;
       seq_ready = $urandom_range(3) != 0;
       close_ok = $urandom_range(1);
+      seq_exit = $urandom_range(3) == 0;
     end
     if (windows == 0 || drops == 0) begin
       $error("windows ended %0d, dropped %0d", windows, drops);

@@ -736,6 +736,19 @@ struct Protocol {
   int hold_settled = 0;    // cycles of step 1 with the steppers busy
   bool abort_in_step1 = false;
 
+  // slots and early drops
+  bool slot_req = false;
+  int slot_left = 0;       // cycles until the slot is handed back
+  uint64_t granted_at = 0;
+  int drop_at = -1;        // cycles after the grant edge of the next window
+  int restore_wait = 0;    // cycles from the drop to the restore grant
+  bool dropped = false;    // the window dropped and maint_req has not fallen
+  bool ack_at_edge = false;
+  int slot_offset = -1;    // grant edge to win_slot_go of the last slot
+  int slot_gos = 0;
+  int bad_slot_gos = 0;
+  int lifted = 0;          // cycles with the withdrawal down after a drop
+
   Protocol(Bench &bench, Rng &r) : b(bench), rng(r) {}
 
   void edge() {
@@ -764,10 +777,42 @@ struct Protocol {
       grant_wait = rng.range(1, 8);
     }
     req_seen = top->seq_maint_req;
+
+    // a slot is given only while the grant was high at its edge, and never
+    // in a window that has dropped
+    top->seq_slot_done = 0;
+    if (top->seq_slot_go) {
+      slot_gos++;
+      slot_offset = int(b.cycle - granted_at);
+      if (!ack_at_edge || dropped) bad_slot_gos++;
+      b.check(ack_at_edge && !dropped, "win_slot_go for a dropped window", -1, slot_offset, drop_at);
+      slot_left = 12;
+    }
+    if (slot_left > 0 && --slot_left == 0 && !dropped) top->seq_slot_done = 1;
+    if (!top->seq_maint_req) dropped = false;
+
     if (top->seq_maint_req && !top->seq_maint_ack) {
-      if (grant_wait-- <= 0) top->seq_maint_ack = 1;
+      if (grant_wait-- <= 0) {
+        top->seq_maint_ack = 1;
+        granted_at = b.cycle + 1;
+      }
     } else if (!top->seq_maint_req) {
       top->seq_maint_ack = 0;
+    } else if (drop_at >= 0 && !dropped && int(b.cycle + 1 - granted_at) == drop_at) {
+      top->seq_maint_ack = 0;
+      grant_wait = restore_wait;
+      dropped = true;
+      drop_at = -1;
+      slot_left = 0;
+    }
+    ack_at_edge = top->seq_maint_ack;
+    top->seq_slot_req = slot_req;
+
+    // from the drop until the restore window ends no command may wait,
+    // and this window has no mode left open to exit
+    if (dropped) {
+      top->eval();
+      if (!top->seq_withdraw) lifted++;
     }
 
     // the steppers of step 1 stay busy when asked, and an abort may cut it
@@ -945,6 +990,30 @@ static void check_failed_move(Bench &b, Protocol &p) {
   top->seq_err_mask = 0;
 }
 
+// Early drops around the edge at which the tracker hands its window to a
+// slot. No slot is given at the drop edge or after it, the withdrawal holds
+// until the restore window ends, and the windows go on.
+static void check_drop_at_slot(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  top->seq_interval = 300;
+  p.slot_req = true;
+  b.check(p.run_windows(2), "windows with a slot");
+  int offset = p.slot_offset;
+  b.check(offset > 0, "slot given in a window", -1, offset);
+  for (int round = 0; round < 24 && offset > 0; round++) {
+    p.drop_at = offset - 3 + round % 6;
+    p.restore_wait = round / 6;
+    int lifted = p.lifted;
+    b.check(p.run_windows(1), "dropped window and its restore window", round);
+    b.check(p.drop_at < 0, "drop made", round);
+    b.check(p.lifted == lifted, "withdrawal lifted after a drop", round, p.lifted - lifted, 0);
+    b.check(p.run_windows(1), "window after the restore window", round);
+  }
+  b.check(p.bad_slot_gos == 0, "slots given for dropped windows", -1, p.bad_slot_gos, 0);
+  p.slot_req = false;
+  b.check(p.run_windows(1), "window without a slot");
+}
+
 static void run_protocol(Bench &b, Rng &rng) {
   Vtracker_tb_top *top = b.top;
   Protocol p(b, rng);
@@ -955,6 +1024,7 @@ static void run_protocol(Bench &b, Rng &rng) {
   check_reenable(b, p);
   check_parity_report(b, p);
   check_failed_move(b, p);
+  check_drop_at_slot(b, p);
   top->seq_track_en = 0;
   b.agent = nullptr;
   printf("window protocol: %zu windows, %zu failed steps reported\n", p.windows.size(), p.fails.size());
@@ -997,6 +1067,8 @@ int main(int argc, char **argv) {
   top->seq_prep_fail_lanes = 0;
   top->seq_trk_abort = 0;
   top->seq_point_pass = 0;
+  top->seq_slot_req = 0;
+  top->seq_slot_done = 0;
   for (int n = 0; n < 3; n++) b.step();
   top->rst_n = 1;
   b.step();

@@ -89,7 +89,11 @@ module tracker_tb_top (
     seq_save_work,
     seq_move_fail,
     seq_move_fail_lanes,
-    seq_trk_windows
+    seq_trk_windows,
+    seq_slot_req,
+    seq_slot_go,
+    seq_slot_done,
+    seq_withdraw
 );
 
   `include "pmr_defs.vh"
@@ -186,6 +190,10 @@ module tracker_tb_top (
   output seq_move_fail;
   output [LANE_NUM-1:0] seq_move_fail_lanes;
   output [15:0] seq_trk_windows;
+  input seq_slot_req;
+  output seq_slot_go;
+  input seq_slot_done;
+  output seq_withdraw;
 
   wire [ITEM_W-1:0] item;
   wire [LANE_NUM-1:0] item_need;
@@ -302,7 +310,6 @@ module tracker_tb_top (
   wire seq_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] seq_win_len_max;
-  wire seq_withdraw;
   wire seq_prep_start;
   wire [LANE_NUM-1:0] seq_arm;
   wire [LANE_NUM-1:0] seq_disarm;
@@ -325,8 +332,8 @@ module tracker_tb_top (
   wire [PI_NUM-1:0] seq_save_good;
   wire seq_center_valid;
   wire [LANE_NUM-1:0] seq_center_pass;
-  wire seq_slot_go;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire seq_exit;
 
   pmr_window_ctrl u_window (
       .clk            (clk),
@@ -338,6 +345,7 @@ module tracker_tb_top (
       .maint_ack      (seq_maint_ack),
       .seq_close      (seq_close),
       .seq_ready      (seq_ready),
+      .seq_exit       (seq_exit),
       .close_ok       (1'b1),
       .track_on       (seq_track_on),
       .win_open       (seq_win_open),
@@ -365,12 +373,13 @@ module tracker_tb_top (
       .win_end         (seq_win_end),
       .seq_close       (seq_close),
       .seq_ready       (seq_ready),
+      .seq_exit        (seq_exit),
       .prep_start      (seq_prep_start),
       .rc_track_lanes  ({LANE_NUM{1'b1}}),
       .rc_trk_abort    (seq_trk_abort),
-      .win_slot_req    (1'b0),
+      .win_slot_req    (seq_slot_req),
       .win_slot_go     (seq_slot_go),
-      .win_slot_done   (1'b0),
+      .win_slot_done   (seq_slot_done),
       .own_sel         ({PI_NUM{OWN_TRK}}),
       .armed           ({LANE_NUM{1'b1}}),
       .arm             (seq_arm),
