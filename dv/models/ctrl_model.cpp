@@ -104,6 +104,32 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   cmds.push_back(entry);
   bool legal = true;
 
+  // From an early drop to the end of its restore window the port takes only
+  // the exit of a mode that an earlier command left entered.
+  WindowRecord none;
+  WindowRecord &window = windows.empty() ? none : windows.back();
+  if (window.mission && window.restore) {
+    bool needed = (op == ctrl::kMprExit && dram.mode == dram::MODE_MPR) ||
+                  (op == ctrl::kWlExit && dram.mode == dram::MODE_WL);
+    if (!needed && restore_errors++ < 10)
+      report("ctrl: %s (cmd 0x%02x) taken at cycle %llu in the restore window "
+             "after the early drop at cycle %llu, with %s",
+             op_name(op), cmd, (unsigned long long)edge,
+             (unsigned long long)drop_edge,
+             dram.mode == dram::MODE_MPR  ? "MPR mode open"
+             : dram.mode == dram::MODE_WL ? "leveling mode open"
+                                          : "no mode open");
+  }
+
+  // slot and point bookkeeping for the drop plans
+  if (window_taken++ == 0)
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) codes_first[pi] = codes[pi];
+  if (window.slot_start) {
+    window.slot_commands++;
+    if (op == ctrl::kPatWrite) point_strobe = last_strobe;
+    point_read = op == ctrl::kPatRead;
+  }
+
   // Exits are mode-register writes, taken in any mode, and each one leaves
   // only its own mode. The restore pass after an early drop sends both
   // without knowing which mode, if any, was left entered.
@@ -418,6 +444,32 @@ bool CtrlModel::drop_due(uint64_t edge) {
       case DROP_RETIRED:
         due = window_retired > p.skip && edge >= last_retired + 1 + p.delay;
         break;
+      case DROP_WAITING:
+        p.anchor = cmd_since;
+        due = w.slot_start && req_seen && (p.opcodes >> (cmd_seen & 0xF) & 1u) &&
+              edge >= cmd_since + 1 + p.delay;
+        break;
+      case DROP_PAUSE: {
+        // T counts from the slot's first request and P from the point's
+        // settle, so both can be a cycle or two off the design's counters
+        bool ended = w.slot_start && point_read && open_reads.empty() &&
+                     writes.empty() && !req_seen && last_change <= last_retired &&
+                     last_retired >= point_strobe + cfg.settle;
+        uint64_t settled = point_strobe + cfg.settle;
+        p.slice_time =
+            ended ? unsigned(2 * last_retired - w.slot_start - settled) : 0;
+        p.anchor = last_retired;
+        due = ended && p.slice_time >= p.skip && edge >= last_retired + 1 + p.delay;
+        break;
+      }
+      case DROP_PART_END: {
+        uint64_t end = std::max(std::max(home_since, last_retired),
+                                last_strobe + cfg.settle);
+        p.anchor = end;
+        due = !w.restore && p.skip && window_taken == p.skip && home_since && !any_pending &&
+              open_reads.empty() && writes.empty() && edge >= end + 1 + p.delay;
+        break;
+      }
     }
     if (due) {
       p.fired = true;
@@ -459,6 +511,10 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         windows.push_back(w);
         if (init_seen) mission_grants++;
         window_changes = window_strobes = window_reads = window_retired = 0;
+        window_taken = 0;
+        point_read = false;
+        home_since = 0;
+        for (int pi = 0; pi < PiBank::kPiNum; pi++) codes_open[pi] = codes[pi];
       }
       break;
     case ACK_HIGH:
@@ -471,13 +527,22 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         for (bool &landed : late_landed) landed = false;
         windows.back().early = true;
         windows.back().ack_fall = edge;
-        static const char *kEvents[] = {"cycle", "pending", "strobe",
-                                        "MPR", "leveling", "read"};
-        const DropPlan &plan = drops[windows.back().drop];
+        static const char *kEvents[] = {"cycle",   "pending", "strobe",
+                                        "MPR",     "leveling", "read",
+                                        "retired", "waiting", "pause",
+                                        "part end"};
+        DropPlan &plan = drops[windows.back().drop];
+        plan.waiting = req_seen ? cmd_seen : 0;
+        // a plan may grant the restore window a set number of edges later
+        if (plan.restore_delay) {
+          ack_state = ACK_WAIT;
+          ack_at = edge + plan.restore_delay;
+        }
         bench.info("ctrl: maint_ack dropped early at cycle %llu (plan %d: %s, "
-                   "skip %u, delay %u)",
+                   "skip %u, delay %u, from cycle %llu, restore delay %u)",
                    (unsigned long long)edge, windows.back().drop,
-                   kEvents[plan.event], plan.skip, plan.delay);
+                   kEvents[plan.event], plan.skip, plan.delay,
+                   (unsigned long long)plan.anchor, plan.restore_delay);
         check_app("in a window cut short");
         break;
       }
@@ -611,6 +676,8 @@ void CtrlModel::clk_after_edge(Bench &b) {
   if (top->trn_req && init_seen && init_now && !ack && window_errors++ < 10)
     report("ctrl: trn_req high at cycle %llu with maint_ack low",
            (unsigned long long)cycle);
+  if (top->trn_req && (!req_seen || taken_last || top->trn_cmd != cmd_seen))
+    cmd_since = cycle;
   req_seen = top->trn_req;
   cmd_seen = top->trn_cmd;
 
@@ -665,6 +732,23 @@ void CtrlModel::clk_after_edge(Bench &b) {
   }
   codes_known = true;
   if (was_init && !init_seen) dropped = restore_wait = false;
+
+  // the slot opens with the first MPR_EXIT that a tracking window requests,
+  // and the tracker's codes are home when each sits where it was at the
+  // grant or at the window's first command
+  if (ack_state == ACK_HIGH && init_seen) {
+    WindowRecord &window = windows.back();
+    if (!window.restore && !window.slot_start && top->trn_req &&
+        (top->trn_cmd & 0xF) == ctrl::kMprExit)
+      window.slot_start = cycle;
+    bool home = window_taken > 0;
+    for (int pi = 0; pi < PiBank::kPiNum && home; pi++)
+      home = codes[pi] == codes_open[pi] || codes[pi] == codes_first[pi];
+    if (!home)
+      home_since = 0;
+    else if (!home_since)
+      home_since = cycle;
+  }
 
   watch_window(top);
   app_traffic(top);

@@ -98,7 +98,16 @@ enum DropEvent {
   DROP_WL,       // delay cycles after WL_ENTER, still leveling
   DROP_READ,     // delay cycles after a read past the first skip, with a
                  // read in flight
-  DROP_RETIRED   // delay cycles after a read past the first skip retired
+  DROP_RETIRED,  // delay cycles after a read past the first skip retired
+  // The events below look at the retrain slot of a window, which opens
+  // with the first MPR_EXIT that the window requests.
+  DROP_WAITING,  // a slot command in opcodes has waited delay cycles for
+                 // its grant
+  DROP_PAUSE,    // delay cycles after a write-eye point of a slot ended, once
+                 // T + P as the ports show it has reached skip cycles
+  DROP_PART_END  // delay cycles after the tracker's part ended (skip
+                 // commands taken, reads retired, codes home and settled),
+                 // before the slot has sent a command
 };
 
 struct DropPlan {
@@ -106,8 +115,14 @@ struct DropPlan {
   DropEvent event = DROP_CYCLE;
   unsigned skip = 0;
   unsigned delay = 0;
+  uint32_t opcodes = 0;        // DROP_WAITING, bit per opcode
+  unsigned restore_delay = 0;  // edges from the drop to the restore grant,
+                               // 0 for the usual grant delay
   bool fired = false;
-  uint64_t cycle = 0;  // first edge with maint_ack low
+  uint64_t cycle = 0;   // first edge with maint_ack low
+  uint64_t anchor = 0;  // edge of the event that the delay counts from
+  uint8_t waiting = 0;  // command withdrawn at the drop, 0 for none
+  unsigned slice_time = 0;  // DROP_PAUSE, T + P at the end of the point
 };
 
 // One grant. Cycles are clk edges: a rise or fall is the first edge at
@@ -123,6 +138,8 @@ struct WindowRecord {
   bool cut = false;       // ended by a reset
   int drop = -1;          // index of the plan that fired in it
   unsigned commands = 0;
+  uint64_t slot_start = 0;  // first MPR_EXIT request of a slot, 0 for none
+  unsigned slot_commands = 0;
   uint64_t length() const {
     return req_fall > ack_rise ? req_fall - ack_rise : 0;
   }
@@ -146,6 +163,7 @@ class CtrlModel : public Agent {
   uint64_t app_checks = 0;  // whole-region checks
   unsigned app_errors = 0;
   unsigned window_errors = 0;
+  unsigned restore_errors = 0;  // commands other than an exit it needs
   // compares the whole application region with the controller's own data
   void check_app(const char *when);
 
@@ -228,6 +246,13 @@ class CtrlModel : public Agent {
   uint64_t last_read = 0;
   uint64_t last_retired = 0;
   uint64_t mode_since = 0;
+  unsigned window_taken = 0;
+  uint64_t cmd_since = 0;  // edge from which the request in view has waited
+  uint64_t point_strobe = 0;  // last strobe before the point's first command
+  bool point_read = false;    // the last command of the slot was a PAT_READ
+  uint64_t home_since = 0;    // edge from which the tracker's codes are home
+  int codes_open[PiBank::kPiNum] = {};   // at the grant
+  int codes_first[PiBank::kPiNum] = {};  // at the first command taken
 
   // application data as the controller wrote it
   std::vector<uint64_t> app_data[dram::kLanes];

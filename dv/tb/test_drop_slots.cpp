@@ -1,0 +1,185 @@
+#include <algorithm>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "../models/ctrl_model.h"
+#include "../../sw/pmr_regs.h"
+#include "Vpmr_top.h"
+#include "bench.h"
+#include "mission_env.h"
+
+namespace {
+
+// A window with a slot lasts the tracker's part (about 610 cycles for a
+// retry window at reset settings) and a slice of 300 cycles with its last
+// point, its first walk of up to 64 codes and the search of a full circle.
+const uint64_t kWindowLimit = 3000;
+const unsigned kSettleWindows = 4;
+const unsigned kStartWindows = 60;  // the retrain's first slice comes by then
+
+uint32_t opcode_bit(int op) { return 1u << op; }
+
+// Cycles in which maint_req and maint_ack have both been high in a row. A
+// window that passes the limit has hung, and the test stops there.
+class WindowLimit : public Agent {
+ public:
+  uint64_t open_since = 0;
+  uint64_t hung = 0;  // edge from which the hung window was open
+  uint64_t longest = 0;
+
+  void clk_after_edge(Bench &b) override {
+    if (!(b.top->maint_req && b.top->maint_ack)) {
+      open_since = 0;
+      return;
+    }
+    if (!open_since) open_since = b.clk_cycles;
+    longest = std::max(longest, b.clk_cycles - open_since + 1);
+    if (!hung && b.clk_cycles - open_since + 1 > kWindowLimit) hung = open_since;
+  }
+};
+
+// Common mission of the tests: reset settings, tracking and recovery on,
+// grants of windows and commands as the test sets them.
+struct DropBench {
+  MissionConfig cfg;
+  MissionEnv env;
+  WindowLimit limit;
+
+  explicit DropBench(uint64_t seed) : env(seed, cfg) {
+    env.bench.add_agent(&limit);
+    env.sticky_allowed = PMR_STK_RETRY | PMR_STK_RETRAIN_OK | PMR_STK_EYE_FAIL |
+                         PMR_STK_LANE_FAULT | PMR_STK_FALLBACK;
+  }
+
+  bool start() {
+    env.power_on();
+    env.configure();
+    if (!env.boot()) return false;
+    env.start_tracking();
+    env.run(kSettleWindows * uint64_t(cfg.interval));
+    return true;
+  }
+
+  // runs in steps of one interval until done() or a hung window
+  bool run(uint64_t cycles, const std::function<bool()> &done) {
+    uint64_t end = env.bench.clk_cycles + cycles;
+    while (env.bench.clk_cycles < end) {
+      env.run(cfg.interval);
+      if (limit.hung) return false;
+      if (done && done()) return true;
+    }
+    return !done;
+  }
+
+  void report_hang(const char *what) {
+    Bench &b = env.bench;
+    env.fail("window open since cycle %llu is still open at cycle %llu, above "
+             "the %llu-cycle bound (trn_req %d, cmd 0x%02x): %s",
+             (unsigned long long)limit.hung, (unsigned long long)b.clk_cycles,
+             (unsigned long long)kWindowLimit, b.top->trn_req, b.top->trn_cmd,
+             what);
+  }
+
+  uint32_t lane_state() { return env.bench.apb_read(PMR_LANE_STATE); }
+
+  // A lane whose drops used up its attempts falls back, and is queued again
+  // so that the drops can go on.
+  void requeue(int lane) {
+    Bench &b = env.bench;
+    if (PMR_LANE_RETRAINING(lane_state(), lane)) return;
+    b.info("lane %d out of its retrain, queued again", lane);
+    b.apb_write(PMR_LANE_FALLBACK, 1u << lane);
+    b.apb_write(PMR_PI_FALLBACK, 7u << (3 * lane));
+    b.apb_write(PMR_CTRL, PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1u << lane));
+  }
+
+  bool wait_retraining(int lane) {
+    return run(kStartWindows * uint64_t(cfg.interval), [&] {
+      return PMR_LANE_RETRAINING(lane_state(), lane) != 0;
+    });
+  }
+
+  // the grant that answers maint_req after a drop, and the tracking windows
+  // that follow it
+  int restore_of(const DropPlan &plan) const {
+    const std::vector<WindowRecord> &w = env.ctrl.windows;
+    for (size_t i = 0; i < w.size(); i++)
+      if (w[i].restore && w[i].ack_rise > plan.cycle) return int(i);
+    return -1;
+  }
+  int tracking_after(int index, unsigned count) const {
+    const std::vector<WindowRecord> &w = env.ctrl.windows;
+    for (size_t i = size_t(index) + 1; i < w.size(); i++)
+      if (!w[i].restore && w[i].mission && count-- == 1) return int(i);
+    return -1;
+  }
+  bool closed(int index) const {
+    return index >= 0 && env.ctrl.windows[index].req_fall != 0;
+  }
+};
+
+}  // namespace
+
+// SLICE COMMAND WITHDRAWN AT A DROP
+// A retrained lane's slices run with commands granted with probability 0.3,
+// so their commands wait. maint_ack falls while a slice command (MPR_READ,
+// PAT_WRITE or PAT_READ) waits, and the restore window is granted one or two
+// edges later. The withdrawn command must never be sent: the restore window
+// takes only the MPR_EXIT of an open MPR mode.
+PMR_TEST(drop_withdrawn) {
+  DropBench t(args.seed);
+  MissionEnv &env = t.env;
+  if (!t.start()) return env.finish();
+  env.ctrl.cfg.gnt_prob = 0.3;
+
+  int lane = int(env.rng() % dram::kLanes);
+  env.follow(lane, false);
+  env.bench.apb_write(PMR_CTRL,
+                      PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1u << lane));
+  if (!t.wait_retraining(lane)) {
+    if (t.limit.hung) t.report_hang("before the first drop");
+    env.fail("lane %d never in RETRAINING", lane);
+    return env.finish();
+  }
+
+  const unsigned kDrops = args.quick ? 6 : 12;
+  const uint64_t kDropWindows = 8;
+  unsigned fired = 0;
+  for (unsigned i = 0; i < kDrops; i++) {
+    DropPlan plan;
+    plan.window = env.ctrl.mission_grants + 1;
+    plan.event = DROP_WAITING;
+    plan.opcodes = opcode_bit(ctrl::kMprRead) | opcode_bit(ctrl::kPatWrite) |
+                   opcode_bit(ctrl::kPatRead);
+    plan.delay = (i / 2) % 3;
+    plan.restore_delay = 1 + i % 2;
+    env.ctrl.drops.push_back(plan);
+    size_t index = env.ctrl.drops.size() - 1;
+    bool came = t.run(kDropWindows * t.cfg.interval,
+                      [&] { return env.ctrl.drops[index].fired; });
+    if (t.limit.hung) {
+      t.report_hang("a window after a withdrawn command never ended");
+      break;
+    }
+    t.requeue(lane);
+    if (!came) continue;
+    fired++;
+    const DropPlan &p = env.ctrl.drops[index];
+    env.bench.info("drop %u at cycle %llu with 0x%02x waiting since cycle %llu, "
+                   "restore granted %u edges later",
+                   i, (unsigned long long)p.cycle, p.waiting,
+                   (unsigned long long)p.anchor, p.restore_delay);
+    if (!p.waiting)
+      env.fail("drop at cycle %llu found no command waiting",
+               (unsigned long long)p.cycle);
+  }
+
+  if (!t.limit.hung && fired < kDrops / 2)
+    env.fail("%u of %u drops came with a slice command waiting", fired,
+             kDrops);
+  // the last restore window closes before the log is judged
+  t.run(2 * uint64_t(t.cfg.interval), nullptr);
+  env.bench.info("%u drops with a slice command waiting", fired);
+  return env.finish();
+}
