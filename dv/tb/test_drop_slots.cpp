@@ -15,8 +15,10 @@ namespace {
 // retry window at reset settings) and a slice of 300 cycles with its last
 // point, its first walk of up to 64 codes and the search of a full circle.
 const uint64_t kWindowLimit = 3000;
+const unsigned kSliceBudget = 300;  // T + P at which a mission slice pauses
 const unsigned kSettleWindows = 4;
 const unsigned kStartWindows = 60;  // the retrain's first slice comes by then
+const unsigned kFollowWindows = 3;  // restore window, walk slot, retry slot
 
 uint32_t opcode_bit(int op) { return 1u << op; }
 
@@ -119,7 +121,134 @@ struct DropBench {
   }
 };
 
+// The slice of a slot that ran, or the walk of a slot that sent nothing
+std::string slot_text(const WindowRecord &w) {
+  if (!w.slot_start) return "no slot command";
+  return std::to_string(w.slot_commands) + " slot commands from cycle " +
+         std::to_string(w.slot_start);
+}
+
 }  // namespace
+
+// DROP AT THE PAUSE OF A WRITE-EYE SLICE
+// One lane is retrained on CTRL.RETRAIN while the other lanes turn faulty
+// and wait for it. Windows are granted 3 to 8 cycles after maint_req rises.
+// maint_ack falls 1 to 8 edges after a point of a write-eye slice has ended
+// with T + P past the budget, so at or just after the pause, while the
+// window is still open, and the restore window is granted 3 to 8 edges
+// later. Every window must close, and a slice of the lane must run in one
+// of the two tracking windows after the restore window: the next slice, or
+// after a slot that only walks the lane, the retry.
+PMR_TEST(drop_slice_pause) {
+  DropBench t(args.seed);
+  MissionEnv &env = t.env;
+  env.ctrl.cfg.ack_min = 3;
+  env.ctrl.cfg.ack_max = 8;
+  env.ctrl.cfg.ack_long_prob = 0.0;
+  if (!t.start()) return env.finish();
+
+  int lane = int(env.rng() % dram::kLanes);
+  env.follow(lane, false);
+  env.bench.apb_write(PMR_CTRL,
+                      PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1u << lane));
+  if (!t.wait_retraining(lane)) {
+    if (t.limit.hung) t.report_hang("before the first drop");
+    env.fail("lane %d never in RETRAINING", lane);
+    return env.finish();
+  }
+  for (int l = 0; l < dram::kLanes; l++) {
+    if (l == lane) continue;
+    env.dram.lane[l].dq_stuck_bit = 1 + int(env.rng() % 7);
+    env.dram.lane[l].dq_stuck_value = int(env.rng() & 1);
+  }
+  env.bench.info("lane %d in retrain, the other lanes given a stuck DQ bit",
+                 lane);
+  // A faulty lane leaves the reference, which would otherwise check the
+  // slices of its own retrain once the drops are over.
+  env.on_window = [&](const track_ref::WindowLog &) {
+    for (int l = 0; l < dram::kLanes; l++)
+      if (l != lane && (env.ref.faulty() >> l & 1u) && env.ref.followed(l))
+        env.follow(l, false);
+  };
+
+  // One drop at a time, each checked before the next is armed. A step keeps
+  // its last attempt free of drops, so the lane does not fall back and the
+  // waiting lanes stay out of the run.
+  // Offsets from the edge after the point's last read retired, nearest the
+  // pause first, because a step can spend only three attempts on drops.
+  // Each offset is tried with two restore delays in a row.
+  const unsigned kOffsets[8] = {3, 2, 4, 1, 5, 0, 6, 7};
+  const unsigned kDrops = args.quick ? 8 : 16;
+  const unsigned kLeast = 3;  // one step's worth of drops
+  const uint64_t kDropWindows = 160;  // the write eye comes after the read eye
+  unsigned fired = 0;
+  unsigned retry_max = PMR_RETRY_CFG_RESET & PMR_RETRY_MAX_MASK;
+  for (unsigned i = 0; i < kDrops; i++) {
+    DropPlan plan;
+    plan.window = env.ctrl.mission_grants;
+    plan.event = DROP_PAUSE;
+    plan.skip = kSliceBudget + 4;
+    plan.delay = kOffsets[i / 2 % 8];
+    plan.restore_delay = 3 + (i + unsigned(args.seed)) % 6;
+    env.ctrl.drops.push_back(plan);
+    size_t index = env.ctrl.drops.size() - 1;
+    bool ended = false;
+    bool came = t.run(kDropWindows * t.cfg.interval, [&] {
+      if (env.ctrl.drops[index].fired) return true;
+      uint32_t recov = env.bench.apb_read(PMR_RECOV_STATUS);
+      if (PMR_RECOV_ATTEMPT(recov) >= retry_max)
+        env.ctrl.drops[index].window = env.ctrl.mission_grants + 1;
+      ended = !PMR_LANE_RETRAINING(t.lane_state(), lane);
+      return ended;
+    });
+    if (t.limit.hung) {
+      t.report_hang("a window after a drop at a write-eye pause never ended");
+      break;
+    }
+    if (!came || ended) break;
+    fired++;
+    const DropPlan &p = env.ctrl.drops[index];
+    env.bench.info("drop %u at cycle %llu, %llu edges after the point ended "
+                   "with T + P at %u, restore granted %u edges later",
+                   i, (unsigned long long)p.cycle,
+                   (unsigned long long)(p.cycle - p.anchor), p.slice_time,
+                   p.restore_delay);
+
+    // the restore window and two tracking windows after it
+    int restore = -1, first = -1, second = -1;
+    t.run((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
+      restore = t.restore_of(p);
+      first = restore < 0 ? -1 : t.tracking_after(restore, 1);
+      second = restore < 0 ? -1 : t.tracking_after(restore, 2);
+      return t.closed(second);
+    });
+    if (t.limit.hung) {
+      t.report_hang("a window after a drop at a write-eye pause never ended");
+      break;
+    }
+    if (!t.closed(second)) {
+      env.fail("drop at cycle %llu: two tracking windows did not follow its "
+               "restore window",
+               (unsigned long long)p.cycle);
+      break;
+    }
+    const WindowRecord &w1 = env.ctrl.windows[first];
+    const WindowRecord &w2 = env.ctrl.windows[second];
+    if (!w1.slot_commands && !w2.slot_commands)
+      env.fail("drop at cycle %llu: no slice in the two windows after its "
+               "restore window (granted at %llu with %s, and at %llu with %s)",
+               (unsigned long long)p.cycle, (unsigned long long)w1.ack_rise,
+               slot_text(w1).c_str(), (unsigned long long)w2.ack_rise,
+               slot_text(w2).c_str());
+  }
+
+  env.on_window = nullptr;
+  if (!t.limit.hung && fired < kLeast)
+    env.fail("%u of %u drops came at a write-eye pause", fired, kDrops);
+  env.bench.info("%u drops at write-eye pauses, longest window %llu cycles",
+                 fired, (unsigned long long)t.limit.longest);
+  return env.finish();
+}
 
 // SLICE COMMAND WITHDRAWN AT A DROP
 // A retrained lane's slices run with commands granted with probability 0.3,
