@@ -250,6 +250,122 @@ PMR_TEST(drop_slice_pause) {
   return env.finish();
 }
 
+// DROP BETWEEN THE TRACKER'S PART AND THE SLICE
+// The read eye of one lane moves 33 steps, so the lane turns faulty and is
+// retrained, and every window has a slot. maint_ack falls 1 to 6 edges
+// after the tracker's part of a window has ended, before the slice has sent
+// a command, and the restore window is granted 3 to 6 edges later. No mode
+// is open, so the restore window must take no command. Then either the slot
+// had not started, and the next slot runs a slice, or it had, and the next
+// slot only walks the lane, RECOV_STATUS.ATTEMPT rises and the slot after
+// it runs the retry.
+PMR_TEST(drop_slot_start) {
+  DropBench t(args.seed);
+  MissionEnv &env = t.env;
+  if (!t.start()) return env.finish();
+
+  // The lane is queued at once, so that the tracker and the reference leave
+  // it in the same window, instead of two failed center checks later.
+  int lane = int(env.rng() % dram::kLanes);
+  env.bench.run_until([&] { return env.watch.open() && env.watch.current().grant; },
+                      4 * uint64_t(t.cfg.interval));
+  env.dram.lane[lane].rd_center += 33.0;
+  env.follow(lane, false);
+  env.bench.apb_write(PMR_CTRL,
+                      PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1u << lane));
+  env.bench.info("lane %d read eye moved 33 steps, lane queued", lane);
+  if (!t.wait_retraining(lane)) {
+    if (t.limit.hung) t.report_hang("before the first drop");
+    env.fail("lane %d never in RETRAINING after its read eye moved", lane);
+    return env.finish();
+  }
+
+  // the tracker's commands of the next window, from the reference
+  size_t armed = 0;
+  env.on_window = [&](const track_ref::WindowLog &) {
+    if (armed >= env.ctrl.drops.size()) return;
+    DropPlan &plan = env.ctrl.drops[armed];
+    if (!plan.fired)
+      plan.skip = env.ref.restore_due() ? 0 : unsigned(env.ref.preview().commands.size());
+  };
+
+  const unsigned kDrops = args.quick ? 6 : 12;
+  const uint64_t kDropWindows = 12;
+  unsigned fired = 0;
+  for (unsigned i = 0; i < kDrops; i++) {
+    uint32_t before = env.bench.apb_read(PMR_RECOV_STATUS);
+    DropPlan plan;
+    plan.window = env.ctrl.mission_grants;
+    plan.event = DROP_PART_END;
+    plan.skip = env.ref.restore_due() ? 0 : unsigned(env.ref.preview().commands.size());
+    plan.delay = i % 6;
+    plan.restore_delay = 3 + (i + unsigned(args.seed)) % 4;
+    env.ctrl.drops.push_back(plan);
+    armed = env.ctrl.drops.size() - 1;
+    bool came = t.run(kDropWindows * t.cfg.interval,
+                      [&] { return env.ctrl.drops[armed].fired; });
+    if (t.limit.hung) {
+      t.report_hang("a window after a drop at the start of a slot never ended");
+      break;
+    }
+    t.requeue(lane);
+    if (!came) continue;
+    fired++;
+    const DropPlan &p = env.ctrl.drops[armed];
+    env.bench.info("drop %u at cycle %llu, %llu edges after the tracker's part "
+                   "ended, restore granted %u edges later",
+                   i, (unsigned long long)p.cycle,
+                   (unsigned long long)(p.cycle - p.anchor), p.restore_delay);
+
+    int restore = -1, first = -1, second = -1;
+    t.run((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
+      restore = t.restore_of(p);
+      first = restore < 0 ? -1 : t.tracking_after(restore, 1);
+      second = restore < 0 ? -1 : t.tracking_after(restore, 2);
+      return t.closed(second);
+    });
+    if (t.limit.hung) {
+      t.report_hang("a window after a drop at the start of a slot never ended");
+      break;
+    }
+    if (!t.closed(second)) {
+      env.fail("drop at cycle %llu: two tracking windows did not follow its "
+               "restore window",
+               (unsigned long long)p.cycle);
+      break;
+    }
+    uint32_t after = env.bench.apb_read(PMR_RECOV_STATUS);
+    const WindowRecord &w1 = env.ctrl.windows[first];
+    const WindowRecord &w2 = env.ctrl.windows[second];
+    bool same_step = PMR_RECOV_STATE(after) == PMR_RECOV_STATE(before);
+    // a drop in the last attempt ends the retrain with the fallback walk
+    bool fell = !PMR_LANE_RETRAINING(t.lane_state(), lane) &&
+                (env.bench.apb_read(PMR_LANE_FALLBACK) >> lane & 1u);
+    if (w1.slot_commands || fell) continue;
+    // the slot had started: a walk, then the retry with a higher attempt
+    if (!w2.slot_commands)
+      env.fail("drop at cycle %llu: no slice in the two windows after its "
+               "restore window (granted at %llu and %llu)",
+               (unsigned long long)p.cycle, (unsigned long long)w1.ack_rise,
+               (unsigned long long)w2.ack_rise);
+    else if (same_step &&
+             PMR_RECOV_ATTEMPT(after) != PMR_RECOV_ATTEMPT(before) + 1)
+      env.fail("drop at cycle %llu: the slot granted at %llu only walked the "
+               "lane, but RECOV_STATUS.ATTEMPT went from %u to %u (RECOV_STATUS "
+               "0x%08x, then 0x%08x)",
+               (unsigned long long)p.cycle, (unsigned long long)w1.ack_rise,
+               PMR_RECOV_ATTEMPT(before), PMR_RECOV_ATTEMPT(after), before,
+               after);
+  }
+  env.on_window = nullptr;
+
+  if (!t.limit.hung && fired < kDrops / 2)
+    env.fail("%u of %u drops came between the tracker's part and the slice",
+             fired, kDrops);
+  env.bench.info("%u drops at the start of a slot", fired);
+  return env.finish();
+}
+
 // SLICE COMMAND WITHDRAWN AT A DROP
 // A retrained lane's slices run with commands granted with probability 0.3,
 // so their commands wait. maint_ack falls while a slice command (MPR_READ,
