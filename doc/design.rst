@@ -1042,7 +1042,8 @@ wide. Lane vectors carry lane L in bit L.
      - tracker
      - pulse, window watchdog expiry; the tracker aborts its walks,
        drains the port, returns its lanes to their working codes and ends
-       the window
+       the window with no slot; a pulse that comes after ``win_slot_go``
+       leaves the slot to run to its end
    * - ``trk_center_valid``, ``trk_center_pass``
      - tracker
      - supervisor, registers

@@ -1090,7 +1090,8 @@ counts as failed.
 
 On a tracker abort the tracker issues no further probe, lets its reads
 drain, returns its lanes to their working codes and ends the window with
-no slot. Apart from the withdrawal on an early drop of a window (section
+no slot. An abort that comes once a retrain slot has started lets the slot
+run to its end, and the window then closes. Apart from the withdrawal on an early drop of a window (section
 Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have

@@ -545,7 +545,9 @@ module pmr_track_seq (
     // Exits that override the step sequence. A drop stops everything at
     // once and the restore window then takes over. A watchdog abort, and
     // the fall of init_done in a granted window, end the window with the
-    // interpolators back on their working codes.
+    // interpolators back on their working codes. An abort gives no slot,
+    // and one that comes after the slot was given waits for its end,
+    // because the slot owns the port and the lane then.
     if (!init_done) begin
       acc_pulse  = 1'b0;
       slot_pulse = 1'b0;
@@ -563,10 +565,11 @@ module pmr_track_seq (
       batch = BATCH_NONE;
       abort_pulse = 1'b1;
       acc_pulse = 1'b0;
-    end else if (rc_trk_abort && window_state) begin
+    end else if (rc_trk_abort && window_state && state_q != ST_SLOT) begin
       state_d = ST_ABORT;
       batch = BATCH_NONE;
       abort_pulse = 1'b1;
+      slot_pulse = 1'b0;
     end
   end
 

@@ -748,6 +748,10 @@ struct Protocol {
   int slot_gos = 0;
   int bad_slot_gos = 0;
   int lifted = 0;          // cycles with the withdrawal down after a drop
+  int abort_at = -1;       // cycles after the grant edge of the next window
+  uint64_t abort_edge = 0;
+  bool aborted = false;    // a tracker abort came in this window
+  int cut_slots = 0;       // windows that closed with a slot in progress
 
   Protocol(Bench &bench, Rng &r) : b(bench), rng(r) {}
 
@@ -785,11 +789,24 @@ struct Protocol {
       slot_gos++;
       slot_offset = int(b.cycle - granted_at);
       if (!ack_at_edge || dropped) bad_slot_gos++;
-      b.check(ack_at_edge && !dropped, "win_slot_go for a dropped window", -1, slot_offset, drop_at);
+      b.check(ack_at_edge && !dropped, "win_slot_go for a dropped window", -1, slot_offset);
+      b.check(!aborted || b.cycle < abort_edge, "win_slot_go at or after a tracker abort", -1, slot_offset);
       slot_left = 12;
     }
     if (slot_left > 0 && --slot_left == 0 && !dropped) top->seq_slot_done = 1;
-    if (!top->seq_maint_req) dropped = false;
+    if (!top->seq_maint_req) {
+      if (slot_left > 0 && !dropped) cut_slots++;
+      slot_left = 0;
+      dropped = false;
+      aborted = false;
+    }
+    if (abort_at >= 0 && top->seq_maint_req && top->seq_maint_ack &&
+        int(b.cycle + 1 - granted_at) == abort_at) {
+      top->seq_trk_abort = 1;
+      aborted = true;
+      abort_edge = b.cycle + 1;
+      abort_at = -1;
+    }
 
     if (top->seq_maint_req && !top->seq_maint_ack) {
       if (grant_wait-- <= 0) {
@@ -1010,6 +1027,16 @@ static void check_drop_at_slot(Bench &b, Protocol &p) {
     b.check(p.run_windows(1), "window after the restore window", round);
   }
   b.check(p.bad_slot_gos == 0, "slots given for dropped windows", -1, p.bad_slot_gos, 0);
+
+  // a tracker abort around the same edge gives no slot, and a slot given
+  // before it runs to its end
+  for (int round = 0; round < 6 && offset > 0; round++) {
+    p.abort_at = offset - 3 + round;
+    b.check(p.run_windows(1), "window with a tracker abort", round);
+    b.check(p.abort_at < 0, "abort made", round);
+    b.check(p.run_windows(1), "window after the abort", round);
+  }
+  b.check(p.cut_slots == 0, "windows closed with a slot in progress", -1, p.cut_slots, 0);
   p.slot_req = false;
   b.check(p.run_windows(1), "window without a slot");
 }
