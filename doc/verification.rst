@@ -186,8 +186,13 @@ The hooks are public members that a test sets directly.
      - cleared by a test that drives ``maint_ack`` itself; the grant rule
        then follows ``maint_ack`` as the test drives it
    * - ``CtrlModel::drops``
-     - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
-       ``cycle`` once done)
+     - early drops (``DropPlan``: window, event, skip, delay, opcodes of a
+       waiting slot command, edges to the restore grant; ``fired`` and
+       ``cycle`` once done). Three events look at the retrain slot, which
+       opens with the first MPR_EXIT that a tracking window requests: a
+       slot command waiting for its grant, the end of a write-eye point once
+       T + P as the ports show it has reached skip, and the end of the
+       tracker's part of the window before the slot's first command
    * - ``CtrlModel::windows``, ``req_rises``
      - every grant (``WindowRecord``) and every rise of ``maint_req``
    * - ``CtrlModel::check_app``
@@ -220,7 +225,10 @@ The controller model and ``StepMonitor`` add these checks to those above.
   not both high, ``trn_req`` is low unless ``init_done`` fell at that edge.
   From an early drop until ``maint_req`` falls it takes only MPR_EXIT or
   WL_EXIT, and only while that mode is open by the commands taken
-  (``a_restore_exits_only``).
+  (``a_restore_exits_only``). The controller model checks the same at
+  the port, so every test with drops fails on a command taken from the drop
+  to the end of the restore window other than the exit of a mode still
+  entered.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
   before its grant. After an early drop it stays high as the request of the
   restore window, which the controller grants again, and it must not fall
@@ -409,6 +417,24 @@ Top-level tests
      - ``rst_n`` alone in a write-eye slice of a retrain, inside the MPR
        part of a read-eye slice and in a fallback walk, an APB access in the
        first cycle after it, and a boot that must pass
+   * - ``drop_slice_pause``
+     - a retrain on ``CTRL.RETRAIN`` with the other lanes faulty and
+       waiting, windows granted 3 to 8 cycles after the request: drops 1 to
+       8 edges after a write-eye point ended past the slice budget, restore
+       windows 3 to 8 edges later, no drop in a step's last attempt. Every
+       window closes within 3,000 cycles and a slice runs in one of the two
+       tracking windows after each restore window
+   * - ``drop_slot_start``
+     - a lane queued with its read eye moved 33 steps: drops 1 to 6 edges
+       after the tracker's part of a window, before the slice's first
+       command, restore windows 3 to 6 edges later. The restore window takes
+       no command, and the next slot runs a slice or walks the lane ahead of
+       the retry with ``RECOV_STATUS.ATTEMPT`` one higher
+   * - ``drop_withdrawn``
+     - a retrain with commands granted at 0.3: drops while a slice command
+       waits for its grant, restore windows 1 or 2 edges later. The
+       withdrawn command is never taken, and the restore window takes only
+       the MPR_EXIT of the open MPR mode
 
 Fault tests
 -----------
