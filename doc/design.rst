@@ -915,7 +915,8 @@ The supervisor judges a slice in the cycle in which SETTLE ends, and a
 then fails the attempt and a boot cancels it, and a run that has paused is
 aborted too, because the eye trainer takes ``eye_start`` only when idle and
 would otherwise stay paused. A drop that comes in END, after the judgement,
-keeps the outcome, and the slot ends with no ``win_slot_done``. A
+keeps the outcome, and the slot ends with no ``win_slot_done``, as it does
+when ``init_done`` falls there. A
 ``win_slot_go`` in the cycle of a ``win_drop`` pulse is not taken, so no
 slot starts in a window that has closed.
 

@@ -1149,7 +1149,9 @@ in the cycle of the pulse, and a drop 0, 1 and 2 cycles after a slice
 paused (RUN, the judgement in SETTLE, END), with the outcome and the next
 two slots that the design note gives for each. The eye model fails the run
 on an ``eye_start`` while a run is open or paused, and the window model on
-a ``win_slot_done`` with no slot in progress.
+a ``win_slot_done`` with no slot in progress. Case ``boot_at_pause`` starts a
+boot at the same three cycles and checks that no eye run is left open or
+paused.
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,

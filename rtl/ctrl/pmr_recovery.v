@@ -755,7 +755,7 @@ module pmr_recovery (
 
         default: begin
           slot_q       <= 1'b0;
-          slot_done_q  <= slot_q & ~win_drop;
+          slot_done_q  <= slot_q & ~win_drop & init_done;
           lane_owner_q <= LOWN_TRK;
           if (handover) begin
             lane_q      <= pick_lane;

@@ -106,6 +106,7 @@ class Bench {
   bool stall_next_slice = false;  // the eye model never ends the slice
   bool drop_with_slot = false;    // the next slot is offered in the cycle of a drop pulse
   int drop_after_pause = -1;      // cycles from the next pause to a drop, -1 for none
+  bool boot_at_pause = false;     // the pause ends in a boot instead of a drop
   int pause_countdown = -1;
 
   // REGISTER MODEL
@@ -403,6 +404,12 @@ class Bench {
     if (pause_countdown-- > 0) return;
     drop_after_pause = -1;
     pause_countdown = -1;
+    if (boot_at_pause) {
+      boot_at_pause = false;
+      dut->init_done = 0;
+      dut->bs_boot_start = 1;
+      return;
+    }
     dut->win_drop = 1;
     slot_drops++;
     slot_log.back().dropped = true;
@@ -919,6 +926,38 @@ int test_drop_races(uint64_t seed) {
   return b.report.errors;
 }
 
+// A boot with the pause of a slice, in the cycle in which the supervisor
+// judges it, or as the slot is handed back leaves no run open or paused.
+int test_boot_at_pause(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  b.run(kInterval + 50);
+  for (int delay = 0; delay <= 2; delay++) {
+    int lane = static_cast<int>(rng() % kLanes);
+    b.dut->ctrl_retrain_lanes = 1 << lane;
+    b.dut->ctrl_retrain = 1;
+    b.tick();
+    b.dut->ctrl_retrain = 0;
+    int slots = b.slots;
+    b.run_until([&] { return b.slots > slots + 1; }, 4 * kInterval);
+    b.drop_after_pause = delay;
+    b.boot_at_pause = true;
+    if (!b.run_until([&] { return !b.dut->init_done; }, 4 * kInterval)) {
+      b.report.error("no pause to boot at, delay %d", delay);
+      break;
+    }
+    b.run(kInterval / 2);
+    if (b.eye_running || b.eye_paused)
+      b.report.error("delay %d: eye run %s after the boot", delay, b.eye_paused ? "paused" : "running");
+    if (b.dut->mission_idle != 1) b.report.error("delay %d: mission not idle after the boot", delay);
+    b.dut->init_done = 1;
+    b.run(kInterval);
+  }
+  if (b.fallbacks != 0 || b.retries != 0) b.report.error("FALLBACK %d RETRY %d on boots", b.fallbacks, b.retries);
+  return b.report.errors;
+}
+
 // A boot cancels a retrain, the queue empties and no walk or fallback follows.
 int test_boot_cancel(uint64_t seed) {
   Bench b;
@@ -999,7 +1038,7 @@ const TestCase kTests[] = {
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
     {"queued_not_watched", test_queued_not_watched}, {"refresh_fallback", test_refresh_fallback},
     {"row_after_retrain", test_row_after_retrain}, {"refresh_unbracketed", test_refresh_unbracketed},
-    {"drop_races", test_drop_races},
+    {"drop_races", test_drop_races},         {"boot_at_pause", test_boot_at_pause},
 };
 
 }  // namespace
