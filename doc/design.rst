@@ -921,6 +921,16 @@ walk.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused
 eye run and returns to IDLE without a walk.
 
+The supervisor judges a slice in the cycle in which SETTLE ends, and a
+``win_drop`` or ``bs_boot_start`` pulse up to that cycle counts. A drop
+then fails the attempt and a boot cancels it, and a run that has paused is
+aborted too, because the eye trainer takes ``eye_start`` only when idle and
+would otherwise stay paused. A drop that comes in END, after the judgement,
+keeps the outcome, and the slot ends with no ``win_slot_done``, as it does
+when ``init_done`` falls there. A
+``win_slot_go`` in the cycle of a ``win_drop`` pulse is not taken, so no
+slot starts in a window that has closed.
+
 A tracking step is judged when a window ends, for the lanes tracked in
 that window and still tracked then. A tracker abort (``rc_trk_abort``) that
 comes before the window is judged fails every lane tracked in the window.
@@ -1012,7 +1022,8 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, registers
      - pulse, ``maint_ack`` fell while ``maint_req`` was high; every
        engine stops issuing moves and commands and drains the port; a slot
-       in progress ends with no ``win_slot_done``
+       in progress ends with no ``win_slot_done``, and a ``win_slot_done``
+       in the cycle of the pulse was handed back at the drop edge
    * - ``win_slot_req``
      - supervisor
      - tracker
@@ -1022,7 +1033,9 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - pulse, the slot starts; the port is idle and owned by the
        supervisor until ``win_slot_done``; a slot the supervisor has no
-       use for is handed back in the next cycle
+       use for is handed back in the next cycle; given only when
+       ``maint_ack`` is high at its edge, so never with or after
+       ``win_drop`` in the same window
    * - ``win_slot_done``
      - supervisor
      - tracker
@@ -1041,7 +1054,8 @@ wide. Lane vectors carry lane L in bit L.
      - tracker
      - pulse, window watchdog expiry; the tracker aborts its walks,
        drains the port, returns its lanes to their working codes and ends
-       the window
+       the window with no slot; a pulse that comes after ``win_slot_go``
+       leaves the slot to run to its end
    * - ``trk_center_valid``, ``trk_center_pass``
      - tracker
      - supervisor, registers
@@ -1367,8 +1381,13 @@ trainer of a retrain slot learns of the drop only through the registered
 commands of its point for two cycles after the drop. In mission the port
 therefore takes no command and keeps none waiting unless ``maint_req`` and
 ``maint_ack`` are both high, which also covers every other owner that
-might offer a command outside a granted window. The engine that offered it
-simply waits, and its abort then ends the offer.
+might offer a command outside a granted window. From a drop until the
+window ends, the withdrawal also holds through the restore grant and lifts
+only while the restore window has an exit to send or waiting in the port
+(``seq_exit``). The grant alone is not enough, because the controller can
+grant the restore window one cycle after the drop, while the eye trainer
+still offers. The engine that offered simply waits, and its abort then
+ends the offer.
 
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the

@@ -694,9 +694,10 @@ interval goes on counting from the rise of the dropped window.
 A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
 until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
-low, and the command is never sent. A watchdog abort or the fall of
-``init_done`` withdraws nothing, because the window is still open. Reads already taken retire by the
-arrival-window rules, and their results are discarded.
+low, and the command is never sent, not even in the restore window. A
+watchdog abort or the fall of ``init_done`` withdraws nothing, because the
+window is still open. Reads already taken retire by the arrival-window
+rules, and their results are discarded.
 
 The restore window first waits until no read is in flight. It then sends
 MPR_EXIT when an MPR_ENTER has been taken with no MPR_EXIT taken after it,
@@ -1112,7 +1113,8 @@ effect.
 
 On a tracker abort the tracker issues no further probe, lets its reads
 drain, returns its lanes to their working codes and ends the window with
-no slot. Apart from the withdrawal on an early drop of a window (section
+no slot. An abort that comes once a retrain slot has started lets the slot
+run to its end, and the window then closes. Apart from the withdrawal on an early drop of a window (section
 Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
@@ -1329,10 +1331,14 @@ next slice goes on from the next point. The slice in which a run ends also
 makes its final move, or the return of a failed lane to its last-good code,
 and the next step or attempt starts in the next slot. A dropped window
 (``WIN_DROP``) during a slot stops the slice and ends the slot, and the
-attempt fails. A step of the slice that was launched but not strobed
-completes in the restore window. The error supervisor then walks the lane to
-its last-good codes in its next slot, which does nothing else, and the retry
-starts in the slot after that. The restore window itself moves only the
+attempt fails, also when the slice has just paused. A step of the slice
+that was launched but not strobed completes in the restore window. The
+error supervisor then walks the lane to its last-good codes in its next
+slot, which does nothing else, and the retry starts in the slot after that.
+A window that drops at the edge at which its slot would start has no slot,
+and a drop in the last cycles of a slot, once the error supervisor has
+judged the slice (design note, section Error supervisor), keeps the outcome
+of the slice. The restore window itself moves only the
 tracker's interpolators. A walk to the last-good codes that a dropped window
 cuts, after a failed attempt or for a fallback, is made again in the next
 slot, and ``FALLBACK`` is raised once that walk has ended.

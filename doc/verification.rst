@@ -196,8 +196,13 @@ The hooks are public members that a test sets directly.
      - cleared by a test that drives ``maint_ack`` itself; the grant rule
        then follows ``maint_ack`` as the test drives it
    * - ``CtrlModel::drops``
-     - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
-       ``cycle`` once done)
+     - early drops (``DropPlan``: window, event, skip, delay, opcodes of a
+       waiting slot command, edges to the restore grant; ``fired`` and
+       ``cycle`` once done). Three events look at the retrain slot, which
+       opens with the first MPR_EXIT that a tracking window requests: a
+       slot command waiting for its grant, the end of a write-eye point once
+       T + P as the ports show it has reached skip, and the end of the
+       tracker's part of the window before the slot's first command
    * - ``CtrlModel::windows``, ``req_rises``
      - every grant (``WindowRecord``) and every rise of ``maint_req``
    * - ``CtrlModel::check_app``
@@ -228,6 +233,12 @@ The controller model and ``StepMonitor`` add these checks to those above.
   ``pmr_top_train_checker`` asserts the same rule on every top-level test:
   after an edge in mission at which ``maint_req`` and ``maint_ack`` were
   not both high, ``trn_req`` is low unless ``init_done`` fell at that edge.
+  From an early drop until ``maint_req`` falls it takes only MPR_EXIT or
+  WL_EXIT, and only while that mode is open by the commands taken
+  (``a_restore_exits_only``). The controller model checks the same at
+  the port, so every test with drops fails on a command taken from the drop
+  to the end of the restore window other than the exit of a mode still
+  entered.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
   before its grant. After an early drop it stays high as the request of the
   restore window, which the controller grants again, and it must not fall
@@ -247,6 +258,11 @@ The controller model and ``StepMonitor`` add these checks to those above.
   window ends allow. A repeated raw code widens the set until a later code
   narrows it, and a window cut short widens it by one step. Interpolators
   named in ``unchecked`` (a lane in a retrain, for example) are left out.
+* Inside the block, the tracker's bound checker asserts that no
+  ``win_slot_go`` comes from the edge of an early drop until ``maint_req``
+  falls (``a_no_slot_after_drop``), and the supervisor's that no eye run
+  starts while another is open or paused (``a_start_no_run_open``). A
+  ``win_slot_done`` after the drop pulse already fails ``a_slot_done_once``.
 
 Readings of the interface note
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -412,6 +428,24 @@ Top-level tests
      - ``rst_n`` alone in a write-eye slice of a retrain, inside the MPR
        part of a read-eye slice and in a fallback walk, an APB access in the
        first cycle after it, and a boot that must pass
+   * - ``drop_slice_pause``
+     - a retrain on ``CTRL.RETRAIN`` with the other lanes faulty and
+       waiting, windows granted 3 to 8 cycles after the request: drops 1 to
+       8 edges after a write-eye point ended past the slice budget, restore
+       windows 3 to 8 edges later, no drop in a step's last attempt. Every
+       window closes within 3,000 cycles and a slice runs in one of the two
+       tracking windows after each restore window
+   * - ``drop_slot_start``
+     - a lane queued with its read eye moved 33 steps: drops 1 to 6 edges
+       after the tracker's part of a window, before the slice's first
+       command, restore windows 3 to 6 edges later. The restore window takes
+       no command, and the next slot runs a slice or walks the lane ahead of
+       the retry with ``RECOV_STATUS.ATTEMPT`` one higher
+   * - ``drop_withdrawn``
+     - a retrain with commands granted at 0.3: drops while a slice command
+       waits for its grant, restore windows 1 or 2 edges later. The
+       withdrawn command is never taken, and the restore window takes only
+       the MPR_EXIT of the open MPR mode
 
 Fault tests
 -----------
@@ -1162,7 +1196,15 @@ retrain, a tracking fallback, a dropped window in a slot, expiries of the
 eye and window watchdogs, and a boot in the middle of a retrain. It also
 follows ``ATTEMPT`` in every cycle from the boot's value through a retrain
 whose read eye and read refresh pass on their retries, a retrain that falls
-back, tracking retries with their walk and a recalibration up to its sweep.
+back, tracking retries with their walk and a recalibration up to its sweep. Case
+``drop_races`` meets the ends of a slot with the drop pulse: a slot offered
+in the cycle of the pulse, and a drop 0, 1 and 2 cycles after a slice
+paused (RUN, the judgement in SETTLE, END), with the outcome and the next
+two slots that the design note gives for each. The eye model fails the run
+on an ``eye_start`` while a run is open or paused, and the window model on
+a ``win_slot_done`` with no slot in progress. Case ``boot_at_pause`` starts a
+boot at the same three cycles and checks that no eye run is left open or
+paused.
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,
@@ -1176,7 +1218,12 @@ step sequencer with the command port and steppers played as always ready.
 It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
 ``TRACK_EN`` is cleared at four different points and set again, the report
 of a failed preparation in step 1 of its window and its loss on an abort,
-and that a lane with a failed move saves nothing.
+and that a lane with a failed move saves nothing. With slots asked for, it
+drops windows from three cycles before to two after the edge of
+``win_slot_go``, with restore grants 0 to 3 cycles later, and checks that
+no slot is given at or after the drop edge and that the withdrawal stays
+up until the restore window ends. A tracker abort at the same edges must
+give no slot, and a slot given before it must run to its end.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
@@ -1524,7 +1571,10 @@ and the time-out of 600 s each fail the target.
        ``close_ok`` (steppers settled, no strobe pending, port idle), or
        after ``init_done`` fell. It rises at exactly the first edge at which
        a rise is due. An early drop keeps it high as a restore window until
-       the grant, and a window ends at the edge after its work is done.
+       the grant, and a window ends at the edge after its work is done. No
+       command may wait in mission unless the window is granted, and from
+       an early drop until ``maint_req`` falls only while ``seq_exit`` is
+       high.
      - ABC ``pdr``, unbounded
      - ``WINDOW_INTERVAL`` 0 to 7
    * - ``stepper``
