@@ -131,8 +131,8 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   }
 
   // Exits are mode-register writes, taken in any mode, and each one leaves
-  // only its own mode. The restore pass after an early drop sends both
-  // without knowing which mode, if any, was left entered.
+  // only its own mode. Every training run and slice opens with both,
+  // whatever mode an earlier run left entered.
   dram::Mode &mode = dram.mode;
   if (op == ctrl::kWlEnter || op == ctrl::kMprEnter || op == ctrl::kWlExit ||
       op == ctrl::kMprExit)
