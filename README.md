@@ -106,7 +106,7 @@ It runs these targets, each of which fails on its own:
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped RTL, waivers with their reasons in `rtl/lint.vlt` |
-| `make test` | unit and top-level tests of `dv/tests/*.list`, last line `N passed, M failed`; runs listed in `dv/tests/known_issues.list` are reported apart |
+| `make test` | unit and top-level tests of `dv/tests/*.list`, last line `N passed, M failed`; a run listed in `dv/tests/known_issues.list` is reported apart only when it fails with exactly the ERROR lines its pattern names, and fails the target otherwise |
 | `make elab` | the elaboration check for latches, loops, undriven and multiply driven nets |
 | `make coverage` | instrumented copies of the testbenches, every test once in its shorter form, line, branch and cover-point coverage of `rtl/` (exclusions with their reasons in `dv/coverage/exclusions.txt`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, then the same harnesses in the simulator with the bound checkers |
@@ -144,7 +144,7 @@ unless the row says otherwise.
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | drift tracking, near-ideal interpolators | read DQS within one step of the eye center | worst read DQS 0.92, 0.89 and 0.88 step on seeds 1 to 3 | `make test`, `drift_target_ideal` |
 | drift tracking, up to 4 steps of INL | read DQS within one step of the eye center | worst read DQS 1.11, 1.10 and 1.20 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target` |
-| window length | at most 300 cycles at reset settings, 40-step eye | longest window 296, 299 and 298 cycles on seeds 1 to 3 (seed 1 in the list; seeds 2 and 3 run by hand) | `make test`, `window_budget` |
+| window length | at most 300 cycles at reset settings, 40-step eye | not met: 9 to 48 of 1,500 windows per seed above 300 cycles, longest 314 (seed 2, a read window with a move in step 1), median 276 to 278, on seeds 1 to 4 with grants at probability 0.7 per cycle and no bound on the wait, read latency 4 to 32 cycles, drift of one step per 20,000 cycles | `make test`, `window_length` (known issue) |
 | window rate | a window every `TRK_INTERVAL` cycles (1,000) | every one of 39 rises one interval after the one before | `make test`, `window_budget`, `track_window_budget` |
 | channel time taken by maintenance | none given | 28.7 % at reset settings with 40-step eyes | `make test`, `window_budget` |
 | still eyes | a still eye never moves its lane's code | not met: 238 to 773 moves in 2,000 windows with half the centers half-way between two indices | `make test`, `still_eyes` (known issue) |
@@ -238,11 +238,13 @@ and `pslverr` are known in every cycle from the last cycle of reset on.
 
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported
-apart. None of the entries below is a known corruption of data or a hang
+apart only when the run ends on the test's own failure line and every
+ERROR line it prints matches the pattern of its row. A hang, a crash, an
+assertion or any other error fails the target as usual. None of the entries below is a known corruption of data or a hang
 of the block. Two are rules that software must keep, and they are listed
 apart.
 
-Targets missed or met without margin:
+Targets missed:
 
 - The still-eye requirement is not met at reset settings. A lane whose eye
   stands still with its center half-way between two indices moves between
@@ -265,12 +267,17 @@ Targets missed or met without margin:
   takes long to pull it in. The read DQS comes back on the index nearest
   its center or a neighbour, up to 1.37 steps from the center where the raw
   gap beside it is wide.
-- The window length target is met with no margin. The longest case that
-  the design note derives (Drift tracking, Window length) is 302 cycles,
-  and `window_budget` measures 296, 299 and 298 cycles on seeds 1 to 3
-  against 300. A retry window at `RETRY_CFG.SPAN` 4 takes about 610
-  cycles, and the last slice of a retrain's eye run lasts over 600 cycles
-  about three times a retrain, which delays the next request.
+- The window length target is not met. Under the controller model, which
+  grants each command with probability 0.7 in a cycle and so puts no bound
+  on the wait, 9 to 48 of 1,500 windows per seed last more than 300 cycles,
+  the longest 314 (`window_length` 1 to 4). Each of them is a read window
+  with a move in step 1. The design note (Drift tracking, Window length)
+  derives 302 cycles for that case, assuming every grant within two cycles
+  and probe walks of 20 codes out and 21 back, and the runs exceed both. No
+  fixed window content can bound the window under an unbounded grant wait,
+  and the RTL was left as it is. A retry window at `RETRY_CFG.SPAN` 4 takes
+  about 610 cycles, and the last slice of a retrain's eye run lasts over
+  600 cycles about three times a retrain, which delays the next request.
 - The drift target is met on near-ideal interpolators but not on every
   random model with up to 4 steps of INL, where read DQS reached 1.20 step.
   Every run stays within its model's half-gap floor plus the budget of the
