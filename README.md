@@ -238,11 +238,11 @@ and `pslverr` are known in every cycle from the last cycle of reset on.
 
 The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported
-apart only when the run ends on the test's own failure line and every
-ERROR line it prints matches the pattern of its row. A hang, a crash, an
-assertion or any other error fails the target as usual. None of the entries below is a known corruption of data or a hang
-of the block. Two are rules that software must keep, and they are listed
-apart.
+apart only when the run ends on the test's own failure line and every ERROR
+line it prints matches the pattern of its row. A hang, a crash, an
+assertion or any other error fails the target as usual. None of the entries
+below is a known corruption of data or a hang of the block. Two are rules
+that software must keep, and they are listed apart.
 
 Targets missed:
 
