@@ -1129,17 +1129,7 @@ Retries
 
 A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
 run and each later attempt is a retry, which raises ``RETRY`` at its start.
-``RECOV_STATUS.ATTEMPT`` shows the attempt of the boot step or retrain step
-in progress, and after it ends that of the last one, in a boot, in mission
-and from the end of a boot into the mission. A step is in progress from the
-start of its first run (in mission, its first slice), so ATTEMPT reads 0
-from then until the step retries, and START, which is never retried, reads
-0. A retry shows from its start. After a reset ATTEMPT reads 0. The tone
-check of RECHECK is not shown, because ``RECOV_STATUS`` shows the mission
-while it runs. A refused recalibration therefore leaves ATTEMPT as it was,
-and after a passing one ATTEMPT keeps its value until the sweep of CAL
-starts. A retry runs only on what failed, and every retry is widened as
-below.
+A retry runs only on what failed, and every retry is widened as below.
 
 .. list-table::
    :header-rows: 1
@@ -1193,6 +1183,18 @@ A retry runs within its boot state, and lanes outside it keep the results
 and codes of their last attempt. The boot time limits of the Boot section
 apply to a boot without retries. START is not retried. A parity error on a start-code move leaves the code
 where it is, as in the Boot section.
+
+``RECOV_STATUS.ATTEMPT`` shows the attempt of the boot step or retrain step
+in progress, and after it ends that of the last one, in a boot, in mission
+and from the end of a boot into the mission. The attempts of tracking steps
+are not shown. A step is in progress from the start of its first run (in
+mission, its first slice), so ATTEMPT reads 0 from then until the step
+retries, and START reads 0. A retry shows in ATTEMPT at the latest at the
+edge at which its ``RETRY`` is set in ``STICKY``. After a reset ATTEMPT
+reads 0. The tone check of RECHECK is not shown, because ``RECOV_STATUS``
+shows the mission while it runs. A refused recalibration therefore leaves
+ATTEMPT as it was, and after a passing one ATTEMPT keeps its value until the
+sweep of CAL starts.
 
 Fallback
 ~~~~~~~~
@@ -1318,30 +1320,37 @@ lane has cleared (``RETRAIN_OK``, or ``FALLBACK`` with the lane in
 ``LANE_FALLBACK``). The interpolators of the tracked lanes stay with the
 tracker throughout.
 
-Each slot runs one slice of one to eight sweep points, bounded in time as in
-section Eye training, Slices, so a slot lasts at most 300 cycles plus one
-point and the closing MPR_EXIT. The first slice of a run walks from the
-lane's code to the first point and the last searches the sweep and walks to
-the center, and each of these can outlast the bound by that walk and the
-search, because its first point or its end always runs. A slice begins with
-the exit commands of any mode that may have been left entered (MPR_EXIT,
-WL_EXIT), moves to its first point and measures its points. Unless the run
-has ended, it then sends MPR_EXIT (read eye only) and ends the slot. The
-next slice goes on from the next point. The slice in which a run ends also
-makes its final move, or the return of a failed lane to its last-good code,
-and the next step or attempt starts in the next slot. A dropped window
-(``WIN_DROP``) during a slot stops the slice and ends the slot, and the
-attempt fails, also when the slice has just paused. A step of the slice
-that was launched but not strobed completes in the restore window. The
-error supervisor then walks the lane to its last-good codes in its next
-slot, which does nothing else, and the retry starts in the slot after that.
-A window that drops at the edge at which its slot would start has no slot,
-and a drop in the last cycles of a slot, once the error supervisor has
-judged the slice (design note, section Error supervisor), keeps the outcome
-of the slice. The restore window itself moves only the
-tracker's interpolators. A walk to the last-good codes that a dropped window
-cuts, after a failed attempt or for a fallback, is made again in the next
-slot, and ``FALLBACK`` is raised once that walk has ended.
+Each slot runs one slice (section Eye training, Slices), so a slot lasts at
+most the time bound of a slice plus one point and the closing MPR_EXIT. The
+first slice of a run walks from the lane's code to the first point and the
+last searches the sweep and walks to the center, and each of these can
+outlast the bound by that walk and the search, because its first point or
+its end always runs. A slice begins with the exit commands of any mode that
+may have been left entered (MPR_EXIT, WL_EXIT), moves to its first point and
+measures its points. Unless the run has ended, it then sends MPR_EXIT (read
+eye only) and ends the slot. The next slice goes on from the next point. The
+slice in which a run ends also makes its final move, or the return of a
+failed lane to its last-good code, and the next step or attempt starts in
+the next slot.
+
+A dropped window (``WIN_DROP``) during a slot ends the slot. Until the slice
+has been judged (below) the drop also stops the slice and fails the attempt,
+even when the slice has already paused. A step of the slice that was
+launched but not strobed completes in the restore window. The error
+supervisor then walks the lane to its last-good codes in its next slot,
+which does nothing else, and the retry starts in the slot after that. The
+restore window itself moves only the tracker's interpolators. A walk to the
+last-good codes that a dropped window cuts, after a failed attempt or for a
+fallback, is made again in the next slot, and ``FALLBACK`` is raised once
+that walk has ended.
+
+The slot starts, and the slice is judged, at edges that the ports do not
+show (design note, section Error supervisor). A window that drops at or
+before the edge at which its slot would start has no slot, and the next
+slot runs the slice that was due. A drop after the slice has been judged
+keeps its outcome, and the next slot goes on from it. A drop close to
+either end of a slot therefore has one of two outcomes at the ports, the
+one above or that of a cut slot, and a test must accept both.
 
 The outcome of a retrain is one of these.
 
