@@ -897,9 +897,11 @@ clears the streak bit of its lane, which starts its row of center checks
 again.
 
 In mission ``recov_attempt`` comes from the supervisor's own copy of the
-shown attempt. It follows ``bs_attempt`` while ``bs_mission`` is low and is
-loaded from the retrain's attempt counter with every ``eye_start`` of a
-retrain run and every retry, so a tracking walk or a recalibration's tone check leaves it alone.
+shown attempt. It follows ``bs_attempt`` while ``bs_mission`` is low, is
+cleared when a lane is picked for a retrain, and is loaded from the
+retrain's attempt counter with every ``eye_start`` of a retrain run and
+every retry. A tracking walk or a recalibration's tone check therefore
+leaves it alone.
 
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the
@@ -910,26 +912,24 @@ otherwise. Both changes happen only with the interpolators settled and the
 port idle, which the slot guarantees at ``win_slot_go``.
 
 A slot that arrives with nothing to do is handed back in the next cycle, so
-the window can always close. A dropped window ends the slot with no
-``win_slot_done``. The eye run is aborted and its launched steps land in
-the restore window. The walk back to the last-good codes then waits for the
-lane's next slot, so that no walk of the supervisor straddles a window it
-does not own. A walk of the supervisor that a dropped window cuts
-(``FALL``) hands over no further move and lets its launched step land. The
-lane walks again in its next slot, and the fallback events wait for that
-walk.
-``bs_boot_start`` cancels the sequencer, which aborts a running or paused
-eye run and returns to IDLE without a walk.
+the window can always close. ``bs_boot_start`` cancels the sequencer, which
+aborts a running or paused eye run and returns to IDLE without a walk.
 
-The supervisor judges a slice in the cycle in which SETTLE ends, and a
-``win_drop`` or ``bs_boot_start`` pulse up to that cycle counts. A drop
-then fails the attempt and a boot cancels it, and a run that has paused is
-aborted too, because the eye trainer takes ``eye_start`` only when idle and
-would otherwise stay paused. A drop that comes in END, after the judgement,
-keeps the outcome, and the slot ends with no ``win_slot_done``, as it does
-when ``init_done`` falls there. A
-``win_slot_go`` in the cycle of a ``win_drop`` pulse is not taken, so no
-slot starts in a window that has closed.
+A dropped window ends the slot with no ``win_slot_done``, and so does a
+fall of ``init_done``. The supervisor judges a slice in the cycle in which
+SETTLE ends, and a ``win_drop`` or ``bs_boot_start`` pulse up to that cycle
+counts. A drop then fails the attempt and a boot cancels it. A running eye
+run is aborted in RUN, and a run that has paused is aborted as SETTLE ends,
+because the eye trainer takes ``eye_start`` only when idle and would
+otherwise stay paused. The launched steps of the run land in the restore
+window. The walk back to the last-good codes then waits for the lane's next
+slot, so that no walk of the supervisor straddles a window it does not own.
+A drop after the judgement, in FALL or END, keeps the outcome. A walk of the
+supervisor that a dropped window cuts (FALL) hands over no further move and
+lets its launched step land. The lane walks again in its next slot, and the
+fallback events wait for that walk. The supervisor also ignores a
+``win_slot_go`` in the cycle of a ``win_drop`` pulse, which the tracker
+never sends.
 
 A tracking step is judged when a window ends, for the lanes tracked in
 that window and still tracked then. A tracker abort (``rc_trk_abort``) that
@@ -1054,8 +1054,8 @@ wide. Lane vectors carry lane L in bit L.
      - tracker
      - pulse, window watchdog expiry; the tracker aborts its walks,
        drains the port, returns its lanes to their working codes and ends
-       the window with no slot; a pulse that comes after ``win_slot_go``
-       leaves the slot to run to its end
+       the window with no slot, except in the states given in section Early
+       drop, abort and init_done
    * - ``trk_center_valid``, ``trk_center_pass``
      - tracker
      - supervisor, registers
@@ -1191,9 +1191,9 @@ wide. Lane vectors carry lane L in bit L.
    * - ``tp_withdraw``
      - tracker
      - command port
-     - level, high in mission whenever ``maint_req`` and ``maint_ack`` are
-       not both high, and at an early drop; a command still waiting for
-       its grant is dropped and no new one is taken
+     - level, no command may wait for its grant (section Early drop, abort
+       and init_done); a command still waiting is dropped and no new one is
+       taken
    * - ``tp_res_match``
      - command port
      - tracker
@@ -1392,9 +1392,11 @@ ends the offer.
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
-closes. A watchdog abort that finds the tracker past its steps with no slot
-given (``ST_CLOSE``), or in a restore window, is ignored, and that window
-closes normally. The stepper owners and the command port stay with the
+closes. A watchdog abort is ignored from the cycle of ``win_slot_go`` until
+the slot has ended (``ST_SLOT``), past the tracker's steps with no slot
+given (``ST_CLOSE``) and in a restore window, and that window closes
+normally. A watchdog abort in the cycle in which the slot would be given
+gives no slot. The stepper owners and the command port stay with the
 tracker while ``maint_req`` is high, so that return can finish after
 ``init_done`` falls.
 A window that ends this way or by an early drop starts no accumulation, and
