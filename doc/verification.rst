@@ -428,24 +428,60 @@ Top-level tests
      - ``rst_n`` alone in a write-eye slice of a retrain, inside the MPR
        part of a read-eye slice and in a fallback walk, an APB access in the
        first cycle after it, and a boot that must pass
+   * - ``attempt_boot_retry``
+     - a sweep of 64 points with one lane's read eye and another lane's
+       write eye outside it, so that each eye passes on its widened retry.
+       ``RECOV_STATUS`` is read with every poll of ``STATUS`` and kept when
+       ``STATUS.STATE`` is the same before and after. ATTEMPT reads 0 in
+       WL, rises from 0 to 1 in RDEYE and again in WREYE, and reads 1 in
+       FINISH, in DONE and for three windows of mission. A retrain of a
+       third lane then reads 0 at its first RDEYE poll and for three windows
+       after ``RETRAIN_OK``, and ``RECOV_STATUS`` reads 0 after ``rst_n``.
+       ``STICKY`` holds ``RETRY`` and no ``FALLBACK``
+   * - ``attempt_boot_fallback``
+     - a vanished write eye on one lane, so that the write eye falls back
+       after its last attempt: ``RETRY``, ``FALLBACK`` and ``EYE_FAIL``,
+       ``LANE_FALLBACK`` of that lane alone, and ATTEMPT rising from 0 to
+       ``RETRY_MAX`` in WREYE. It reads ``RETRY_MAX`` in FINISH, in DONE and
+       in RECHECK of a recalibration, which must be seen, and must read 0 in
+       CAL within 200,000 cycles. ``RECOV_STATUS`` reads 0 after ``rst_n``
+   * - ``attempt_refresh_retry``
+     - a retrain whose lane's read eye moves 12 steps at the first poll
+       that shows its read refresh, past the margin of attempt 0 and within
+       that of attempt 1. The write steps and then the read refresh are
+       seen in ``RECOV_STATE``, ATTEMPT rises from 0 to 1 in the read refresh, the
+       retrain ends with ``RETRAIN_OK``, ``RETRY`` and no ``FALLBACK``, and
+       ATTEMPT reads 1 for three windows after it. A retrain of another
+       lane then reads 0 as in ``attempt_boot_retry``
    * - ``drop_slice_pause``
      - a retrain on ``CTRL.RETRAIN`` with the other lanes faulty and
-       waiting, windows granted 3 to 8 cycles after the request: drops 1 to
-       8 edges after a write-eye point ended past the slice budget, restore
-       windows 3 to 8 edges later, no drop in a step's last attempt. Every
-       window closes within 3,000 cycles and a slice runs in one of the two
-       tracking windows after each restore window
+       waiting, windows granted 3 to 8 cycles after the request. Up to 16
+       drops (8 in the short form) come 1 to 8 edges after the last read of
+       a write-eye point retired with T + P, as the ports show it, at 304
+       cycles or more, with restore windows 3 to 8 edges later. A drop is
+       held back by two windows whenever a poll reads ATTEMPT at
+       ``RETRY_MAX``. Every window must close within 3,000 cycles, two
+       tracking windows must follow each restore window and one of them
+       must have a slot command, and at least three drops must come
    * - ``drop_slot_start``
-     - a lane queued with its read eye moved 33 steps: drops 1 to 6 edges
-       after the tracker's part of a window, before the slice's first
-       command, restore windows 3 to 6 edges later. The restore window takes
-       no command, and the next slot runs a slice or walks the lane ahead of
-       the retry with ``RECOV_STATUS.ATTEMPT`` one higher
+     - a lane queued with its read eye moved 33 steps. Up to 12 drops (6 in
+       the short form) come 1 to 6 edges after the tracker's part of a
+       window has ended (its commands taken, reads retired, codes home and
+       settled) and before the slot's first command, with restore windows 3
+       to 6 edges later. The restore window takes no command, because no
+       mode is open. Either the first tracking window after it has a slot
+       command, or the lane has fallen back, or the second one has a slot
+       command and, with ``RECOV_STATE`` unchanged, ATTEMPT is one higher
+       than before the drop. At least half of the drops must come
    * - ``drop_withdrawn``
-     - a retrain with commands granted at 0.3: drops while a slice command
-       waits for its grant, restore windows 1 or 2 edges later. The
-       withdrawn command is never taken, and the restore window takes only
-       the MPR_EXIT of the open MPR mode
+     - a retrain with commands granted at 0.3. Up to 12 drops (6 in the
+       short form) come while an MPR_READ, PAT_WRITE or PAT_READ of a slot
+       has waited 1 to 3 cycles for its grant, with restore windows 1 or 2
+       edges later. Each drop must find the command waiting, and at least
+       half of the drops must come. The withdrawn command is checked by the
+       restore-window check of the controller model, which takes nothing
+       from the drop to the end of the restore window but the exit of a
+       mode still entered
 
 Fault tests
 -----------
@@ -835,6 +871,14 @@ the target of the requirement, while write DQ is held to the budget only.
        window: every drop within 120 cycles and every drop timed from the
        read fires, each is followed by a restore window, ``WIN_DROP`` is
        set, and the tracking reference checks every window
+   * - ``drop_after_saves``
+     - read eyes drifting one step per 5,000 cycles, up or down by lane.
+       In five windows whose step 1 changed a code, ``maint_ack`` falls at
+       edge 5, 3, 4, 6 and 7 after the edge at which the center-check read
+       retired, and each restore window must leave every moved read DQS and
+       write DQ on its step 1 code after a drop at edge 5 or later and on
+       its code at the grant after one at edge 4 or earlier. All five drops
+       must come within 2,000,000 cycles
    * - ``mission_resets``
      - ``rst_n`` at a random cycle of a window and right after a code change
        of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
@@ -855,11 +899,12 @@ here.
 
 * The first read probe point of the step Out is the first point visited,
   point m - 1, the innermost.
-* The saves of step 3 wait for the command port to go idle, which the
-  note does not time. After an early drop they count as made when the
-  center-check read retired at least five cycles before the drop, and as
-  not made when it retired at the drop or later. In between either is
-  accepted, and the codes of the restore window or ``WORK`` tell which.
+* The tracking reference does not time the saves of step 3, because the
+  note lets them wait for a busy command port. After an early drop they
+  count as made when the center-check read retired at least five cycles
+  before the drop, and as not made when it retired at the drop or later.
+  In between either is accepted, and the codes of the restore window or
+  ``WORK`` tell which. ``drop_after_saves`` checks the save edge itself.
 * ``TRK_EDGE`` and ``CENTER_FAIL`` are read 100 cycles after the fall of
   ``maint_req``, because the note gives no latency. The check is skipped
   when the next window has taken its center-check read by then.
@@ -1193,18 +1238,43 @@ refresh that fails in every attempt, the
 retry and fallback counts and the fallback interpolators, that no
 interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
-eye and window watchdogs, and a boot in the middle of a retrain. It also
-follows ``ATTEMPT`` in every cycle from the boot's value through a retrain
-whose read eye and read refresh pass on their retries, a retrain that falls
-back, tracking retries with their walk and a recalibration up to its sweep. Case
-``drop_races`` meets the ends of a slot with the drop pulse: a slot offered
-in the cycle of the pulse, and a drop 0, 1 and 2 cycles after a slice
-paused (RUN, the judgement in SETTLE, END), with the outcome and the next
-two slots that the design note gives for each. The eye model fails the run
-on an ``eye_start`` while a run is open or paused, and the window model on
-a ``win_slot_done`` with no slot in progress. Case ``boot_at_pause`` starts a
-boot at the same three cycles and checks that no eye run is left open or
-paused.
+eye and window watchdogs, and a boot in the middle of a retrain. In every
+case the eye model fails the run on an ``eye_start`` while a run is open or
+paused, and the window model on a ``win_slot_done`` with no slot in
+progress. The window model ends a dropped window at the drop pulse and
+grants no restore window. These cases meet the ends of a slot or follow
+``ATTEMPT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it checks
+   * - ``drop_races``
+     - a slot offered in the cycle of a drop pulse starts no eye run, takes
+       no move and raises no ``RETRY`` in the next half interval. A drop 0
+       or 1 cycle after ``eye_pause`` (RUN, and SETTLE where the slice is
+       judged) raises one ``RETRY``, the next slot only walks the lane (no
+       eye run, one move per interpolator of the lane) and the slot after
+       it starts the retry. A drop 2 cycles after it (END) raises no
+       ``RETRY`` and the next slot resumes the run with no move. The retrain
+       must then end with ``RETRAIN_OK``
+   * - ``boot_at_pause``
+     - ``bs_boot_start`` with ``init_done`` low 0, 1 and 2 cycles after
+       ``eye_pause``: half an interval later no eye run is open or paused
+       and ``mission_idle`` is high, and no ``RETRY`` or ``FALLBACK`` comes
+       over the three boots
+   * - ``attempt_shown``
+     - ``recov_attempt`` in every cycle against a value that takes
+       ``bs_attempt`` (2) before the mission, turns 0 at every
+       ``eye_start`` that is not widened and rises by one at every
+       ``ev_retry`` with a lane in retrain, with two cycles allowed after
+       each change. It runs a retrain whose read eye and read refresh pass
+       on their retries (1 after ``RETRAIN_OK``), one whose write eye falls
+       back (``RETRY_MAX`` after ``FALLBACK``), tracking retries with their
+       fallback walk, and a recalibration whose ``bs_attempt`` reads 1,
+       where the mission's value must hold for 50 cycles and 0 must show in
+       the cycle after ``bs_mission`` falls
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,
