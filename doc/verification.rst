@@ -478,10 +478,9 @@ Top-level tests
        short form) come while an MPR_READ, PAT_WRITE or PAT_READ of a slot
        has waited 1 to 3 cycles for its grant, with restore windows 1 or 2
        edges later. Each drop must find the command waiting, and at least
-       half of the drops must come. The withdrawn command is checked by the
-       restore-window check of the controller model, which takes nothing
-       from the drop to the end of the restore window but the exit of a
-       mode still entered
+       half of the drops must come. That the withdrawn command is not sent
+       in the restore window is left to the controller model's
+       restore-window check (section Checks in mission)
 
 Fault tests
 -----------
