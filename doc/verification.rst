@@ -1356,6 +1356,10 @@ Not yet covered
   sweep at the widened sample count. After two or more retries those
   others are not checked, because the probe keeps only the first and the
   last sweep.
+* No check looks at the lane in retrain during and after a restore window.
+  A move of the eye trainer or the supervisor taken in a restore window,
+  and a restore window that ends with that lane off its working codes, pass
+  every test.
 * Only ``fault_isolation`` runs the tracking reference among the fault
   tests. The others hold the moves of the other lanes to one step a
   window, to no move of a working code with still eyes and to three steps
