@@ -617,130 +617,79 @@ to an index.
 Retrain cost and drift
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Up to this revision every slice walked the swept interpolator out from its
-last-good code to its points and back, and slices were bounded at 900
-cycles. We instrumented ``fault_isolation`` seeds 1 and 2 and
-``fault_parity`` seed 1 from the testbench, with the window spans, the
-working indices and their distances from the drifting eye centers printed
-at the end of every window. The eyes drift one step per 20,000 cycles.
+A retrain shares its windows with tracking. The tracker follows a move of
+the center in about four windows (estimate age, decision delay and the move
+rule), so the lag of the tracked lanes in steps grows with the time between
+windows, and a slot must not hold back the next rise. The tracker runs all
+its steps, probes and moves before it gives the slot, so a slot takes
+nothing from the tracking in its window. The lane in retrain is not
+tracked, and the full sweeps of its eyes are several windows old by the end
+of the retrain. Both costs are bounded.
 
-.. list-table::
-   :header-rows: 1
-
-   * - figure, old design
-     - ``fault_isolation`` 1
-     - ``fault_isolation`` 2
-   * - windows with a slot, mean and longest length
-     - 1,629 and 2,046 cycles
-     - 1,621 and 1,974 cycles
-   * - rise to rise, windows with a slot
-     - 1,973 cycles
-     - 1,974 cycles
-   * - rise to rise, windows without a slot
-     - 1,266 cycles
-     - 1,262 cycles
-   * - tracked lanes, mean signed distance from center (read, write)
-     - -0.39 and -0.35 step
-     - -0.41 and -0.42 step
-   * - tracked lanes, largest distance
-     - 2.23 steps (write DQ)
-     - 1.95 steps (read DQS)
-
-The tracked lanes lag because their windows come less often, not because
-the tracker does less in them. The tracker runs all its steps, probes and
-moves before it gives the slot, and the traces show moves of tracked lanes
-in windows with a slot as in the others. A slot of about 830 cycles on
-average is added to a window of 560 to 1,060 cycles, and the next rise
-then waits for the preparation, so the windows come every 1,973 cycles
-instead of every 1,000 to 1,266. The eyes move 0.099 step per window
-instead of 0.05 to 0.063. The tracker needs about four windows to follow a
-move of the center (estimate age, decision delay and the move rule), so
-its lag in steps doubles to about 0.4 step on average. On interpolators
-whose nearest index can lie up to 0.99 step from the center (the largest
-over both seeds), that lag carries the distance past one step. The largest,
-2.23 steps, is a write DQ two indices behind the index nearest its center
-(lane 1 of seed 1, window 172), because write edges are probed only every
-fourth window.
-
-The retried lane of ``fault_parity`` seed 1 came back far from its center
-for two reasons. Its retrain took 80 windows of about 1,977 cycles, so its
-eye moved 7.9 steps during the retrain. The read eye of the retry put read
-DQS 1.13 steps from the center when it ended (window 69), because its edges
-were measured several windows before the run ended. The write eye then ran
-for 22 windows while read DQS stayed on that code, untracked, and the
-distance grew to 3.31 steps at the end of the retrain (window 91). The
-3.49 steps of the check at window 93 also include a stretch of about
-20,000 cycles in which the test holds the windows back.
-
-The design now removes both causes.
-
-* A slice no longer walks the lane back to its last-good code, so a slice
-  costs its commands and its points, about 40 cycles a read point and 50 a
-  write point. The time budget is 300 cycles, the window length target, so
-  a window with a slot lasts at most the tracker's part plus about 300
-  cycles and the windows keep the interval whenever the tracker's part,
-  the slot and the preparation fit in it.
-* A retrain ends with two refreshes: once the write eye has passed, the
-  write eye runs again over the points from eight below its left edge to
-  eight above its right edge, and then the read eye likewise (section
-  Errors and recovery, Retrain in mission, of the interface note). The 57
-  points of a 40-step read eye take about ten slices, so read DQS is
-  trained on the eye as it stood at most about ten windows before the end
-  of the retrain, and write DQ on the eye of about ten windows earlier
-  still.
-  The read refresh comes last because the drift target is set on read DQS.
+* Between its first point and its end, a run walks the swept interpolator
+  only from one point to the next. Between slots the interpolator stays on the last point measured, unless
+  a restore window or a tracker abort returns it to its working code
+  (section Pause and resume). A slice therefore costs its commands and its
+  points, about 40 cycles a read point and 50 a write point. The time
+  budget is 300 cycles, the window length target, so a window with a slot
+  lasts at most the tracker's part plus about 300 cycles, and the windows
+  keep the interval whenever the tracker's part, the slot and the
+  preparation fit in it.
+* A retrain ends with two refreshes (interface note, section Errors and
+  recovery, Retrain in mission). Once the write eye has passed, the write
+  eye runs again over the points from eight below its left edge to eight
+  above its right edge, and then the read eye likewise. The 57 points of a
+  40-step read eye take about ten slices, so read DQS is trained on the eye
+  as it stood at most about ten windows before the end of the retrain, and
+  write DQ on the eye of about ten windows before that. The read refresh
+  comes last because the drift target is set on read DQS.
 * The margin of eight steps covers a drift of eight steps between a full
-  sweep and its refresh. A margin of four was too small: retrains of 60 to
-  70 windows of about 1,440 cycles let the read eye move four steps before
-  its refresh, and a third of the refreshes in the fault list were retried.
-  A retrain whose write eye is retried or cut by dropped windows can take
-  longer still, and the eye can then reach
-  past an end of the refresh sweep, which would shift its center by half
-  the overshoot. Such an attempt fails, and the retry sweeps the same
-  edges with twice the margin, so a late refresh costs a few slots and
-  never a stale full sweep.
+  sweep and its refresh. A retrain whose write eye is retried or cut by
+  dropped windows can take longer, and the eye can then reach past an end
+  of the refresh sweep, which would shift its center by half the
+  overshoot. Such an attempt fails, and the retry sweeps the same edges
+  with twice the margin, so a late refresh costs a few slots and never a
+  stale full sweep.
 
-The figures below are from the same tests. The second column is this
-design with the tracking windows of the interface note as they stand here
-(560 to 1,060 cycles). The third is this design with a window schedule whose
-tracking windows last at most about 300 cycles and with the stepper walking
-one code every three cycles, run on the merged tree.
+The figures below come from ``fault_isolation`` seeds 1 and 2 and
+``fault_parity`` seed 1 (``make test``), with the window trace that the
+testbench prints when ``PMR_TRACE`` is set. The eyes drift one step per
+20,000 cycles and ``TRK_INTERVAL`` is 1,000 cycles. The retrain length
+comes from ``fault_stuck_bit``.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - this design, long tracking windows
-     - this design, short tracking windows
+     - value
    * - windows with a slot, mean and longest
-     - 1,081 and 1,590 cycles
      - 556 and 845 cycles (90 % below 574)
    * - rise to rise, windows with and without a slot
-     - 1,440 and 1,235 cycles
      - 1,012 and 1,012 cycles
-   * - tracked lanes, mean signed distance (read, write)
-     - -0.27 and -0.21 step
+   * - tracked lanes, mean signed distance from center (read, write)
      - -0.02 and -0.20 step
-   * - ``fault_parity`` 1, retried lane at ``RETRAIN_OK`` (read, write)
-     - 0.67 and 1.66 steps
-     - -0.07 and -0.08 step
-   * - retrains that pass, attempt 0 (fault list)
-     - 69 to 75 windows
-     - 68 to 73 windows (``fault_stuck_bit``)
+   * - lanes outside the fault, largest distance from center (read, write)
+     - 1.90 and 2.25 steps (seed 1), 1.87 and 2.06 steps (seed 2)
+   * - retried lane of ``fault_parity`` 1 at ``RETRAIN_OK`` (read, write)
+     - -0.08 and -0.08 step
+   * - retrains that pass at attempt 0 (``fault_stuck_bit``)
+     - 68 to 73 windows
 
-With short tracking windows the windows with a slot keep the interval, and
-the mean lag of the tracked lanes is gone. What is left of their distance
-comes from the tracker's own rules and the interpolators' floors.
+Windows with a slot come at the same mean interval as those without. The
+largest distances of the lanes outside the fault come during retrains and
+the fallback, and they are above the limits of ``fault_isolation`` (one step
+for read DQS, 1.63 steps for write DQ), so both seeds of that test are
+known issues.
 
-A few slices of a run still outlast the budget, because their first point
-or their end always runs. The first slice of a run walks from the
-last-good code to the first point, up to 64 codes, and the last slice
-searches the sweep (up to 256 cycles on a full circle) and walks to the
-center, up to 64 codes at the walk rate of section Code stepper, Walk rate.
-In the merged runs above, 4 to 7 windows of the 219 to 263 with a slot
-lasted more than 600 cycles, about three a retrain. Each of them delays the
-next rise by up to about 350 cycles. Moving the search and the final walk
-into a slot of their own would remove this, and is not built.
+A few slices of a run outlast the budget, because their first point or
+their end always runs. The first slice of a run walks from the lane's code
+to the first point, up to 64 codes, and the last slice searches the sweep
+(up to 256 cycles on a full circle) and walks to the center, up to 64 codes
+at the walk rate of section Code stepper, Walk rate. In the runs of the
+table, 4 to 7 of the 219 to 263 windows with a slot last more than 600
+cycles, about three a retrain. Each of them delays the next rise by up to
+about 350 cycles. Moving the search and the final walk into a slot of their
+own would remove this, and is not built.
 
 Checks
 ~~~~~~
@@ -811,7 +760,7 @@ A calibration attempt keeps a mask of the interpolators being calibrated
 (``tw_mask``), all 13 at attempt 0 and the failed ones on a retry. The top
 level writes a builder result into the table only when its interpolator is
 in the mask, and takes the others without writing them. The builder itself
-is unchanged, so it still builds all 13 tables. The sample count of a
+has no mask and builds all 13 tables. The sample count of a
 retry is passed as ``cal_log2`` to the calibration controller, the builder
 and the tone monitor together. It is ``SAMPLE_LOG2 + 1`` and reaches 15 at
 the reset value, so the tone-side counters, the result stream and the
@@ -1324,9 +1273,9 @@ window estimate of its edge invalid.
 
 A window probes one edge per lane. The walks out and back are the largest
 part of a window and cannot overlap the center check, because the center
-check needs both interpolators on their working codes. Two windows of
-probing in one, as the earlier schedule did, cost a second pair of walks
-or a wait for the read DQS to come home. The rotation gives six of every
+check needs both interpolators on their working codes. Probing two edges
+in one window would cost a second pair of walks or a wait for the read DQS
+to come home. The rotation gives six of every
 eight windows to the read edges, which set the drift target, and one each
 to the write edges. The two write windows are four windows apart, so no
 history of four windows holds both, and every read decision has at least
@@ -1489,15 +1438,15 @@ most 4 at a time. Over about 40 windows each, ``window_budget`` measures
 ``track_window_budget`` 290 cycles over 24 windows, with every window
 rising exactly one interval after the one before.
 
-Three changes of the schedule bought the last cycles: the read-backs of a
-write window go out back to back rather than point by point (about 30
-cycles), both interpolators of a lane return in one step, and a write
-window goes from the walk out straight to its probes (about 4 cycles
-each). We weighed two more. Sending the center-check write while the
-read DQS makes its step-1 move saves a write grant only, because the read
-burst still follows the write burst. Making the decided move in step 6
-and confirming it by the next center check removes the step-1 walk, but
-changes the save rule of every step and was not taken.
+Three choices in the schedule shorten the window. The read-backs of a write
+window go out back to back rather than point by point, which saves about 30
+cycles. Both interpolators of a lane return in one step, and a write window
+goes from the walk out straight to its probes. These two save about 4 cycles
+each. We weighed two more. Sending the center-check write while the read DQS
+makes its step-1 move saves a write grant only, because the read burst still
+follows the write burst. Making the decided move in step 6 and confirming it
+by the next center check removes the step-1 walk, but changes the save rule
+of every step and is not built.
 
 The length depends on the walk rate and the span. At SETTLE 4 (five cycles
 a code) a read window takes about 330 cycles. At ``SPAN`` 2 the same
@@ -1593,7 +1542,7 @@ With ``ACC`` 4 the read center holds two probes of one edge and one of the
 other, with a standard deviation of 0.077 step. A write edge holds one
 probe, its last, and the write center has 0.125. A run of 800 windows
 makes 800 decisions, and the largest error among them grows with the
-number of runs, so the budget takes four standard deviations as before.
+number of runs, so the budget takes four standard deviations.
 
 The count ``G = max(0, 2M - 64R)`` averages 3.2 per read at a fully
 failing point instead of 0, which moves both edges outward by a few
@@ -1692,14 +1641,13 @@ base would never move while the edge drifts away. The grid hold puts the
 estimate one step (read edge) or two steps (write edge) past the grid point
 of the innermost index, or inside that of the outermost, so the base moves
 on in every window of that edge until the points reach the edge. A write
-edge is probed once in eight windows, and with a hold of one step a write
-DQ trained several steps off its center was still 2.5 steps off after 32
-windows (``drift_wrap``). A hold of two steps on read edges as well pushed
-the longest window to 310 cycles (``window_budget`` seed 2), because an
-overshoot moves the probe points outward. While the points straddle the
-edge, the innermost point passes on more than half its bits and the hold
-never acts, so it costs nothing in steady tracking. A retry of a tracking step widens to
-``RETRY_CFG.SPAN`` (4).
+edge is probed only once in eight windows, so it takes the larger hold to
+catch up in fewer of its windows. Read edges keep one step, because a
+larger hold moves the probe points outward after an overshoot and lengthens
+the read window, which has no margin left (section Window length). While
+the points straddle the edge, the innermost point passes on more than half
+its bits and the hold never acts, so it costs nothing in steady tracking. A
+retry of a tracking step widens to ``RETRY_CFG.SPAN`` (4).
 
 ``TRK_READS`` 4 fills the four reads that the command port keeps in
 flight, so a point costs one latency whatever R is. Write points take two
@@ -1729,7 +1677,7 @@ multiply by 5,461 for a point with three of four reads, registered before
 the trapezoid. The match counters add four 64-bit adder trees in the
 command port, one register stage after the sample registers.
 
-Rules kept from the review
+Repeated codes and returns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Estimates are made in measured phase (grid point plus residue). Where the
