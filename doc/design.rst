@@ -915,7 +915,10 @@ the window can always close. A dropped window ends the slot with no
 the restore window. The walk back to the last-good codes then waits for the
 lane's next slot, so that no walk of the supervisor straddles a window it
 does not own. A walk of the supervisor that a dropped window cuts
-(``FALL``) hands over no further move and lets its launched step land. The
+(``FALL``) hands over no further move and lets its launched step land. It
+holds its moves from the cycle after the drop pulse on and not only while
+``slot_hold`` is high, because a restore window granted at the edge after
+the drop edge lowers ``slot_hold`` before the pending moves are cleared. The
 lane walks again in its next slot, and the fallback events wait for that
 walk.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused

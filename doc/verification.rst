@@ -1204,7 +1204,12 @@ two slots that the design note gives for each. The eye model fails the run
 on an ``eye_start`` while a run is open or paused, and the window model on
 a ``win_slot_done`` with no slot in progress. Case ``boot_at_pause`` starts a
 boot at the same three cycles and checks that no eye run is left open or
-paused.
+paused. Case ``drop_at_walk`` drops the window 1, 2 and 3 cycles after a
+failed run ended, so that the drop meets the judgement and the first two
+cycles of the walk to the last-good codes, and grants a restore window in
+the cycle after each drop pulse. It checks that the supervisor hands over
+no move outside a slot, that the next slot only walks the lane and that the
+slot after it runs the retry.
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,

@@ -777,10 +777,14 @@ module pmr_recovery (
   // A move that meets a parity error ends with mv_err and an aborted one
   // with neither pulse, so a taken move also counts as ended once its
   // stepper shows settled again. A walk cut by a dropped window hands over
-  // nothing more, and the lane walks again in its next slot.
+  // nothing more, and the lane walks again in its next slot. The hold alone
+  // is not enough, because a restore window granted at the edge after the
+  // drop lifts it before the pending moves are cleared.
   wire [PI_NUM-1:0] sup_take;
+  wire move_hold;
 
-  assign sup_take = sup_mv_ready & ~{PI_NUM{slot_hold}};
+  assign move_hold = slot_hold | dropped_q;
+  assign sup_take = sup_mv_ready & ~{PI_NUM{move_hold}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -917,7 +921,7 @@ module pmr_recovery (
   assign rc_trk_abort = trk_abort_q;
   assign own_sel = bs_mission ? mission_own : bs_own_sel;
   assign tp_sel = bs_mission ? (eye_owned ? TP_SEL_EYE : TP_SEL_TRK) : bs_tp_sel;
-  assign sup_mv_valid = bs_mission ? (move_pend_q & ~{PI_NUM{slot_hold}}) : bs_mv_valid;
+  assign sup_mv_valid = bs_mission ? (move_pend_q & ~{PI_NUM{move_hold}}) : bs_mv_valid;
   assign sup_mv_kind = bs_mission ? {PI_NUM{MV_GOOD}} : bs_mv_kind;
   assign sup_mv_target = bs_mission ? {(PI_NUM * CODE_W) {1'b0}} : bs_mv_target;
   assign sup_save = bs_save | save_q;

@@ -40,6 +40,7 @@ const int kSlotAt = 30;         // slot offered after the window opens
 const int kSliceCycles = 40;    // one slice of the eye model
 const int kAbortCycles = 5;     // eye model, abort to done
 const int kMoveCycles = 6;      // stepper model, taken move to done
+const int kRestoreCycles = 12;  // restore window, grant to fall of maint_req
 const int kMaxPrinted = 20;
 const int kRefreshMargin = 8;  // refresh points beyond each edge, attempt 0
 
@@ -108,6 +109,8 @@ class Bench {
   bool drop_with_slot = false;    // the next slot is offered in the cycle of a drop pulse
   int drop_after_pause = -1;      // cycles from the next pause to a drop, -1 for none
   bool boot_at_pause = false;     // the pause ends in a boot instead of a drop
+  bool drop_at_done = false;      // count the drop from the end of the run, not from a pause
+  bool restore_next = false;      // a restore window opens in the cycle after the drop pulse
   int pause_countdown = -1;
 
   // REGISTER MODEL
@@ -123,6 +126,9 @@ class Bench {
   int slot_drops = 0;
   int slot_cancels = 0;
   int late_slot_dones = 0;  // handed back after the window dropped
+  int restore_left = -1;    // cycles of the restore window still to run, -1 for none
+  int restores = 0;
+  int unslotted_moves = 0;  // supervisor moves taken in mission with no slot
 
   // SLOT LOG
   struct SlotRecord {
@@ -272,8 +278,8 @@ class Bench {
     observe();
     window_model();
     eye_model();
-    stepper_model();
     pause_drop_model();
+    stepper_model();
     if (wdog_eye) dut->wd_expire |= 1 << kWdogEye;
     if (wdog_win) dut->wd_expire |= 1 << kWdogWin;
     tick();
@@ -332,7 +338,22 @@ class Bench {
     if (!dut->init_done) {
       if (slot_active) slot_cancels++;
       slot_active = false;
+      restore_left = -1;
       if (win_phase >= 0) close_window();
+      return;
+    }
+    if (restore_left == kRestoreCycles) {
+      dut->maint_req = 1;
+      dut->win_open = 1;
+    }
+    // A restore window gives no slot and reports no center check.
+    if (restore_left == 0) {
+      restore_left = -1;
+      close_window();
+      return;
+    }
+    if (restore_left > 0) {
+      restore_left--;
       return;
     }
     if (win_phase < 0) {
@@ -399,7 +420,7 @@ class Bench {
     if (!slot_active) pause_countdown = -1;
     if (drop_after_pause < 0 || !slot_active) return;
     if (pause_countdown < 0) {
-      if (!dut->eye_pause) return;
+      if (!(drop_at_done ? dut->eye_done : dut->eye_pause)) return;
       pause_countdown = drop_after_pause;
     }
     if (pause_countdown-- > 0) return;
@@ -416,6 +437,17 @@ class Bench {
     slot_log.back().dropped = true;
     slot_active = false;
     close_window();
+    if (restore_next) {
+      restore_next = false;
+      open_restore();
+    }
+  }
+
+  // The controller grants the restore window at the edge after the drop
+  // edge, so the window is open again in the cycle after the drop pulse.
+  void open_restore() {
+    restores++;
+    restore_left = kRestoreCycles;
   }
 
   void close_window() {
@@ -532,6 +564,8 @@ class Bench {
   }
 
   void stepper_model() {
+    dut->slot_hold = dut->init_done && !dut->win_open;
+    dut->eval();
     int ready = 0;
     int settled = (1 << kPis) - 1;
     for (int pi = 0; pi < kPis; pi++) {
@@ -548,6 +582,7 @@ class Bench {
       move_timer[pi] = kMoveCycles;
       moves_taken++;
       if (slot_active) slot_log.back().moves++;
+      else if (dut->init_done) unslotted_moves++;
     }
     dut->sup_mv_ready = ready;
     dut->st_settled = settled;
@@ -927,6 +962,59 @@ int test_drop_races(uint64_t seed) {
   return b.report.errors;
 }
 
+// Drops at the end of a failed run, with the restore window granted at the
+// edge after the drop edge. From one cycle before the walk to the last-good
+// codes starts to one cycle after, the cut walk hands over no move in the
+// restore window, the next slot walks the lane and the one after runs the
+// retry.
+int test_drop_at_walk(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.sweep_points = kSlicePoints;
+  b.rd_eye_bad[lane] = true;
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.slots > 0; }, 6 * kInterval);
+  b.center_bad[lane] = false;
+
+  for (int delay = 1; delay <= 3; delay++) {
+    int drops = b.slot_drops;
+    int retries = b.retries;
+    int restores = b.restores;
+    b.drop_at_done = true;
+    b.drop_after_pause = delay;
+    b.restore_next = true;
+    b.run_until([&] { return b.slot_drops > drops; }, 40 * kInterval);
+    b.drop_at_done = false;
+    if (b.slot_drops == drops) {
+      b.report.error("no end of a run to drop at, delay %d", delay);
+      break;
+    }
+    size_t dropped = b.slot_log.size() - 1;
+    b.run_until([&] { return b.slot_log.size() >= dropped + 3 && !b.slot_active; }, 5 * kInterval);
+    if (b.restores != restores + 1) b.report.error("delay %d: no restore window", delay);
+    if (b.unslotted_moves != 0)
+      b.report.error("delay %d: %d supervisor moves taken with no slot", delay, b.unslotted_moves);
+    if (b.retries != retries + 1) b.report.error("delay %d: %d retries, expected 1", delay, b.retries - retries);
+    if (b.slot_log.size() < dropped + 3) {
+      b.report.error("no two slots after the drop at delay %d", delay);
+      break;
+    }
+    const Bench::SlotRecord &next = b.slot_log[dropped + 1];
+    const Bench::SlotRecord &after = b.slot_log[dropped + 2];
+    if (next.eye_runs != 0 || next.moves != kPisPerLane)
+      b.report.error("delay %d: slot after the drop has %d eye runs and %d moves, expected 0 and %d", delay,
+                     next.eye_runs, next.moves, kPisPerLane);
+    if (after.eye_runs != 1)
+      b.report.error("delay %d: retry slot has %d eye runs, expected 1", delay, after.eye_runs);
+    b.unslotted_moves = 0;
+  }
+  if (b.late_slot_dones != 0) b.report.error("%d slots handed back after their window dropped", b.late_slot_dones);
+  return b.report.errors;
+}
+
 // A boot with the pause of a slice, in the cycle in which the supervisor
 // judges it, or as the slot is handed back leaves no run open or paused.
 int test_boot_at_pause(uint64_t seed) {
@@ -1149,6 +1237,7 @@ const TestCase kTests[] = {
     {"row_after_retrain", test_row_after_retrain}, {"refresh_unbracketed", test_refresh_unbracketed},
     {"attempt_shown", test_attempt_shown},
     {"drop_races", test_drop_races},         {"boot_at_pause", test_boot_at_pause},
+    {"drop_at_walk", test_drop_at_walk},
 };
 
 }  // namespace
