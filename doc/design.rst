@@ -1371,12 +1371,14 @@ Early drop, abort and init_done
 An early drop is detected at the first edge with ``maint_ack`` low. The
 window controller keeps ``maint_req`` high as the restore request, the
 command port withdraws a waiting command in the same cycle
-(``tp_withdraw``), and the move requests are cleared with an ``mv_abort``
-pulse to every stepper with a tracker move in progress. Until the stepper
-takes ``mv_abort``, the aborted walk resumes when the restore window opens
-and the return waits for it. The port tracks MPR and leveling mode from the
-commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``), which tells the
-restore window which exit to send.
+(``tp_withdraw``), and the sequencer aborts its moves in that cycle too.
+The move requests are cleared and every stepper with a tracker move in
+progress gets ``mv_abort`` in the next cycle. An abort that waited for the
+registered drop pulse would reach the steppers a cycle later, and a
+stepper could launch one more step in between, which lands in a restore
+window granted at the edge after the drop. The port tracks MPR and leveling
+mode from the commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``),
+which tells the restore window which exit to send.
 
 The withdrawal is a level and not a pulse of the drop edge. The eye
 trainer of a retrain slot learns of the drop only through the registered

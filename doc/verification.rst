@@ -1228,7 +1228,9 @@ drops windows from three cycles before to two after the edge of
 ``win_slot_go``, with restore grants 0 to 3 cycles later, and checks that
 no slot is given at or after the drop edge and that the withdrawal stays
 up until the restore window ends. A tracker abort at the same edges must
-give no slot, and a slot given before it must run to its end.
+give no slot, and a slot given before it must run to its end. Drops spread
+over the steps of a window must abort the tracker's moves in the cycle of
+the drop edge itself, not only with the drop pulse after it.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,

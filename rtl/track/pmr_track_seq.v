@@ -571,6 +571,13 @@ module pmr_track_seq (
       abort_pulse = 1'b1;
       slot_pulse = 1'b0;
     end
+
+    // The moves are aborted in the cycle of the drop edge and not with the
+    // registered drop pulse. A stepper would launch one more step in the
+    // cycle between, which can land in a restore window granted next.
+    if (init_done && win_open && !win_live) begin
+      abort_pulse = 1'b1;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -748,6 +748,9 @@ struct Protocol {
   int slot_gos = 0;
   int bad_slot_gos = 0;
   int lifted = 0;          // cycles with the withdrawal down after a drop
+  int drops_made = 0;
+  int drop_aborts = 0;     // drop edges at which the moves were aborted
+  bool drop_now = false;
   int abort_at = -1;       // cycles after the grant edge of the next window
   uint64_t abort_edge = 0;
   bool aborted = false;    // a tracker abort came in this window
@@ -819,6 +822,7 @@ struct Protocol {
       top->seq_maint_ack = 0;
       grant_wait = restore_wait;
       dropped = true;
+      drop_now = true;
       drop_at = -1;
       slot_left = 0;
     }
@@ -830,6 +834,12 @@ struct Protocol {
     if (dropped) {
       top->eval();
       if (!top->seq_withdraw) lifted++;
+      // the moves in progress are aborted in the drop cycle itself
+      if (drop_now) {
+        drops_made++;
+        if (top->seq_moves_abort) drop_aborts++;
+        drop_now = false;
+      }
     }
 
     // the steppers of step 1 stay busy when asked, and an abort may cut it
@@ -1027,6 +1037,17 @@ static void check_drop_at_slot(Bench &b, Protocol &p) {
     b.check(p.run_windows(1), "window after the restore window", round);
   }
   b.check(p.bad_slot_gos == 0, "slots given for dropped windows", -1, p.bad_slot_gos, 0);
+
+  // drops over the steps of the window, where the tracker's moves run
+  for (int round = 0; round < 12 && offset > 0; round++) {
+    p.drop_at = 1 + round * offset / 12;
+    p.restore_wait = round % 3;
+    b.check(p.run_windows(1), "window dropped in its steps", round);
+    b.check(p.drop_at < 0, "drop made", round);
+    b.check(p.run_windows(1), "window after the restore window", round);
+  }
+  b.check(p.drops_made > 0 && p.drop_aborts == p.drops_made, "drop edges that aborted the moves", -1,
+          p.drop_aborts, p.drops_made);
 
   // a tracker abort around the same edge gives no slot, and a slot given
   // before it runs to its end

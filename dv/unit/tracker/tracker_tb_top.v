@@ -93,7 +93,8 @@ module tracker_tb_top (
     seq_slot_req,
     seq_slot_go,
     seq_slot_done,
-    seq_withdraw
+    seq_withdraw,
+    seq_moves_abort
 );
 
   `include "pmr_defs.vh"
@@ -194,6 +195,7 @@ module tracker_tb_top (
   output seq_slot_go;
   input seq_slot_done;
   output seq_withdraw;
+  output seq_moves_abort;
 
   wire [ITEM_W-1:0] item;
   wire [LANE_NUM-1:0] item_need;
@@ -327,7 +329,6 @@ module tracker_tb_top (
   wire [PI_NUM-1:0] seq_batch_mask;
   wire [PI_NUM*MV_KIND_W-1:0] seq_batch_kind;
   wire [PI_NUM*CODE_W-1:0] seq_batch_target;
-  wire seq_moves_abort;
   wire seq_tp_abort;
   wire [PI_NUM-1:0] seq_save_good;
   wire seq_center_valid;
