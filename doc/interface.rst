@@ -1134,7 +1134,12 @@ in progress, and after it ends that of the last one, in a boot, in mission
 and from the end of a boot into the mission. A step is in progress from the
 start of its first run (in mission, its first slice), so ATTEMPT reads 0
 from then until the step retries, and START, which is never retried, reads
-0. A retry shows from its start. After a reset ATTEMPT reads 0. The tone
+0. A retry shows from its start. In mission a retry of a retrain step
+shows, and raises RETRY, from the error supervisor's judgement of the
+failed attempt at the end of its slice, before the walk to the last-good
+codes. After a slot cut by a dropped window that is at the drop, ahead of
+the walk slot and of the slot in which the retry runs. After a reset
+ATTEMPT reads 0. The tone
 check of RECHECK is not shown, because ``RECOV_STATUS`` shows the mission
 while it runs. A refused recalibration therefore leaves ATTEMPT as it was,
 and after a passing one ATTEMPT keeps its value until the sweep of CAL
