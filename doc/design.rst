@@ -1394,6 +1394,15 @@ grant the restore window one cycle after the drop, while the eye trainer
 still offers. The engine that offered simply waits, and its abort then
 ends the offer.
 
+The return of a restore window waits until no lane interpolator is owned
+by the eye trainer or the supervisor. After a drop in a slot, the
+supervisor hands the lane back only once the aborted eye run or the cut
+walk has drained the port and its launched steps have landed, which can be
+after the restore grant. With the wait, that lane returns to its working
+codes with the tracker's interpolators, as it does when the drop finds it
+between slots. An MPR_EXIT that the restore window owes waits for the same
+hand-back, because the port follows the lane.
+
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window

@@ -1230,7 +1230,10 @@ no slot is given at or after the drop edge and that the withdrawal stays
 up until the restore window ends. A tracker abort at the same edges must
 give no slot, and a slot given before it must run to its end. Drops spread
 over the steps of a window must abort the tracker's moves in the cycle of
-the drop edge itself, not only with the drop pulse after it.
+the drop edge itself, not only with the drop pulse after it. Drops in the
+slot that leave a lane with the eye trainer for up to 12 cycles after the
+restore grant must hold the return of the restore window until the lane is
+handed back, and the return must then take the lane along.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,

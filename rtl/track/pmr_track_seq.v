@@ -268,6 +268,19 @@ module pmr_track_seq (
   assign rd_more = {1'b0, visit_q} + 1'b1 < rd_count_max;
   assign wr_more = {1'b0, visit_q} + 1'b1 < wr_count_max;
 
+  // LANES OWNED
+  reg lanes_owned;
+  integer pi_owned;
+
+  always @(*) begin
+    lanes_owned = 1'b1;
+    for (pi_owned = 0; pi_owned < LANE_NUM * PI_PER_LANE; pi_owned = pi_owned + 1) begin
+      if (own_sel[pi_owned*OWN_W+:OWN_W] != OWN_TRK) begin
+        lanes_owned = 1'b0;
+      end
+    end
+  end
+
   // COMMANDS
   wire cmd_state;
   wire [ISSUE_W-1:0] reads_issue;
@@ -520,8 +533,10 @@ module pmr_track_seq (
           state_d = ST_REXIT;
         end
       end
+      // The return waits until the error supervisor has handed back the
+      // lane of a slot that the drop cut, so that it returns with the rest.
       ST_REXIT: begin
-        if (!cmd_exit_left && tp_idle) begin
+        if (!cmd_exit_left && tp_idle && lanes_owned) begin
           batch   = BATCH_ALL;
           state_d = ST_RWORK;
         end

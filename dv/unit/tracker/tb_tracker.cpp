@@ -704,6 +704,19 @@ static const int kOpPatWrite = 7;
 static const int kPiPerLane = 3;
 static const int kOfsWdq = 1;
 static const int kOfsRdqs = 2;
+static const int kOwnEye = 3;
+static const int kOwnTrk = 4;
+static const uint32_t kLanePis = (1u << (kLanes * kPiPerLane)) - 1;
+
+// own_sel with every interpolator the tracker's but those of one lane
+static uint64_t own_sel_with(int lane, int owner) {
+  uint64_t sel = 0;
+  for (int pi = 0; pi < kPiNum; pi++) {
+    int own = (pi / kPiPerLane == lane) ? owner : kOwnTrk;
+    sel |= uint64_t(own) << (3 * pi);
+  }
+  return sel;
+}
 
 struct Window {
   uint64_t rise = 0;
@@ -751,6 +764,13 @@ struct Protocol {
   int drops_made = 0;
   int drop_aborts = 0;     // drop edges at which the moves were aborted
   bool drop_now = false;
+
+  // a lane that the eye trainer keeps after a drop
+  int own_hold = -1;       // cycles after the restore grant until it is handed back, -1 for none
+  int own_left = -1;
+  bool own_held = false;
+  int early_returns = 0;   // restore returns with the lane not yet handed back
+  int lane_returns = 0;    // restore returns that took the lane with them
   int abort_at = -1;       // cycles after the grant edge of the next window
   uint64_t abort_edge = 0;
   bool aborted = false;    // a tracker abort came in this window
@@ -811,10 +831,15 @@ struct Protocol {
       abort_at = -1;
     }
 
+    if (own_held && own_left > 0 && --own_left == 0) {
+      own_held = false;
+      top->seq_own_sel = own_sel_with(-1, kOwnTrk);
+    }
     if (top->seq_maint_req && !top->seq_maint_ack) {
       if (grant_wait-- <= 0) {
         top->seq_maint_ack = 1;
         granted_at = b.cycle + 1;
+        if (own_held) own_left = own_hold + 1;
       }
     } else if (!top->seq_maint_req) {
       top->seq_maint_ack = 0;
@@ -823,6 +848,11 @@ struct Protocol {
       grant_wait = restore_wait;
       dropped = true;
       drop_now = true;
+      if (own_hold >= 0) {
+        own_held = true;
+        own_left = -1;
+        top->seq_own_sel = own_sel_with(1, kOwnEye);
+      }
       drop_at = -1;
       slot_left = 0;
     }
@@ -839,6 +869,10 @@ struct Protocol {
         drops_made++;
         if (top->seq_moves_abort) drop_aborts++;
         drop_now = false;
+      }
+      if (top->seq_batch_start) {
+        if (own_held) early_returns++;
+        else if ((top->seq_batch_mask & kLanePis) == kLanePis) lane_returns++;
       }
     }
 
@@ -1049,6 +1083,22 @@ static void check_drop_at_slot(Bench &b, Protocol &p) {
   b.check(p.drops_made > 0 && p.drop_aborts == p.drops_made, "drop edges that aborted the moves", -1,
           p.drop_aborts, p.drops_made);
 
+  // a drop in the slot leaves the lane with the eye trainer for a while
+  // after the restore grant; the return waits for it and takes it along
+  int lane_returns = p.lane_returns;
+  for (int round = 0; round < 9 && offset > 0; round++) {
+    p.drop_at = offset + 2;
+    p.restore_wait = round % 3;
+    p.own_hold = round / 3 * 6;
+    b.check(p.run_windows(1), "window dropped in its slot", round);
+    b.check(p.drop_at < 0 && !p.own_held, "drop made and lane handed back", round);
+    b.check(p.run_windows(1), "window after the restore window", round);
+  }
+  p.own_hold = -1;
+  b.check(p.early_returns == 0, "restore returns before the lane was handed back", -1, p.early_returns, 0);
+  b.check(p.lane_returns - lane_returns == 9, "restore returns that took the lane along", -1,
+          p.lane_returns - lane_returns, 9);
+
   // a tracker abort around the same edge gives no slot, and a slot given
   // before it runs to its end
   for (int round = 0; round < 6 && offset > 0; round++) {
@@ -1117,6 +1167,7 @@ int main(int argc, char **argv) {
   top->seq_point_pass = 0;
   top->seq_slot_req = 0;
   top->seq_slot_done = 0;
+  top->seq_own_sel = own_sel_with(-1, kOwnTrk);
   for (int n = 0; n < 3; n++) b.step();
   top->rst_n = 1;
   b.step();

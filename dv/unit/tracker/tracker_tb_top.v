@@ -94,7 +94,10 @@ module tracker_tb_top (
     seq_slot_go,
     seq_slot_done,
     seq_withdraw,
-    seq_moves_abort
+    seq_moves_abort,
+    seq_own_sel,
+    seq_batch_start,
+    seq_batch_mask
 );
 
   `include "pmr_defs.vh"
@@ -196,6 +199,9 @@ module tracker_tb_top (
   input seq_slot_done;
   output seq_withdraw;
   output seq_moves_abort;
+  input [PI_NUM*OWN_W-1:0] seq_own_sel;
+  output seq_batch_start;
+  output [PI_NUM-1:0] seq_batch_mask;
 
   wire [ITEM_W-1:0] item;
   wire [LANE_NUM-1:0] item_need;
@@ -325,8 +331,6 @@ module tracker_tb_top (
   wire seq_probe_wr;
   wire seq_point_done;
   wire seq_probe_end;
-  wire seq_batch_start;
-  wire [PI_NUM-1:0] seq_batch_mask;
   wire [PI_NUM*MV_KIND_W-1:0] seq_batch_kind;
   wire [PI_NUM*CODE_W-1:0] seq_batch_target;
   wire seq_tp_abort;
@@ -381,7 +385,7 @@ module tracker_tb_top (
       .win_slot_req    (seq_slot_req),
       .win_slot_go     (seq_slot_go),
       .win_slot_done   (seq_slot_done),
-      .own_sel         ({PI_NUM{OWN_TRK}}),
+      .own_sel         (seq_own_sel),
       .armed           ({LANE_NUM{1'b1}}),
       .arm             (seq_arm),
       .disarm          (seq_disarm),
