@@ -1977,7 +1977,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:builder``
      - killed
      - current
-   * - M36, M38, M54, M57, M66, M68
+   * - M36, M38, M54, M57, M66, M68, M83
      - ``unit:recovery``
      - killed
      - current
@@ -1989,7 +1989,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:stepper``
      - killed
      - current
-   * - M40, M41, M42, M55, M65, M69, M70, M74
+   * - M40, M41, M42, M55, M65, M69, M70, M74, M84, M85
      - ``unit:tracker``
      - killed
      - current
