@@ -1137,8 +1137,9 @@ from then until the step retries, and START, which is never retried, reads
 0. A retry shows from its start. In mission a retry of a retrain step
 shows, and raises RETRY, from the error supervisor's judgement of the
 failed attempt at the end of its slice, before the walk to the last-good
-codes. After a slot cut by a dropped window that is at the drop, ahead of
-the walk slot and of the slot in which the retry runs. After a reset
+codes. After a slot cut by a dropped window that is after the drop and
+before the restore window that follows it has ended, so ahead of the walk
+slot and of the slot in which the retry runs. After a reset
 ATTEMPT reads 0. The tone
 check of RECHECK is not shown, because ``RECOV_STATUS`` shows the mission
 while it runs. A refused recalibration therefore leaves ATTEMPT as it was,
