@@ -1410,7 +1410,11 @@ closes. A watchdog abort that finds the tracker past its steps with no slot
 given (``ST_CLOSE``), or in a restore window, is ignored, and that window
 closes normally. The stepper owners and the command port stay with the
 tracker while ``maint_req`` is high, so that return can finish after
-``init_done`` falls.
+``init_done`` falls. With ``init_done`` low a window that is not granted loses
+its request, for example when the controller takes ``maint_ack`` away in
+the cycle of the fall or during the return. The tracker then stops at once
+and leaves its interpolators where they are, because no move can be handed
+over any more, and the boot that follows sets them again.
 A window that ends this way or by an early drop starts no accumulation, and
 the next preparation clears the window estimates that its probes left, so
 none of it reaches the history. A failed preparation held for step 1 is

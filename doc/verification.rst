@@ -1233,7 +1233,10 @@ over the steps of a window must abort the tracker's moves in the cycle of
 the drop edge itself, not only with the drop pulse after it. Drops in the
 slot that leave a lane with the eye trainer for up to 12 cycles after the
 restore grant must hold the return of the restore window until the lane is
-handed back, and the return must then take the lane along.
+handed back, and the return must then take the lane along. Windows whose
+``init_done`` falls in the cycle of the drop pulse, or falls in the granted
+window one to three cycles before a drop, must end their request with no
+restore window, and windows must follow again once ``init_done`` is back.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,

@@ -562,7 +562,9 @@ module pmr_track_seq (
     // the fall of init_done in a granted window, end the window with the
     // interpolators back on their working codes. An abort gives no slot,
     // and one that comes after the slot was given waits for its end,
-    // because the slot owns the port and the lane then.
+    // because the slot owns the port and the lane then. With init_done low
+    // a window that is not granted loses its request, so no return could
+    // be handed over and the sequence stops instead.
     if (!init_done) begin
       acc_pulse  = 1'b0;
       slot_pulse = 1'b0;
@@ -570,7 +572,7 @@ module pmr_track_seq (
         state_d = ST_ABORT;
         batch = BATCH_NONE;
         abort_pulse = 1'b1;
-      end else if (!closing_state || (state_q == ST_CLOSE && win_end)) begin
+      end else if (!closing_state || !win_open) begin
         state_d = ST_OFF;
         batch = BATCH_NONE;
         abort_pulse = state_q != ST_OFF;

@@ -1112,6 +1112,38 @@ static void check_drop_at_slot(Bench &b, Protocol &p) {
   b.check(p.run_windows(1), "window without a slot");
 }
 
+// init_done falls in the cycle of a drop pulse, or in a granted window that
+// then drops. The request ends with no restore window, and once init_done
+// is back the tracker prepares and requests windows again.
+static void check_boot_at_drop(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  top->seq_interval = 300;
+  b.check(p.run_windows(1), "window before the boots");
+  for (int round = 0; round < 8; round++) {
+    bool in_abort = round >= 4;
+    int wait = 0;
+    while (!(top->seq_maint_req && top->seq_maint_ack) && wait++ < 5000) b.step();
+    for (int n = 0; n < 3 + round % 4; n++) b.step();
+    if (in_abort) {
+      top->seq_init_done = 0;
+      for (int n = 0; n < 1 + round % 3; n++) b.step();
+    }
+    p.restore_wait = 40;
+    p.drop_at = int(b.cycle + 1 - p.granted_at);
+    wait = 0;
+    while (!p.dropped && wait++ < 10) b.step();
+    b.check(p.dropped, "drop made", round);
+    top->seq_init_done = 0;
+    b.step();
+    wait = 0;
+    while (top->seq_maint_req && wait++ < 20) b.step();
+    b.check(!top->seq_maint_req, "request ended with init_done low", round);
+    for (int n = 0; n < 30; n++) b.step();
+    top->seq_init_done = 1;
+    b.check(p.run_windows(1), "window after init_done rose again", round);
+  }
+}
+
 static void run_protocol(Bench &b, Rng &rng) {
   Vtracker_tb_top *top = b.top;
   Protocol p(b, rng);
@@ -1123,6 +1155,7 @@ static void run_protocol(Bench &b, Rng &rng) {
   check_parity_report(b, p);
   check_failed_move(b, p);
   check_drop_at_slot(b, p);
+  check_boot_at_drop(b, p);
   top->seq_track_en = 0;
   b.agent = nullptr;
   printf("window protocol: %zu windows, %zu failed steps reported\n", p.windows.size(), p.fails.size());
