@@ -1992,7 +1992,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:stepper``
      - killed
      - current
-   * - M40, M41, M42, M55, M65, M69, M70, M74, M84, M85
+   * - M40, M41, M42, M55, M65, M69, M70, M74, M84, M85, M86
      - ``unit:tracker``
      - killed
      - current
