@@ -1344,10 +1344,12 @@ slot, which does nothing else, and the retry starts in the slot after that.
 A window that drops at the edge at which its slot would start has no slot,
 and a drop in the last cycles of a slot, once the error supervisor has
 judged the slice (design note, section Error supervisor), keeps the outcome
-of the slice. The restore window itself moves only the
-tracker's interpolators. A walk to the last-good codes that a dropped window
-cuts, after a failed attempt or for a fallback, is made again in the next
-slot, and ``FALLBACK`` is raised once that walk has ended.
+of the slice. In the restore window only the tracker moves interpolators.
+The lane of the cut slot is handed back to it before the return and goes to
+its working codes with the others. A walk to the last-good codes that a
+dropped window cuts, after a failed attempt or for a fallback, is made
+again in the next slot, and ``FALLBACK`` is raised once that walk has
+ended.
 
 The outcome of a retrain is one of these.
 
