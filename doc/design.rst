@@ -875,8 +875,11 @@ window. The walk back to the last-good codes then waits for the lane's next
 slot, so that no walk of the supervisor straddles a window it does not own.
 A drop after the judgement, in FALL or END, keeps the outcome. A walk of the
 supervisor that a dropped window cuts (FALL) hands over no further move and
-lets its launched step land. The lane walks again in its next slot, and the
-fallback events wait for that walk. The supervisor also ignores a
+lets its launched step land. It holds its moves from the cycle after the
+drop pulse on and not only while ``slot_hold`` is high, because a restore
+window granted at the edge after the drop edge lowers ``slot_hold`` before
+the pending moves are cleared. The lane walks again in its next slot, and
+the fallback events wait for that walk. The supervisor also ignores a
 ``win_slot_go`` in the cycle of a ``win_drop`` pulse, which the tracker
 never sends.
 
@@ -1317,12 +1320,14 @@ Early drop, abort and init_done
 An early drop is detected at the first edge with ``maint_ack`` low. The
 window controller keeps ``maint_req`` high as the restore request, the
 command port withdraws a waiting command in the same cycle
-(``tp_withdraw``), and the move requests are cleared with an ``mv_abort``
-pulse to every stepper with a tracker move in progress. Until the stepper
-takes ``mv_abort``, the aborted walk resumes when the restore window opens
-and the return waits for it. The port tracks MPR and leveling mode from the
-commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``), which tells the
-restore window which exit to send.
+(``tp_withdraw``), and the sequencer aborts its moves in that cycle too.
+The move requests are cleared and every stepper with a tracker move in
+progress gets ``mv_abort`` in the next cycle. An abort that waited for the
+registered drop pulse would reach the steppers a cycle later, and a
+stepper could launch one more step in between, which lands in a restore
+window granted at the edge after the drop. The port tracks MPR and leveling
+mode from the commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``),
+which tells the restore window which exit to send.
 
 The withdrawal is a level and not a pulse of the drop edge. The eye
 trainer of a retrain slot learns of the drop only through the registered
@@ -1338,6 +1343,15 @@ grant the restore window one cycle after the drop, while the eye trainer
 still offers. The engine that offered simply waits, and its abort then
 ends the offer.
 
+The return of a restore window waits until no lane interpolator is owned
+by the eye trainer or the supervisor. After a drop in a slot, the
+supervisor hands the lane back only once the aborted eye run or the cut
+walk has drained the port and its launched steps have landed, which can be
+after the restore grant. With the wait, that lane returns to its working
+codes with the tracker's interpolators, as it does when the drop finds it
+between slots. An MPR_EXIT that the restore window owes waits for the same
+hand-back, because the port follows the lane.
+
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
@@ -1347,7 +1361,11 @@ given (``ST_CLOSE``) and in a restore window, and that window closes
 normally. A watchdog abort in the cycle in which the slot would be given
 gives no slot. The stepper owners and the command port stay with the
 tracker while ``maint_req`` is high, so that return can finish after
-``init_done`` falls.
+``init_done`` falls. With ``init_done`` low a window that is not granted loses
+its request, for example when the controller takes ``maint_ack`` away in
+the cycle of the fall or during the return. The tracker then stops at once
+and leaves its interpolators where they are, because no move can be handed
+over any more, and the boot that follows sets them again.
 A window that ends this way or by an early drop starts no accumulation, and
 the next preparation clears the window estimates that its probes left, so
 none of it reaches the history. A failed preparation held for step 1 is

@@ -1190,7 +1190,12 @@ and from the end of a boot into the mission. The attempts of tracking steps
 are not shown. A step is in progress from the start of its first run (in
 mission, its first slice), so ATTEMPT reads 0 from then until the step
 retries, and START reads 0. A retry shows in ATTEMPT at the latest at the
-edge at which its ``RETRY`` is set in ``STICKY``. After a reset ATTEMPT
+edge at which its ``RETRY`` is set in ``STICKY``. In mission a retry of a
+retrain step shows, and raises RETRY, from the error supervisor's judgement
+of the failed attempt at the end of its slice, before the walk to the
+last-good codes. After a slot cut by a dropped window that is after the
+drop and before the restore window that follows it has ended, so ahead of
+the walk slot and of the slot in which the retry runs. After a reset ATTEMPT
 reads 0. The tone check of RECHECK is not shown, because ``RECOV_STATUS``
 shows the mission while it runs. A refused recalibration therefore leaves
 ATTEMPT as it was, and after a passing one ATTEMPT keeps its value until the
@@ -1339,7 +1344,9 @@ even when the slice has already paused. A step of the slice that was
 launched but not strobed completes in the restore window. The error
 supervisor then walks the lane to its last-good codes in its next slot,
 which does nothing else, and the retry starts in the slot after that. The
-restore window itself moves only the tracker's interpolators. A walk to the
+restore window moves only the tracker's interpolators. The lane of the cut
+slot is handed back to the tracker before the return and goes to its
+working codes with the others. A walk to the
 last-good codes that a dropped window cuts, after a failed attempt or for a
 fallback, is made again in the next slot, and ``FALLBACK`` is raised once
 that walk has ended.

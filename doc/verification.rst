@@ -1241,7 +1241,7 @@ eye and window watchdogs, and a boot in the middle of a retrain. In every
 case the eye model fails the run on an ``eye_start`` while a run is open or
 paused, and the window model on a ``win_slot_done`` with no slot in
 progress. The window model ends a dropped window at the drop pulse and
-grants no restore window. These cases meet the ends of a slot or follow
+grants no restore window, except in ``drop_at_walk``. These cases meet the ends of a slot or follow
 ``ATTEMPT``:
 
 .. list-table::
@@ -1274,6 +1274,13 @@ grants no restore window. These cases meet the ends of a slot or follow
        fallback walk, and a recalibration whose ``bs_attempt`` reads 1,
        where the mission's value must hold for 50 cycles and 0 must show in
        the cycle after ``bs_mission`` falls
+   * - ``drop_at_walk``
+     - the window drops 1, 2 and 3 cycles after a failed run ended, so that
+       the drop meets the judgement and the first two cycles of the walk to
+       the last-good codes, and a restore window is granted in the cycle
+       after each drop pulse. The supervisor must hand over no move outside
+       a slot, the next slot must only walk the lane and the slot after it
+       must run the retry
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,
@@ -1292,7 +1299,15 @@ drops windows from three cycles before to two after the edge of
 ``win_slot_go``, with restore grants 0 to 3 cycles later, and checks that
 no slot is given at or after the drop edge and that the withdrawal stays
 up until the restore window ends. A tracker abort at the same edges must
-give no slot, and a slot given before it must run to its end.
+give no slot, and a slot given before it must run to its end. Drops spread
+over the steps of a window must abort the tracker's moves in the cycle of
+the drop edge itself, not only with the drop pulse after it. Drops in the
+slot that leave a lane with the eye trainer for up to 12 cycles after the
+restore grant must hold the return of the restore window until the lane is
+handed back, and the return must then take the lane along. Windows whose
+``init_done`` falls in the cycle of the drop pulse, or falls in the granted
+window one to three cycles before a drop, must end their request with no
+restore window, and windows must follow again once ``init_done`` is back.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
@@ -2040,7 +2055,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:builder``
      - killed
      - current
-   * - M36, M38, M54, M57, M66, M68
+   * - M36, M38, M54, M57, M66, M68, M83
      - ``unit:recovery``
      - killed
      - current
@@ -2052,7 +2067,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:stepper``
      - killed
      - current
-   * - M40, M41, M42, M55, M65, M69, M70, M74
+   * - M40, M41, M42, M55, M65, M69, M70, M74, M84, M85, M86
      - ``unit:tracker``
      - killed
      - current

@@ -268,6 +268,19 @@ module pmr_track_seq (
   assign rd_more = {1'b0, visit_q} + 1'b1 < rd_count_max;
   assign wr_more = {1'b0, visit_q} + 1'b1 < wr_count_max;
 
+  // LANES OWNED
+  reg lanes_owned;
+  integer pi_owned;
+
+  always @(*) begin
+    lanes_owned = 1'b1;
+    for (pi_owned = 0; pi_owned < LANE_NUM * PI_PER_LANE; pi_owned = pi_owned + 1) begin
+      if (own_sel[pi_owned*OWN_W+:OWN_W] != OWN_TRK) begin
+        lanes_owned = 1'b0;
+      end
+    end
+  end
+
   // COMMANDS
   wire cmd_state;
   wire [ISSUE_W-1:0] reads_issue;
@@ -520,8 +533,10 @@ module pmr_track_seq (
           state_d = ST_REXIT;
         end
       end
+      // The return waits until the error supervisor has handed back the
+      // lane of a slot that the drop cut, so that it returns with the rest.
       ST_REXIT: begin
-        if (!cmd_exit_left && tp_idle) begin
+        if (!cmd_exit_left && tp_idle && lanes_owned) begin
           batch   = BATCH_ALL;
           state_d = ST_RWORK;
         end
@@ -547,7 +562,9 @@ module pmr_track_seq (
     // the fall of init_done in a granted window, end the window with the
     // interpolators back on their working codes. An abort gives no slot,
     // and one that comes after the slot was given waits for its end,
-    // because the slot owns the port and the lane then.
+    // because the slot owns the port and the lane then. With init_done low
+    // a window that is not granted loses its request, so no return could
+    // be handed over and the sequence stops instead.
     if (!init_done) begin
       acc_pulse  = 1'b0;
       slot_pulse = 1'b0;
@@ -555,7 +572,7 @@ module pmr_track_seq (
         state_d = ST_ABORT;
         batch = BATCH_NONE;
         abort_pulse = 1'b1;
-      end else if (!closing_state || (state_q == ST_CLOSE && win_end)) begin
+      end else if (!closing_state || !win_open) begin
         state_d = ST_OFF;
         batch = BATCH_NONE;
         abort_pulse = state_q != ST_OFF;
@@ -570,6 +587,13 @@ module pmr_track_seq (
       batch = BATCH_NONE;
       abort_pulse = 1'b1;
       slot_pulse = 1'b0;
+    end
+
+    // The moves are aborted in the cycle of the drop edge and not with the
+    // registered drop pulse. A stepper would launch one more step in the
+    // cycle between, which can land in a restore window granted next.
+    if (init_done && win_open && !win_live) begin
+      abort_pulse = 1'b1;
     end
   end
 
