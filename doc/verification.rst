@@ -155,7 +155,10 @@ with a probability of 0.1 up to 600), holds ``maint_ack`` until
 ``maint_req`` falls and drops it 0 to 3 cycles later. A drop plan takes the
 grant back early at a chosen point of a chosen window: a number of cycles
 after the grant, with a code change waiting for its strobe, after a strobe
-(a step in flight), in MPR or leveling mode, or with a read in flight. The
+(a step in flight), in MPR or leveling mode, or with a read in flight. It
+fires only at an edge with ``maint_req`` still high, because a low
+``maint_ack`` after the fall is the usual release, and a plan whose point
+comes later waits for a later window. The
 controller then grants the restore window on the same ``maint_req``. Every
 grant is recorded with the rise of ``maint_req`` (the drop for a restore
 window), the rise and fall of ``maint_ack``, the fall of ``maint_req`` and the
@@ -833,8 +836,11 @@ the target of the requirement, while write DQ is held to the budget only.
        then every 15 cycles (25 in the short form) to 1,200, then at 0 to 7
        cycles after the center check's read retired, one in every third
        window: every drop within 120 cycles and every drop timed from the
-       read fires, each is followed by a restore window, ``WIN_DROP`` is
-       set, and the tracking reference checks every window
+       read fires, the windows that the controller dropped, the restore
+       grants that follow them and the restore windows that the tracking
+       reference sees all match the drops in number, ``WIN_DROP`` is set,
+       and the tracking reference checks every window. Seeds 1 to 6 run in
+       about 17 seconds each
    * - ``mission_resets``
      - ``rst_n`` at a random cycle of a window and right after a code change
        of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
@@ -1279,8 +1285,7 @@ Not yet covered
   repeat the first difference.
 * ``drop_sweep`` sweeps every cycle of the first 119 after a grant and
   every 15th after them, so the later walks of a window are not met at
-  every cycle. ``drop_sweep`` seeds 4 and 5, in no test list, fail and
-  have not been analysed.
+  every cycle.
 * A boot in the mission tests whose short calibration fails a table and
   retries it is followed by the probe sweep by sweep. Tables that passed
   the first sweep are checked on its counts, and the others on the last

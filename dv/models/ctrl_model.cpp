@@ -411,8 +411,11 @@ bool CtrlModel::late_step(int pi) {
 
 // MAINTENANCE HANDSHAKE
 bool CtrlModel::drop_due(uint64_t edge) {
+  // An early drop needs maint_req high at its edge. At the edge after the
+  // fall of maint_req a low maint_ack is the usual release, so a plan that
+  // falls due there waits for a later window.
   const WindowRecord &w = windows.back();
-  if (!w.mission) return false;
+  if (!w.mission || !req_level) return false;
   bool any_pending = false;
   for (bool p : pending) any_pending = any_pending || p;
   for (size_t i = 0; i < drops.size(); i++) {

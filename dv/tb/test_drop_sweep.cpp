@@ -77,7 +77,19 @@ PMR_TEST(drop_sweep) {
   if (early_missed)
     env.fail("%u drops within %u cycles of the grant or timed from a read did not fire", early_missed,
              kEarlyEnd);
-  if (env.ref.stats.restores < fired)
+  // Every fired plan is an early drop, and the design answers each early
+  // drop with one restore window, so the counts must match exactly.
+  unsigned early = 0;
+  unsigned unanswered = 0;
+  const std::vector<WindowRecord> &windows = env.ctrl.windows;
+  for (size_t i = 0; i < windows.size(); i++) {
+    if (!windows[i].mission || !windows[i].early) continue;
+    early++;
+    if (i + 1 == windows.size() || !windows[i + 1].restore) unanswered++;
+  }
+  if (early != fired) env.fail("%u windows dropped early by %u drops", early, fired);
+  if (unanswered) env.fail("%u early drops not followed by a restore grant", unanswered);
+  if (env.ref.stats.restores != fired)
     env.fail("%u restore windows after %u drops", env.ref.stats.restores, fired);
   if (!(env.bench.apb_read(PMR_STICKY) & PMR_STK_WIN_DROP)) env.fail("STICKY.WIN_DROP clear");
   return env.finish();
