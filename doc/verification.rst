@@ -841,6 +841,22 @@ the target of the requirement, while write DQ is held to the budget only.
        reference sees all match the drops in number, ``WIN_DROP`` is set,
        and the tracking reference checks every window. Seeds 1 to 6 run in
        about 17 seconds each
+   * - ``drop_launch``
+     - drops around the launch of a move, with read eyes drifting both
+       ways: at each of the edges 1 to 16 after the grant of a window whose
+       step 1 moves a code (the reference's plan tells which), and at each
+       of the edges 1 to 17 after the center-check read retired, ahead of
+       the raw move of step 4, each with the restore grant 1, 2 and 3 edges
+       after the drop (99 drops, every third edge in the short form).
+       Windows without a drop must show the first code of both moves
+       within the sweep, from two edges before the launch to the second
+       landing. From each drop to the end of its restore window the ports
+       must show ``maint_req`` high, no strobe before the restore grant, a
+       strobe pending at the grant given at the grant, no request and no
+       command but the exit of an open mode, and code changes only as the
+       landing of a step launched before the drop or as moves of the
+       restore window, which go one way. The tracking reference checks
+       every window. A run takes about 15 seconds on an idle machine
    * - ``mission_resets``
      - ``rst_n`` at a random cycle of a window and right after a code change
        of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
@@ -876,7 +892,12 @@ here.
   landing of a step launched before it when it is the next code of the walk
   the dropped window was on, and it comes at most once per interpolator.
   Any other change, and any strobe, before the restore window is granted
-  fails.
+  fails. The controller model and the tracking reference accept such a
+  landing up to the fourth edge after the drop edge. ``drop_launch``
+  accepts it up to the third, the last edge at which a step launched before
+  the drop edge can show (launch in cycle L, code in cycle L + 4), and
+  takes a restore move from the fourth edge after the restore grant on.
+  Any change in between fails there.
 * An eye attempt cut by a drop may raise ``EYE_FAIL``.
 * A lane handed to a retrain is not followed by the tracking reference. Once
   ``RETRAIN_OK`` is seen it is armed again in the next window, from
