@@ -131,8 +131,7 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   }
 
   // Exits are mode-register writes, taken in any mode, and each one leaves
-  // only its own mode. The restore pass after an early drop sends both
-  // without knowing which mode, if any, was left entered.
+  // only its own mode.
   dram::Mode &mode = dram.mode;
   if (op == ctrl::kWlEnter || op == ctrl::kMprEnter || op == ctrl::kWlExit ||
       op == ctrl::kMprExit)

@@ -302,6 +302,7 @@ class FakeBlock : public Agent {
     for (int &c : code) c = 0;
     phase = IDLE;
     req = trn_req = false;
+    mpr_open = wl_open = false;
     pending = -1;
   }
 
@@ -311,7 +312,12 @@ class FakeBlock : public Agent {
     bool ack = top->maint_ack;
     bool gnt = top->trn_gnt;
     uint32_t update = 0;
-    if (trn_req && gnt) trn_req = false;
+    if (trn_req && gnt) {
+      trn_req = false;
+      int op = trn_cmd & 0xF;
+      if (op == ctrl::kMprEnter || op == ctrl::kMprExit) mpr_open = op == ctrl::kMprEnter;
+      if (op == ctrl::kWlEnter || op == ctrl::kWlExit) wl_open = op == ctrl::kWlEnter;
+    }
     bool running = top->por_n && top->rst_n;
 
     if (faults.strobe_closed && req && !ack && pending >= 0) {
@@ -421,6 +427,7 @@ class FakeBlock : public Agent {
   bool req = false, ack_level = false, restore = false;
   bool trn_req = false;
   uint8_t trn_cmd = 0;
+  bool mpr_open = false, wl_open = false;  // by the commands taken
   uint64_t next_request = 0;
   uint64_t changed_at = 0, settle_until = 0, drain_until = 0;
   int pending = -1;
@@ -443,11 +450,13 @@ class FakeBlock : public Agent {
   }
 
   // Every code goes back to where the window found it, once the reads of
-  // the cut window have retired, and the exits follow.
+  // the cut window have retired, and the exits of the modes left open follow.
   void load_restore(uint64_t now) {
     restores++;
     settle_until = std::max(settle_until, now + drain);
-    queue = {ctrl::kMprExit, ctrl::kWlExit};
+    queue.clear();
+    if (mpr_open) queue.push_back(ctrl::kMprExit);
+    if (wl_open) queue.push_back(ctrl::kWlExit);
     steps.clear();
     for (int pi = 0; pi < PiBank::kPiNum; pi++) {
       int delta = (start[pi] - code[pi]) & 0x7F;
