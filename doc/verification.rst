@@ -892,12 +892,13 @@ here.
   landing of a step launched before it when it is the next code of the walk
   the dropped window was on, and it comes at most once per interpolator.
   Any other change, and any strobe, before the restore window is granted
-  fails. The controller model and the tracking reference accept such a
-  landing up to the fourth edge after the drop edge. ``drop_launch``
-  accepts it up to the third, the last edge at which a step launched before
-  the drop edge can show (launch in cycle L, code in cycle L + 4), and
-  takes a restore move from the fourth edge after the restore grant on.
-  Any change in between fails there.
+  fails. We count the four cycles from the drop edge D itself, so a
+  landing comes at edge D + 3 at the latest: a step launched before D has
+  its request registered at D or earlier, and the two synchronizer flops
+  put its code out three edges later. A change at D + 4 comes from a step
+  launched after the drop edge. ``drop_launch`` also takes a move of the
+  restore window as launched at the restore grant or later, so shown from
+  the fourth edge after the grant on, and fails any change in between.
 * An eye attempt cut by a drop may raise ``EYE_FAIL``.
 * A lane handed to a retrain is not followed by the tracking reference. Once
   ``RETRAIN_OK`` is seen it is armed again in the next window, from

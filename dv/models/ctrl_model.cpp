@@ -399,11 +399,12 @@ bool CtrlModel::may_move(int pi, bool maint_req) const {
   return true;
 }
 
-// A step launched before an early drop can still land in the four cycles
-// after it, once per interpolator, and its strobe then waits for the
-// restore window.
+// A step launched before an early drop can still land up to the third edge
+// after it, once per interpolator, and its strobe then waits for the restore
+// window. A change at the fourth edge comes from a step launched in the
+// cycle after the drop edge.
 bool CtrlModel::late_step(int pi) {
-  if (cycle > drop_edge + 4 || late_landed[pi]) return false;
+  if (cycle > drop_edge + 3 || late_landed[pi]) return false;
   late_landed[pi] = true;
   return true;
 }

@@ -174,7 +174,7 @@ class Tracker {
   Settings settings;
   std::vector<train_ref::Table> tables;  // as read back, one per interpolator
   unsigned drop_margin = 5;  // saves survive a drop this late after the center read
-  unsigned late_cycles = 4;  // a step launched before a drop may land this late
+  unsigned late_cycles = 3;  // edges after a drop by which a step launched before it lands
 
   // working indices after a boot and the lanes' trained edges
   void start(const LaneSetup lanes[kLanes], const int work[kPiNum]);
