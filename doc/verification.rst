@@ -851,9 +851,9 @@ the target of the requirement, while write DQ is held to the budget only.
        Windows without a drop must show the first code of both moves
        within the sweep, from two edges before the launch to the second
        landing. From each drop to the end of its restore window the ports
-       must show ``maint_req`` high, no strobe before the restore grant, a
-       strobe pending at the grant given at the grant, no request and no
-       command but the exit of an open mode, and code changes only as the
+       must show ``maint_req`` high, no strobe before the restore grant,
+       every strobe still pending at the restore grant given at that edge,
+       no request and no command but the exit of an open mode, and code changes only as the
        landing of a step launched before the drop or as moves of the
        restore window, which go one way. The tracking reference checks
        every window. A run takes about 15 seconds on an idle machine
@@ -1315,6 +1315,9 @@ Not yet covered
 * ``drop_sweep`` sweeps every cycle of the first 119 after a grant and
   every 15th after them, so the later walks of a window are not met at
   every cycle.
+* ``drop_launch`` drops tracking windows without a retrain slot, so its
+  restore windows never have an exit to send. Only the read eyes drift
+  there, so its step 1 moves are mostly moves of read DQS.
 * A boot in the mission tests whose short calibration fails a table and
   retries it is followed by the probe sweep by sweep. Tables that passed
   the first sweep are checked on its counts, and the others on the last
