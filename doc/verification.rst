@@ -856,7 +856,9 @@ the target of the requirement, while write DQ is held to the budget only.
        no request and no command but the exit of an open mode, and code changes only as the
        landing of a step launched before the drop or as moves of the
        restore window, which go one way. The tracking reference checks
-       every window. A run takes about 15 seconds on an idle machine
+       every window. Read eyes drift one step per 5,000 cycles, four times
+       the drift target, because the test needs frequent moves rather than
+       a close track. A run takes about 15 seconds on an idle machine
    * - ``mission_resets``
      - ``rst_n`` at a random cycle of a window and right after a code change
        of a walk, ``tone_rst_n`` alone with tracking going on, ``por_n`` in a
@@ -1316,8 +1318,8 @@ Not yet covered
   every 15th after them, so the later walks of a window are not met at
   every cycle.
 * ``drop_launch`` drops tracking windows without a retrain slot, so its
-  restore windows never have an exit to send. Only the read eyes drift
-  there, so its step 1 moves are mostly moves of read DQS.
+  restore windows never have an exit to send. Its write eyes stay still,
+  though about half of its step 1 drops still meet a move of a write DQ.
 * A boot in the mission tests whose short calibration fails a table and
   retries it is followed by the probe sweep by sweep. Tables that passed
   the first sweep are checked on its counts, and the others on the last

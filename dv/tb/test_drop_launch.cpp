@@ -262,6 +262,7 @@ struct Entry {
   unsigned restore = 0;
   size_t plan = 0;
   bool armed = false;
+  unsigned kinds = 0;  // step 1 moves planned: 1 read DQS, 2 write DQ
 };
 
 // Span of the edges from an anchor to the first code of a move
@@ -370,20 +371,24 @@ class LaunchSweep : public Agent {
     return false;
   }
 
-  // a step 1 move of a raw code in the plan that the reference prepares
-  bool moves() const {
+  // step 1 moves of a raw code in the plan that the reference prepares, a
+  // bit for read DQS and one for write DQ
+  unsigned moves() const {
     track_ref::Plan p = env.ref.preview();
+    unsigned kinds = 0;
     for (int pi = 0; pi < kPiNum; pi++)
       if (tracker_pi(pi) && env.ref.owned(pi) && p.decided[pi] &&
           env.ref.tables[pi].code[p.moved[pi]] != env.ref.tables[pi].code[p.work[pi]])
-        return true;
-    return false;
+        kinds |= pi % 3 == 2 ? 1u : 2u;
+    return kinds;
   }
 
   void arm() {
-    bool step_one = moves();
+    unsigned kinds = moves();
+    bool step_one = kinds != 0;
     for (Entry &e : entries) {
       if (e.armed || e.move != step_one) continue;
+      e.kinds = kinds;
       DropPlan plan;
       plan.window = env.ctrl.mission_grants - 1;
       plan.event = step_one ? DROP_CYCLE : DROP_RETIRED;
@@ -413,7 +418,9 @@ PMR_TEST(drop_launch) {
   if (!env.boot()) return env.finish();
   env.start_tracking();
 
-  // read eyes drift both ways, so that step 1 moves come often
+  // Read eyes drift both ways, so that step 1 moves come often. Write eyes
+  // stay, because a drifting write eye fails center checks here and hands
+  // its lane to a retrain, which the reference does not follow.
   const double kRate = 1.0 / 5000;  // steps per cycle
   const uint64_t kHorizon = 3000000;
   for (int l = 0; l < dram::kLanes; l++) {
@@ -476,8 +483,9 @@ PMR_TEST(drop_launch) {
     env.fail("step 4 showed its first code %u to %u edges after the retire edge, beyond drops 1 to %u",
              sweep.out.first, sweep.out.last, kLastDelay + 1);
 
-  unsigned landings = 0, after_grant = 0;
+  unsigned landings = 0, after_grant = 0, write_moves = 0;
   for (const Entry &e : entries) {
+    write_moves += e.kinds >> 1 & 1u;
     if (!e.armed || !env.ctrl.drops[e.plan].fired) continue;
     const DropPlan &plan = env.ctrl.drops[e.plan];
     const DropPortCheck::Drop *seen = nullptr;
@@ -500,7 +508,9 @@ PMR_TEST(drop_launch) {
                    seen->last_change ? (long long)(seen->last_change - seen->grant) : -1LL, seen->landings,
                    seen->after_grant, seen->problems, seen->stray, seen->stray_first, seen->stray_last);
   }
-  env.bench.info("%u steps landed after a drop, %u of them after the restore grant", landings, after_grant);
+  env.bench.info("%u steps landed after a drop, %u of them after the restore grant; %u drops in windows "
+                 "whose step 1 moves a write DQ",
+                 landings, after_grant, write_moves);
   if (!landings) env.fail("no step launched before a drop landed after it");
   return env.finish();
 }
