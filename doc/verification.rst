@@ -155,7 +155,10 @@ with a probability of 0.1 up to 600), holds ``maint_ack`` until
 ``maint_req`` falls and drops it 0 to 3 cycles later. A drop plan takes the
 grant back early at a chosen point of a chosen window: a number of cycles
 after the grant, with a code change waiting for its strobe, after a strobe
-(a step in flight), in MPR or leveling mode, or with a read in flight. The
+(a step in flight), in MPR or leveling mode, or with a read in flight. It
+fires only at an edge with ``maint_req`` still high, because a low
+``maint_ack`` after the fall is the usual release, and a plan whose point
+comes later waits for a later window. The
 controller then grants the restore window on the same ``maint_req``. Every
 grant is recorded with the rise of ``maint_req`` (the drop for a restore
 window), the rise and fall of ``maint_ack``, the fall of ``maint_req`` and the
@@ -868,8 +871,29 @@ the target of the requirement, while write DQ is held to the budget only.
        then every 15 cycles (25 in the short form) to 1,200, then at 0 to 7
        cycles after the center check's read retired, one in every third
        window: every drop within 120 cycles and every drop timed from the
-       read fires, each is followed by a restore window, ``WIN_DROP`` is
-       set, and the tracking reference checks every window
+       read fires, the windows that the controller dropped, the restore
+       grants that follow them and the restore windows that the tracking
+       reference sees all match the drops in number, ``WIN_DROP`` is set,
+       and the tracking reference checks every window. Seeds 1 to 6 run in
+       about 17 seconds each
+   * - ``drop_launch``
+     - drops around the launch of a move, with read eyes drifting both
+       ways: at each of the edges 1 to 16 after the grant of a window whose
+       step 1 moves a code (the reference's plan tells which), and at each
+       of the edges 1 to 17 after the center-check read retired, ahead of
+       the raw move of step 4, each with the restore grant 1, 2 and 3 edges
+       after the drop (99 drops, every third edge in the short form).
+       Windows without a drop must show the first code of both moves
+       within the sweep, from two edges before the launch to the second
+       landing. From each drop to the end of its restore window the ports
+       must show ``maint_req`` high, no strobe before the restore grant,
+       every strobe still pending at the restore grant given at that edge,
+       no request and no command but the exit of an open mode, and code
+       changes only as the landing of a step launched before the drop or as moves of the
+       restore window, which go one way. The tracking reference checks
+       every window. Read eyes drift one step per 5,000 cycles, four times
+       the drift target, because the test needs frequent moves rather than
+       a close track. A run takes about 15 seconds on an idle machine
    * - ``drop_after_saves``
      - read eyes drifting one step per 5,000 cycles, up or down by lane.
        In five windows whose step 1 changed a code, ``maint_ack`` falls at
@@ -914,7 +938,13 @@ here.
   landing of a step launched before it when it is the next code of the walk
   the dropped window was on, and it comes at most once per interpolator.
   Any other change, and any strobe, before the restore window is granted
-  fails.
+  fails. We count the four cycles from the drop edge D itself, so a
+  landing comes at edge D + 3 at the latest: a step launched before D has
+  its request registered at D or earlier, and the two synchronizer flops
+  put its code out three edges later. A change at D + 4 comes from a step
+  launched after the drop edge. ``drop_launch`` also takes a move of the
+  restore window as launched at the restore grant or later, so shown from
+  the fourth edge after the grant on, and fails any change in between.
 * An eye attempt cut by a drop may raise ``EYE_FAIL``.
 * A lane handed to a retrain is not followed by the tracking reference. Once
   ``RETRAIN_OK`` is seen it is armed again in the next window, from
@@ -1363,8 +1393,10 @@ Not yet covered
   repeat the first difference.
 * ``drop_sweep`` sweeps every cycle of the first 119 after a grant and
   every 15th after them, so the later walks of a window are not met at
-  every cycle. ``drop_sweep`` seeds 4 and 5, in no test list, fail and
-  have not been analysed.
+  every cycle.
+* ``drop_launch`` drops tracking windows without a retrain slot, so its
+  restore windows never have an exit to send. Its write eyes stay still,
+  though about half of its step 1 drops still meet a move of a write DQ.
 * A boot in the mission tests whose short calibration fails a table and
   retries it is followed by the probe sweep by sweep. Tables that passed
   the first sweep are checked on its counts, and the others on the last

@@ -131,8 +131,7 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   }
 
   // Exits are mode-register writes, taken in any mode, and each one leaves
-  // only its own mode. Every training run and slice opens with both,
-  // whatever mode an earlier run left entered.
+  // only its own mode.
   dram::Mode &mode = dram.mode;
   if (op == ctrl::kWlEnter || op == ctrl::kMprEnter || op == ctrl::kWlExit ||
       op == ctrl::kMprExit)
@@ -400,19 +399,23 @@ bool CtrlModel::may_move(int pi, bool maint_req) const {
   return true;
 }
 
-// A step launched before an early drop can still land in the four cycles
-// after it, once per interpolator, and its strobe then waits for the
-// restore window.
+// A step launched before an early drop can still land up to the third edge
+// after it, once per interpolator, and its strobe then waits for the restore
+// window. A change at the fourth edge comes from a step launched in the
+// cycle after the drop edge.
 bool CtrlModel::late_step(int pi) {
-  if (cycle > drop_edge + 4 || late_landed[pi]) return false;
+  if (cycle > drop_edge + 3 || late_landed[pi]) return false;
   late_landed[pi] = true;
   return true;
 }
 
 // MAINTENANCE HANDSHAKE
 bool CtrlModel::drop_due(uint64_t edge) {
+  // An early drop needs maint_req high at its edge. At the edge after the
+  // fall of maint_req a low maint_ack is the usual release, so a plan that
+  // falls due there waits for a later window.
   const WindowRecord &w = windows.back();
-  if (!w.mission) return false;
+  if (!w.mission || !req_level) return false;
   bool any_pending = false;
   for (bool p : pending) any_pending = any_pending || p;
   for (size_t i = 0; i < drops.size(); i++) {

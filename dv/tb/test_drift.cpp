@@ -314,10 +314,9 @@ class FakeBlock : public Agent {
     uint32_t update = 0;
     if (trn_req && gnt) {
       trn_req = false;
-      if (trn_cmd == ctrl::kMprEnter || trn_cmd == ctrl::kMprExit)
-        mpr_open = trn_cmd == ctrl::kMprEnter;
-      if (trn_cmd == ctrl::kWlEnter || trn_cmd == ctrl::kWlExit)
-        wl_open = trn_cmd == ctrl::kWlEnter;
+      int op = trn_cmd & 0xF;
+      if (op == ctrl::kMprEnter || op == ctrl::kMprExit) mpr_open = op == ctrl::kMprEnter;
+      if (op == ctrl::kWlEnter || op == ctrl::kWlExit) wl_open = op == ctrl::kWlEnter;
     }
     bool running = top->por_n && top->rst_n;
 
@@ -428,8 +427,7 @@ class FakeBlock : public Agent {
   bool req = false, ack_level = false, restore = false;
   bool trn_req = false;
   uint8_t trn_cmd = 0;
-  bool mpr_open = false;  // entered by a command taken, not yet left
-  bool wl_open = false;
+  bool mpr_open = false, wl_open = false;  // by the commands taken
   uint64_t next_request = 0;
   uint64_t changed_at = 0, settle_until = 0, drain_until = 0;
   int pending = -1;
@@ -452,7 +450,7 @@ class FakeBlock : public Agent {
   }
 
   // Every code goes back to where the window found it, once the reads of
-  // the cut window have retired, and the exits of the open modes follow.
+  // the cut window have retired, and the exits of the modes left open follow.
   void load_restore(uint64_t now) {
     restores++;
     settle_until = std::max(settle_until, now + drain);
