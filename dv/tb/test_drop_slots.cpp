@@ -1,9 +1,13 @@
 #include <algorithm>
 #include <cstdint>
+#include <functional>
+#include <map>
+#include <random>
 #include <string>
 #include <vector>
 
 #include "../models/ctrl_model.h"
+#include "pmr_fields.h"
 #include "../../sw/pmr_regs.h"
 #include "Vpmr_top.h"
 #include "bench.h"
@@ -41,15 +45,66 @@ class WindowLimit : public Agent {
   }
 };
 
+// Registers read between two windows, once the window of the controller's
+// log with index windows - 1 has closed, and the lanes' codes at the ports
+struct StatusPoll {
+  size_t windows = 0;
+  uint64_t cycle = 0;
+  uint32_t recov = 0;
+  uint32_t lane_state = 0;
+  uint32_t lane_fallback = 0;
+  uint32_t sticky = 0;
+  int codes[PiBank::kPiNum] = {};
+  // raw working and last-good codes of the lanes in RETRAINING, else -1
+  int work[PiBank::kPiNum];
+  int good[PiBank::kPiNum];
+};
+
+int port_code(const Bench &b, int pi) {
+  return gray_to_binary(pi_code_field(b.top->pi_code, pi));
+}
+
+// Codes of every interpolator five edges after each early drop, when a step
+// launched before the drop has landed, by index of the dropped grant in the
+// controller's log
+class DropCodes : public Agent {
+ public:
+  explicit DropCodes(const CtrlModel &ctrl) : ctrl(ctrl) {}
+  std::map<int, std::vector<int>> codes;
+
+  void clk_after_edge(Bench &b) override {
+    bool ack = b.top->maint_ack;
+    if (!ack && ack_level && b.top->maint_req && b.top->init_done) {
+      window = int(ctrl.windows.size()) - 1;
+      left = 5;
+    }
+    ack_level = ack;
+    if (left && --left == 0) {
+      std::vector<int> &c = codes[window];
+      for (int pi = 0; pi < PiBank::kPiNum; pi++) c.push_back(port_code(b, pi));
+    }
+  }
+
+ private:
+  const CtrlModel &ctrl;
+  bool ack_level = false;
+  int window = -1;
+  unsigned left = 0;
+};
+
 // Common mission of the tests: reset settings, tracking and recovery on,
 // grants of windows and commands as the test sets them.
 struct DropBench {
   MissionConfig cfg;
   MissionEnv env;
   WindowLimit limit;
+  DropCodes drop_codes{env.ctrl};
+  std::vector<StatusPoll> polls;
+  std::function<void()> on_poll;  // after each new poll
 
   explicit DropBench(uint64_t seed) : env(seed, cfg) {
     env.bench.add_agent(&limit);
+    env.bench.add_agent(&drop_codes);
     env.sticky_allowed = PMR_STK_RETRY | PMR_STK_RETRAIN_OK | PMR_STK_EYE_FAIL |
                          PMR_STK_LANE_FAULT | PMR_STK_FALLBACK;
   }
@@ -72,6 +127,90 @@ struct DropBench {
       if (done && done()) return true;
     }
     return !done;
+  }
+
+  // Runs with a poll after every window that closes, until done() turns
+  // true between windows or a window hangs.
+  bool run_polled(uint64_t cycles, const std::function<bool()> &done) {
+    Bench &b = env.bench;
+    uint64_t end = b.clk_cycles + cycles;
+    bool stop = false;
+    while (b.clk_cycles < end && !stop) {
+      env.run(std::min<uint64_t>(cfg.interval, end - b.clk_cycles), [&] {
+        if (polls.empty() || polls.back().windows != env.ctrl.windows.size()) {
+          poll();
+          if (on_poll) on_poll();
+        }
+        stop = done && done();
+        return stop;
+      });
+      if (limit.hung) return false;
+    }
+    return stop || !done;
+  }
+
+  void poll() {
+    Bench &b = env.bench;
+    StatusPoll p;
+    p.windows = env.ctrl.windows.size();
+    p.cycle = b.clk_cycles;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) p.codes[pi] = port_code(b, pi);
+    p.recov = b.apb_read(PMR_RECOV_STATUS);
+    p.lane_state = b.apb_read(PMR_LANE_STATE);
+    p.lane_fallback = b.apb_read(PMR_LANE_FALLBACK);
+    p.sticky = b.apb_read(PMR_STICKY);
+    // also a lane whose retrain has just ended
+    uint32_t lanes = p.lane_state;
+    if (!polls.empty()) lanes |= polls.back().lane_state;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+      p.work[pi] = p.good[pi] = -1;
+      if (pi >= 3 * dram::kLanes || !PMR_LANE_RETRAINING(lanes, pi / 3))
+        continue;
+      uint32_t work = b.apb_read(PMR_WORK(pi));
+      p.work[pi] = raw_of(pi, int(PMR_WORK_INDEX(work)));
+      p.good[pi] = raw_of(pi, int(PMR_GOOD_INDEX(work)));
+    }
+    polls.push_back(p);
+  }
+
+  // the poll taken once window index had closed, and no later one
+  const StatusPoll *poll_after(int index) const {
+    for (const StatusPoll &p : polls)
+      if (index >= 0 && p.windows == size_t(index) + 1) return &p;
+    return nullptr;
+  }
+
+  int raw_of(int pi, int index) const {
+    const train_ref::Table &table = env.tables[pi];
+    return table.valid ? table.code[index] : index;
+  }
+
+  // The restore window of a drop in a slot moves none of the lane's
+  // interpolators, and one of a drop before the slot returns them to their
+  // working codes with the tracker's own.
+  bool lane_kept(int lane, int dropped, const StatusPoll &p) {
+    auto found = drop_codes.codes.find(dropped);
+    if (found == drop_codes.codes.end()) return false;
+    for (int k = 0; k < 3; k++)
+      if (p.codes[3 * lane + k] != found->second[3 * lane + k]) return false;
+    return true;
+  }
+  bool lane_on(int lane, const StatusPoll &p, bool good) {
+    for (int k = 0; k < 3; k++) {
+      int pi = 3 * lane + k;
+      if (p.codes[pi] != (good ? p.good[pi] : p.work[pi])) return false;
+    }
+    return true;
+  }
+  std::string lane_codes(int lane, const int *codes) {
+    char text[64];
+    std::snprintf(text, sizeof text, "%d %d %d", codes[3 * lane],
+                  codes[3 * lane + 1], codes[3 * lane + 2]);
+    return text;
+  }
+  std::string lane_targets(int lane, const StatusPoll &p, bool good) {
+    const int *codes = good ? p.good : p.work;
+    return lane_codes(lane, codes);
   }
 
   void report_hang(const char *what) {
@@ -426,5 +565,680 @@ PMR_TEST(drop_withdrawn) {
   // the last restore window closes before the log is judged
   t.run(2 * uint64_t(t.cfg.interval), nullptr);
   env.bench.info("%u drops with a slice command waiting", fired);
+  return env.finish();
+}
+
+// WRITE-EYE COMMAND WITHDRAWN AT A DROP
+// The write eye and write refresh of a retrained lane run with commands
+// granted with probability 0.3. maint_ack falls while a PAT_WRITE or
+// PAT_READ of a slice waits for its grant, and the restore window is granted
+// one, two or three edges later. No mode is open, so the restore window must
+// take no command. The slice was still measuring, so the attempt fails: the
+// restore window returns the lane to its working codes, the next slot only
+// walks it and the slot after that runs the retry, one attempt higher, or
+// after the last attempt the walk is the fallback and the retrain ends.
+PMR_TEST(drop_withdrawn_write) {
+  DropBench t(args.seed);
+  MissionEnv &env = t.env;
+  if (!t.start()) return env.finish();
+  env.ctrl.cfg.gnt_prob = 0.3;
+  const unsigned retry_max = PMR_RETRY_CFG_RESET & PMR_RETRY_MAX_MASK;
+  const unsigned kNever = 1u << 30;
+
+  int lane = int(env.rng() % dram::kLanes);
+  env.follow(lane, false);
+  env.bench.apb_write(PMR_CTRL,
+                      PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(1u << lane));
+
+  // a lane that fell back is queued again, so that its write eye comes back
+  auto in_write_eye = [&] {
+    const StatusPoll &p = t.polls.back();
+    if (!PMR_LANE_RETRAINING(p.lane_state, lane) && (p.lane_fallback >> lane & 1u)) {
+      t.requeue(lane);
+      return false;
+    }
+    return PMR_LANE_RETRAINING(p.lane_state, lane) &&
+           PMR_RECOV_STATE(p.recov) == PMR_RECOV_WREYE;
+  };
+
+  const unsigned kDrops = args.quick ? 6 : 12;
+  const uint64_t kWriteWindows = 400;  // a read eye, or a whole retrain again
+  unsigned fired = 0, fallbacks = 0;
+  for (unsigned i = 0; i < kDrops; i++) {
+    if (!t.run_polled(kWriteWindows * t.cfg.interval, in_write_eye)) {
+      if (t.limit.hung) t.report_hang("a window before a write-eye drop never ended");
+      else env.fail("lane %d not in a write eye after %llu windows", lane,
+                    (unsigned long long)kWriteWindows);
+      break;
+    }
+    // RETRY cleared, to tell when the retry starts
+    env.bench.apb_write(PMR_STICKY, PMR_STK_RETRY);
+    DropPlan plan;
+    plan.window = env.ctrl.mission_grants;
+    plan.event = DROP_WAITING;
+    plan.opcodes = opcode_bit(ctrl::kPatWrite) | opcode_bit(ctrl::kPatRead);
+    plan.delay = (i / 3) % 3;
+    plan.restore_delay = 1 + i % 3;
+    env.ctrl.drops.push_back(plan);
+    size_t index = env.ctrl.drops.size() - 1;
+    bool came = t.run_polled(4 * uint64_t(t.cfg.interval),
+                             [&] { return env.ctrl.drops[index].fired; });
+    if (t.limit.hung) {
+      t.report_hang("a window after a withdrawn write-eye command never ended");
+      break;
+    }
+    if (!came) {
+      env.ctrl.drops[index].window = kNever;
+      continue;
+    }
+    fired++;
+    const DropPlan &p = env.ctrl.drops[index];
+    env.bench.info("drop %u at cycle %llu with 0x%02x waiting since cycle %llu, "
+                   "restore granted %u edges later",
+                   i, (unsigned long long)p.cycle, p.waiting,
+                   (unsigned long long)p.anchor, p.restore_delay);
+    int op = p.waiting & 0xF;
+    if (op != ctrl::kPatWrite && op != ctrl::kPatRead)
+      env.fail("drop at cycle %llu found 0x%02x waiting, not a PAT_WRITE or "
+               "PAT_READ", (unsigned long long)p.cycle, p.waiting);
+
+    // the restore window and the two tracking windows after it
+    int restore = -1, first = -1, second = -1;
+    t.run_polled((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
+      restore = t.restore_of(p);
+      first = restore < 0 ? -1 : t.tracking_after(restore, 1);
+      second = restore < 0 ? -1 : t.tracking_after(restore, 2);
+      return t.poll_after(second) != nullptr;
+    });
+    if (t.limit.hung) {
+      t.report_hang("a window after a withdrawn write-eye command never ended");
+      break;
+    }
+    const StatusPoll *restored = t.poll_after(restore);
+    const StatusPoll *walked = t.poll_after(first);
+    const StatusPoll *retried = t.poll_after(second);
+    if (!restored || !walked || !retried) {
+      env.fail("drop at cycle %llu: the restore window and two tracking "
+               "windows did not follow, or closed with no poll between",
+               (unsigned long long)p.cycle);
+      break;
+    }
+    const WindowRecord &r = env.ctrl.windows[restore];
+    const WindowRecord &w1 = env.ctrl.windows[first];
+    const WindowRecord &w2 = env.ctrl.windows[second];
+    if (r.commands)
+      env.fail("drop at cycle %llu: the restore window granted at %llu took %u "
+               "commands with no mode open",
+               (unsigned long long)p.cycle, (unsigned long long)r.ack_rise,
+               r.commands);
+
+    // The lane stays where the drop left it until the walk, and the walk
+    // ends on its last-good codes.
+    int dropped = -1;
+    for (size_t w = 0; w < env.ctrl.windows.size(); w++)
+      if (env.ctrl.windows[w].drop == int(index)) dropped = int(w);
+    if (!t.lane_kept(lane, dropped, *restored))
+      env.fail("drop at cycle %llu: lane %d on codes %s after the restore "
+               "window (closed by cycle %llu), where the restore window "
+               "moves only the tracker's interpolators",
+               (unsigned long long)p.cycle, lane,
+               t.lane_codes(lane, restored->codes).c_str(),
+               (unsigned long long)restored->cycle);
+    bool fell = !PMR_LANE_RETRAINING(walked->lane_state, lane);
+    if (!t.lane_on(lane, *walked, true))
+      env.fail("drop at cycle %llu: lane %d on codes %s after the walk slot "
+               "granted at %llu, its last-good codes are %s",
+               (unsigned long long)p.cycle, lane,
+               t.lane_codes(lane, walked->codes).c_str(),
+               (unsigned long long)w1.ack_rise, t.lane_targets(lane, *walked, true).c_str());
+
+    // ATTEMPT holds the failed attempt through the restore window and the
+    // walk, and the retry shows from its first slice.
+    const StatusPoll *before = t.poll_after(dropped - 1);
+    unsigned attempt = before ? PMR_RECOV_ATTEMPT(before->recov) : 0;
+    if (w1.slot_commands)
+      env.fail("drop at cycle %llu: the slot after the restore window (granted "
+               "at %llu) ran %s, where the failed attempt %u leaves it only "
+               "the walk",
+               (unsigned long long)p.cycle, (unsigned long long)w1.ack_rise,
+               slot_text(w1).c_str(), attempt);
+    if (before && (PMR_RECOV_ATTEMPT(restored->recov) != attempt ||
+                   PMR_RECOV_ATTEMPT(walked->recov) != attempt))
+      env.fail("drop at cycle %llu in attempt %u: RECOV_STATUS 0x%08x before "
+               "the dropped window, 0x%08x after the restore window (RETRY "
+               "%s) and 0x%08x after the walk granted at %llu, where ATTEMPT "
+               "changes only when the retry starts in the slot after the walk "
+               "(granted at %llu)",
+               (unsigned long long)p.cycle, attempt, before->recov,
+               restored->recov,
+               restored->sticky & PMR_STK_RETRY ? "raised" : "clear",
+               walked->recov, (unsigned long long)w1.ack_rise,
+               (unsigned long long)w2.ack_rise);
+    if (attempt >= retry_max) {
+      fallbacks++;
+      if (!fell || !(walked->lane_fallback >> lane & 1u) ||
+          !(walked->sticky & PMR_STK_FALLBACK))
+        env.fail("drop at cycle %llu in the last attempt: after the walk "
+                 "LANE_STATE 0x%04x, LANE_FALLBACK 0x%x, STICKY 0x%04x, where "
+                 "the lane falls back and its retrain ends",
+                 (unsigned long long)p.cycle, walked->lane_state,
+                 walked->lane_fallback, walked->sticky);
+      continue;
+    }
+    if (fell)
+      env.fail("drop at cycle %llu in attempt %u: the retrain ended in the "
+               "walk (LANE_STATE 0x%04x, LANE_FALLBACK 0x%x), before its "
+               "last attempt", (unsigned long long)p.cycle, attempt,
+               walked->lane_state, walked->lane_fallback);
+    else if (!w2.slot_commands ||
+             PMR_RECOV_ATTEMPT(retried->recov) != attempt + 1 ||
+             PMR_RECOV_STATE(retried->recov) != PMR_RECOV_WREYE)
+      env.fail("drop at cycle %llu in attempt %u: the second slot after the "
+               "restore window (granted at %llu) ran %s and left RECOV_STATUS "
+               "0x%08x, where the retry runs there with ATTEMPT %u",
+               (unsigned long long)p.cycle, attempt,
+               (unsigned long long)w2.ack_rise, slot_text(w2).c_str(),
+               retried->recov, attempt + 1);
+  }
+
+  if (!t.limit.hung && fired < kDrops / 2)
+    env.fail("%u of %u drops came with a write-eye command waiting", fired,
+             kDrops);
+  t.run(2 * uint64_t(t.cfg.interval), nullptr);
+  env.bench.info("%u drops with a write-eye command waiting, %u in a last "
+                 "attempt", fired, fallbacks);
+  return env.finish();
+}
+
+// RANDOM DROPS OVER RETRAIN SLOTS
+namespace {
+
+enum StressEvent {
+  AT_SLOT_START,
+  AT_PAUSE,
+  AT_LAST_COMMAND,
+  AT_END,
+  AT_WAITING,
+  AT_UNIFORM,
+  kStressEvents
+};
+const char *const kStressNames[kStressEvents] = {
+    "slot start", "slice pause", "last command", "slot end", "waiting",
+    "uniform"};
+
+// Drops at port events that the controller has no plan kind for. The plan
+// waits as a DROP_CYCLE plan with a far delay, and the delay is set once
+// the closing command of a slice is taken: the MPR_EXIT after a read-eye
+// slice's reads, or a PAT_READ late in a write-eye slice (its last point).
+// The controller model would also take maint_ack away after maint_req has
+// fallen, and mark the next window a restore window, so the plan of the
+// window is withdrawn at the fall.
+class SliceTrigger : public Agent {
+ public:
+  explicit SliceTrigger(CtrlModel &ctrl) : ctrl(ctrl) {}
+  int plan = -1;
+  int armed = -1;  // plan of the window, of any kind
+  unsigned offset = 0;  // edges from the taken command to the drop
+
+  void clk_after_edge(Bench &b) override {
+    Vpmr_top *top = b.top;
+    bool ack = top->maint_ack;
+    if (!top->maint_req && maint_req && armed >= 0) {
+      DropPlan &p = ctrl.drops[size_t(armed)];
+      if (!p.fired) p.window = 1u << 30;
+      armed = plan = -1;
+    }
+    maint_req = top->maint_req;
+    if (ack && !ack_level) {
+      ack_rise = b.clk_cycles;
+      slot_start = 0;
+      reads = writes = 0;
+    }
+    ack_level = ack;
+    bool taken = req_level && top->trn_gnt;
+    int op = cmd_level & 0xF;
+    req_level = top->trn_req;
+    cmd_level = top->trn_cmd;
+    if (!ack || ctrl.windows.empty() || ctrl.windows.back().restore) return;
+    if (!slot_start && top->trn_req && (top->trn_cmd & 0xF) == ctrl::kMprExit)
+      slot_start = b.clk_cycles;
+    if (!taken || !slot_start) return;
+    if (op == ctrl::kMprRead) reads++;
+    if (op == ctrl::kPatWrite) writes++;
+    bool closing = (op == ctrl::kMprExit && reads) ||
+                   (op == ctrl::kPatRead &&
+                    (writes >= 8 || b.clk_cycles - slot_start >= kLate));
+    if (!closing || plan < 0) return;
+    DropPlan &p = ctrl.drops[size_t(plan)];
+    if (p.fired) return;
+    p.delay = unsigned(b.clk_cycles - ack_rise) + std::max(1u, offset);
+    plan = -1;
+  }
+
+ private:
+  static const uint64_t kLate = 270;  // a point's reads past here are late
+  CtrlModel &ctrl;
+  bool maint_req = false;
+  bool ack_level = false;
+  bool req_level = false;
+  uint8_t cmd_level = 0;
+  uint64_t ack_rise = 0;
+  uint64_t slot_start = 0;
+  unsigned reads = 0;
+  unsigned writes = 0;
+};
+
+// one retrain of the test, from its CTRL.RETRAIN write to its end
+struct Retrain {
+  int lane = 0;
+  bool started = false;
+  bool ended = false;
+  bool passed = false;
+  size_t first = 0;  // log index of its first window, once in RETRAINING
+  size_t last = 0;
+  unsigned attempt = 0;  // last ATTEMPT polled while it ran
+};
+
+// a fired drop whose outcome waits for the windows after it
+struct StressDrop {
+  int window = -1;  // dropped grant in the controller's log
+  StressEvent event = AT_UNIFORM;
+  unsigned part = 0;     // commands of the tracker's part, from the reference
+  bool in_part = false;  // dropped before the tracker had taken them all
+  bool done = false;
+};
+
+}  // namespace
+
+// One or two lanes at a time are retrained on CTRL.RETRAIN, through the
+// read eye, write eye and both refreshes. Windows are granted 1 to 8 cycles
+// after maint_req, commands with a probability drawn per window from 0.3 to
+// 0.9. A share of the windows, drawn per seed, has an early drop near a
+// slot boundary (the slot's start, a slice's pause, its closing command,
+// the end of the slot), while a slice command waits, or anywhere in the
+// window. The restore window is granted 1 to 8 edges after the drop.
+// Checked at the ports and between windows:
+// - every window closes within the bound of the slot
+// - the restore window takes no command after a write-eye slot (the
+//   controller model flags any but an open mode's exit), and it leaves the
+//   lane where the drop left it or returns it to its working codes
+// - a drop inside the tracker's part leaves the next slot its slice
+// - after a drop the next slot runs a slice or walks the lane to its
+//   last-good codes, and after a walk the retry runs with ATTEMPT one
+//   higher, or the lane falls back after its last attempt
+// - ATTEMPT changes only when a step or a retry starts, and keeps the last
+//   step's value when a retrain ends
+// - every retrain ends in RETRAIN_OK or a fallback within the recovery bound
+// - the tracking reference agrees on every window of the other lanes
+PMR_TEST(drop_stress) {
+  DropBench t(args.seed);
+  MissionEnv &env = t.env;
+  Bench &b = env.bench;
+  env.ctrl.cfg.ack_min = 1;
+  env.ctrl.cfg.ack_max = 8;
+  env.ctrl.cfg.ack_long_prob = 0.0;
+  SliceTrigger trigger(env.ctrl);
+  b.add_agent(&trigger);
+  if (!t.start()) return env.finish();
+
+  std::mt19937_64 &rng = env.rng;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const unsigned retry_max = PMR_RETRY_CFG_RESET & PMR_RETRY_MAX_MASK;
+  const unsigned kNever = 1u << 30;
+  unsigned sweep = (b.apb_read(PMR_SWEEP) >> 8) & 0xFFu;
+  sweep = std::min(128u, std::max(1u, sweep));
+  const unsigned slot_bound = 2 * sweep + 128 * (4 * retry_max + 2);
+  const double share = 0.05 + 0.15 * unit(rng);
+  const unsigned rounds = args.quick ? 1 : 3;
+  b.info("drops in %.0f%% of the windows, recovery bound %u slots",
+         100.0 * share, slot_bound);
+
+  std::vector<Retrain> retrains;
+  std::vector<StressDrop> fired;
+  unsigned armed_kind[kStressEvents] = {};
+  unsigned walk_kind[kStressEvents] = {};
+  unsigned armed_part = 0;
+  unsigned fired_kind[kStressEvents] = {};
+  unsigned outcomes = 0, chained = 0, walks = 0, kept = 0;
+  int armed = -1;            // plan waiting for its window
+  size_t armed_window = 0;   // log index of that window
+  StressEvent armed_event = AT_UNIFORM;
+  size_t quiet_until = 0;    // no drop planned before this log index
+  size_t last_drop = 0;      // log index of the last dropped tracking window
+  unsigned last_length = 600;
+
+  auto retraining = [&](const StatusPoll &p, int lane) {
+    return PMR_LANE_RETRAINING(p.lane_state, lane) != 0;
+  };
+
+  // OUTCOME OF ONE DROP
+  // The restore windows that follow it, then two tracking windows.
+  auto judge = [&](StressDrop &d) {
+    const std::vector<WindowRecord> &w = env.ctrl.windows;
+    int r = d.window + 1;
+    bool chain = false;
+    while (r < int(w.size()) && w[r].restore && w[r].early) {
+      chain = true;
+      r++;
+    }
+    if (r >= int(w.size()) || !w[r].restore || !w[r].req_fall) return false;
+    int w1 = t.tracking_after(r, 1), w2 = t.tracking_after(r, 2);
+    const StatusPoll *before = t.poll_after(d.window - 1);
+    const StatusPoll *restored = t.poll_after(r);
+    const StatusPoll *walked = t.poll_after(w1);
+    const StatusPoll *retried = t.poll_after(w2);
+    if (!walked && w1 >= 0 && w[w1].req_fall == 0) return false;
+    if (!retried && (w2 < 0 || w[w2].req_fall == 0)) return false;
+    d.done = true;
+    uint64_t at = w[d.window].ack_fall;
+    if (w[r].commands && restored &&
+        PMR_RECOV_STATE(restored->recov) == PMR_RECOV_WREYE)
+      env.fail("drop at cycle %llu (%s): the restore window granted at %llu "
+               "took %u commands after a write-eye slot",
+               (unsigned long long)at, kStressNames[d.event],
+               (unsigned long long)w[r].ack_rise, w[r].commands);
+    if (!before || !restored || !walked || !retried || chain ||
+        w[w1].early || w[w2].early) {
+      chained++;
+      return true;
+    }
+    int lane = -1;
+    for (int l = 0; l < dram::kLanes; l++)
+      if (retraining(*before, l) && retraining(*restored, l)) lane = l;
+    if (lane < 0) return true;
+    outcomes++;
+
+    if (!t.lane_kept(lane, d.window, *restored) &&
+        !t.lane_on(lane, *restored, false))
+      env.fail("drop at cycle %llu (%s): lane %d on codes %s after the restore "
+               "window (closed by cycle %llu), neither where the drop left it "
+               "nor on its working codes %s",
+               (unsigned long long)at, kStressNames[d.event], lane,
+               t.lane_codes(lane, restored->codes).c_str(),
+               (unsigned long long)restored->cycle,
+               t.lane_targets(lane, *restored, false).c_str());
+
+    // ATTEMPT shows the attempt of the dropped slice until a retry starts.
+    // Over the dropped window it can only start a step (0) or, after a
+    // walk, the retry.
+    unsigned a0 = PMR_RECOV_ATTEMPT(before->recov);
+    unsigned a = PMR_RECOV_ATTEMPT(restored->recov);
+    bool after_walk = d.window > 0 && !w[d.window - 1].slot_commands;
+    if (a != a0 && a != 0 && !(after_walk && a == a0 + 1)) {
+      env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
+               "dropped window and 0x%08x after its restore window, where "
+               "ATTEMPT changes only when a step or a retry starts",
+               (unsigned long long)at, kStressNames[d.event], before->recov,
+               restored->recov);
+      a = a ? a - 1 : 0;
+    }
+
+    // a drop inside the tracker's part comes before the slot
+    if (d.in_part && !after_walk && !w[w1].slot_commands &&
+        retraining(*walked, lane))
+      env.fail("drop at cycle %llu (%s) after %u of the tracker's %u "
+               "commands, before the slot: the next slot (granted at %llu) "
+               "ran no slice", (unsigned long long)at, kStressNames[d.event],
+               w[d.window].commands, d.part, (unsigned long long)w[w1].ack_rise);
+    if (w[w1].slot_commands) {
+      kept++;
+      return true;
+    }
+    if (!retraining(*walked, lane)) return true;  // ended, judged below
+    walks++;
+    walk_kind[d.event]++;
+    if (!t.lane_on(lane, *walked, true))
+      env.fail("drop at cycle %llu (%s): lane %d on codes %s after the walk "
+               "slot granted at %llu, its last-good codes are %s",
+               (unsigned long long)at, kStressNames[d.event], lane,
+               t.lane_codes(lane, walked->codes).c_str(),
+               (unsigned long long)w[w1].ack_rise,
+               t.lane_targets(lane, *walked, true).c_str());
+    if (a >= retry_max)
+      env.fail("drop at cycle %llu (%s) in the last attempt: lane %d still "
+               "in RETRAINING after the walk granted at %llu, RECOV_STATUS "
+               "0x%08x", (unsigned long long)at, kStressNames[d.event], lane,
+               (unsigned long long)w[w1].ack_rise, walked->recov);
+    else if (!w[w2].slot_commands ||
+             PMR_RECOV_ATTEMPT(retried->recov) != a + 1 ||
+             PMR_RECOV_STATE(retried->recov) != PMR_RECOV_STATE(restored->recov))
+      env.fail("drop at cycle %llu (%s) in attempt %u: after the walk the slot "
+               "granted at %llu ran %s and left RECOV_STATUS 0x%08x (0x%08x "
+               "after the restore window), where the retry runs there with "
+               "ATTEMPT %u",
+               (unsigned long long)at, kStressNames[d.event], a,
+               (unsigned long long)w[w2].ack_rise, slot_text(w[w2]).c_str(),
+               retried->recov, restored->recov, a + 1);
+    return true;
+  };
+
+  // ATTEMPT BETWEEN TWO POLLS
+  // It holds within a step but for a retry, one higher and only after a
+  // drop, and for the next step, which starts at 0; after a retrain it
+  // keeps the value of its last step.
+  auto check_attempt = [&](const StatusPoll &prev, const StatusPoll &cur) {
+    unsigned a0 = PMR_RECOV_ATTEMPT(prev.recov);
+    unsigned a1 = PMR_RECOV_ATTEMPT(cur.recov);
+    for (Retrain &r : retrains) {
+      if (!r.started || r.ended) continue;
+      bool was = retraining(prev, r.lane), is = retraining(cur, r.lane);
+      if (was && !is && a1 != r.attempt)
+        env.fail("RECOV_STATUS 0x%08x once the retrain of lane %d ended "
+                 "(window granted at %llu), where ATTEMPT keeps %u, the "
+                 "attempt of its last step", cur.recov, r.lane,
+                 (unsigned long long)env.ctrl.windows[cur.windows - 1].ack_rise,
+                 r.attempt);
+      // a dropped window is judged with its drop
+      if (!was || !is || env.ctrl.windows[cur.windows - 1].restore) continue;
+      bool same = PMR_RECOV_STATE(prev.recov) == PMR_RECOV_STATE(cur.recov);
+      bool retry = a1 == a0 + 1 && same && last_drop + 4 >= cur.windows;
+      if (a1 != a0 && a1 != 0 && !retry)
+        env.fail("RECOV_STATUS from 0x%08x to 0x%08x over the window granted "
+                 "at %llu in the retrain of lane %d (last drop in log window "
+                 "%zu of %zu)", prev.recov, cur.recov,
+                 (unsigned long long)env.ctrl.windows[cur.windows - 1].ack_rise,
+                 r.lane, last_drop, cur.windows - 1);
+    }
+  };
+
+  // END OF A RETRAIN
+  auto check_end = [&](Retrain &r, const StatusPoll &cur) {
+    r.ended = true;
+    r.last = cur.windows;
+    bool fallback = cur.lane_fallback >> r.lane & 1u;
+    size_t used = r.last - r.first;
+    unsigned without = 0, cut = 0;
+    for (size_t i = r.first; i < r.last; i++) {
+      const WindowRecord &w = env.ctrl.windows[i];
+      if (w.restore) without++;
+      else if (w.early) cut++;
+    }
+    size_t bound = slot_bound + without + 2 * cut + 1;
+    b.info("retrain of lane %d ended in %s after %zu windows (%u restore, %u "
+           "cut), ATTEMPT %u", r.lane, fallback ? "a fallback" : "RETRAIN_OK",
+           used, without, cut, PMR_RECOV_ATTEMPT(cur.recov));
+    if (used > bound)
+      env.fail("retrain of lane %d took %zu windows, above the bound of %zu",
+               r.lane, used, bound);
+    if (fallback) {
+      if (!(cur.sticky & PMR_STK_FALLBACK))
+        env.fail("lane %d in LANE_FALLBACK with STICKY 0x%04x", r.lane,
+                 cur.sticky);
+      return;
+    }
+    r.passed = true;
+    if (!(cur.sticky & PMR_STK_RETRAIN_OK) || !PMR_LANE_TRACKED(cur.lane_state, r.lane))
+      env.fail("retrain of lane %d out of RETRAINING with STICKY 0x%04x, "
+               "LANE_STATE 0x%04x and no fallback", r.lane, cur.sticky,
+               cur.lane_state);
+    b.apb_write(PMR_STICKY, PMR_STK_RETRAIN_OK);
+    env.rejoin(r.lane);
+  };
+
+  // PLAN OF THE NEXT WINDOW
+  auto plan_next = [&](const StatusPoll &cur) {
+    bool running = false;
+    for (const Retrain &r : retrains)
+      running = running || (r.started && !r.ended && retraining(cur, r.lane));
+    if (!running || cur.windows < quiet_until || unit(rng) >= share) return;
+    bool write = PMR_RECOV_STATE(cur.recov) == PMR_RECOV_WREYE;
+    StressEvent e = StressEvent(rng() % kStressEvents);
+    DropPlan p;
+    p.window = env.ctrl.mission_grants;
+    p.restore_delay = 1 + unsigned(rng() % 8);
+    switch (e) {
+      case AT_SLOT_START:
+        p.event = DROP_PART_END;
+        p.skip = unsigned(env.ref.preview().commands.size());
+        p.delay = unsigned(rng() % 6);
+        break;
+      case AT_PAUSE:
+      case AT_END:
+        if (write) {
+          p.event = DROP_PAUSE;
+          p.skip = kSliceBudget + 4;
+          p.delay = e == AT_PAUSE ? unsigned(rng() % 4) : 3 + unsigned(rng() % 8);
+        } else {
+          p.event = DROP_CYCLE;
+          p.delay = kNever;
+          trigger.offset = e == AT_PAUSE ? 1 + unsigned(rng() % 4)
+                                         : 3 + unsigned(rng() % 10);
+        }
+        break;
+      case AT_LAST_COMMAND:
+        p.event = DROP_CYCLE;
+        p.delay = kNever;
+        trigger.offset = 1 + unsigned(rng() % 3);
+        break;
+      case AT_WAITING:
+        p.event = DROP_WAITING;
+        p.opcodes = opcode_bit(ctrl::kMprEnter) | opcode_bit(ctrl::kMprRead) |
+                    opcode_bit(ctrl::kMprExit) | opcode_bit(ctrl::kPatWrite) |
+                    opcode_bit(ctrl::kPatRead);
+        p.delay = unsigned(rng() % 4);
+        break;
+      default:
+        p.event = DROP_CYCLE;
+        p.delay = 1 + unsigned(rng() % last_length);
+        break;
+    }
+    env.ctrl.drops.push_back(p);
+    armed = int(env.ctrl.drops.size()) - 1;
+    armed_window = cur.windows;
+    armed_event = e;
+    armed_part = unsigned(env.ref.preview().commands.size());
+    armed_kind[e]++;
+    trigger.armed = armed;
+    if (p.event == DROP_CYCLE && p.delay == kNever) trigger.plan = armed;
+  };
+
+  t.on_poll = [&] {
+    const StatusPoll &cur = t.polls.back();
+    const std::vector<WindowRecord> &w = env.ctrl.windows;
+    env.ctrl.cfg.gnt_prob = 0.3 + 0.6 * unit(rng);
+    const WindowRecord &closed = w[cur.windows - 1];
+    if (!closed.restore && !closed.early && closed.slot_start)
+      last_length = std::max<unsigned>(50, unsigned(closed.length()));
+
+    // the plan of the window just ended
+    if (armed >= 0 && cur.windows > armed_window) {
+      DropPlan &p = env.ctrl.drops[size_t(armed)];
+      if (p.fired) {
+        StressDrop d;
+        for (size_t i = armed_window; i < w.size(); i++)
+          if (w[i].drop == armed) d.window = int(i);
+        d.event = armed_event;
+        d.part = armed_part;
+        d.in_part = d.window >= 0 && w[size_t(d.window)].commands < armed_part;
+        fired_kind[armed_event]++;
+        last_drop = size_t(d.window);
+        fired.push_back(d);
+        // the restore window and the two slots that judge it stay clear,
+        // but for a few that let drops meet each other
+        quiet_until = unit(rng) < 0.15 ? 0 : cur.windows + 2;
+      } else {
+        p.window = kNever;
+      }
+      armed = -1;
+      trigger.plan = trigger.armed = -1;
+    }
+
+    if (t.polls.size() >= 2) check_attempt(t.polls[t.polls.size() - 2], cur);
+    for (Retrain &r : retrains) {
+      if (r.ended) continue;
+      if (!r.started && retraining(cur, r.lane)) {
+        r.started = true;
+        r.first = cur.windows - 1;
+      }
+      if (r.started && !retraining(cur, r.lane))
+        check_end(r, cur);
+      else if (r.started)
+        r.attempt = PMR_RECOV_ATTEMPT(cur.recov);
+    }
+    for (StressDrop &d : fired)
+      if (!d.done) judge(d);
+    if (armed < 0) plan_next(cur);
+  };
+
+  for (unsigned round = 0; round < rounds && !t.limit.hung; round++) {
+    unsigned mask = 1u << (rng() % dram::kLanes);
+    if (rng() & 1) mask |= 1u << ((__builtin_ctz(mask) + 1 + rng() % 3) % 4);
+    size_t from = retrains.size();
+    for (int l = 0; l < dram::kLanes; l++) {
+      if (!(mask >> l & 1u)) continue;
+      env.follow(l, false);
+      Retrain r;
+      r.lane = l;
+      retrains.push_back(r);
+    }
+    b.apb_write(PMR_LANE_FALLBACK, mask);
+    for (int l = 0; l < dram::kLanes; l++)
+      if (mask >> l & 1u) b.apb_write(PMR_PI_FALLBACK, 7u << (3 * l));
+    b.apb_write(PMR_CTRL, PMR_CTRL_RETRAIN | PMR_CTRL_RETRAIN_LANES(mask));
+    b.info("round %u: lanes 0x%x queued", round, mask);
+
+    // each retrain within its bound, counted in windows
+    uint64_t most = uint64_t(2 * slot_bound + 200) * t.cfg.interval;
+    bool ended = t.run_polled(most, [&] {
+      for (size_t i = from; i < retrains.size(); i++) {
+        const Retrain &r = retrains[i];
+        if (!r.ended) {
+          if (r.started && env.ctrl.windows.size() - r.first > 2 * slot_bound)
+            return true;
+          return false;
+        }
+      }
+      return true;
+    });
+    if (t.limit.hung) {
+      t.report_hang("a window after a drop in a retrain slot never ended");
+      break;
+    }
+    for (size_t i = from; i < retrains.size(); i++)
+      if (!retrains[i].ended)
+        env.fail("retrain of lane %d not ended after %llu cycles%s",
+                 retrains[i].lane, (unsigned long long)most,
+                 ended ? "" : " of the round");
+  }
+
+  // the last drops judged
+  if (!t.limit.hung) t.run_polled(4 * uint64_t(t.cfg.interval), nullptr);
+  t.on_poll = nullptr;
+  unsigned total = 0, open = 0, passed = 0;
+  for (const StressDrop &d : fired) open += !d.done;
+  for (const Retrain &r : retrains) passed += r.passed;
+  for (int e = 0; e < kStressEvents; e++) {
+    total += fired_kind[e];
+    b.info("drops at %s: %u of %u planned, %u followed by a walk",
+           kStressNames[e], fired_kind[e], armed_kind[e], walk_kind[e]);
+  }
+  b.info("%u drops: %u judged on a lane in retrain (%u kept the slice, %u "
+         "walked), %u met another drop, %u still open; %u of %zu retrains "
+         "passed; longest window %llu cycles",
+         total, outcomes, kept, walks, chained, open, passed, retrains.size(),
+         (unsigned long long)t.limit.longest);
+  if (!t.limit.hung && (total < 10 || outcomes < 5))
+    env.fail("%u drops fired and %u were judged, too few for the test", total,
+             outcomes);
   return env.finish();
 }
