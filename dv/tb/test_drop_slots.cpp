@@ -574,9 +574,9 @@ PMR_TEST(drop_withdrawn) {
 // PAT_READ of a slice waits for its grant, and the restore window is granted
 // one, two or three edges later. No mode is open, so the restore window must
 // take no command. The slice was still measuring, so the attempt fails: the
-// restore window returns the lane to its working codes, the next slot only
-// walks it and the slot after that runs the retry, one attempt higher, or
-// after the last attempt the walk is the fallback and the retrain ends.
+// restore window leaves the lane where it was, the next slot only walks it
+// to its last-good codes and the slot after that runs the retry, or after
+// the last attempt the walk is the fallback and the retrain ends.
 PMR_TEST(drop_withdrawn_write) {
   DropBench t(args.seed);
   MissionEnv &env = t.env;
@@ -611,7 +611,7 @@ PMR_TEST(drop_withdrawn_write) {
                     (unsigned long long)kWriteWindows);
       break;
     }
-    // RETRY cleared, to tell when the retry starts
+    // RETRY cleared, so that the polls show when the retry is raised
     env.bench.apb_write(PMR_STICKY, PMR_STK_RETRY);
     DropPlan plan;
     plan.window = env.ctrl.mission_grants;
@@ -692,29 +692,32 @@ PMR_TEST(drop_withdrawn_write) {
                t.lane_codes(lane, walked->codes).c_str(),
                (unsigned long long)w1.ack_rise, t.lane_targets(lane, *walked, true).c_str());
 
-    // ATTEMPT holds the failed attempt through the restore window and the
-    // walk, and the retry shows from its first slice.
+    // The retry shows, and raises RETRY, once the cut slice is judged, a
+    // few cycles after the drop, so by the walk slot at the latest. A step
+    // that started in the dropped window shows its attempt 0 there, and its
+    // retry shows 1. After the last attempt ATTEMPT stays and the walk is
+    // the fallback.
     const StatusPoll *before = t.poll_after(dropped - 1);
-    unsigned attempt = before ? PMR_RECOV_ATTEMPT(before->recov) : 0;
+    unsigned previous = before ? PMR_RECOV_ATTEMPT(before->recov) : 0;
+    unsigned shown = PMR_RECOV_ATTEMPT(walked->recov);
+    unsigned early = PMR_RECOV_ATTEMPT(restored->recov);
+    bool last = previous >= retry_max && shown == previous;
+    bool retry = shown >= 1 && (shown == previous + 1 || shown == 1);
     if (w1.slot_commands)
       env.fail("drop at cycle %llu: the slot after the restore window (granted "
-               "at %llu) ran %s, where the failed attempt %u leaves it only "
-               "the walk",
+               "at %llu) ran %s, where the cut slice leaves it only the walk",
                (unsigned long long)p.cycle, (unsigned long long)w1.ack_rise,
-               slot_text(w1).c_str(), attempt);
-    if (before && (PMR_RECOV_ATTEMPT(restored->recov) != attempt ||
-                   PMR_RECOV_ATTEMPT(walked->recov) != attempt))
-      env.fail("drop at cycle %llu in attempt %u: RECOV_STATUS 0x%08x before "
-               "the dropped window, 0x%08x after the restore window (RETRY "
-               "%s) and 0x%08x after the walk granted at %llu, where ATTEMPT "
-               "changes only when the retry starts in the slot after the walk "
-               "(granted at %llu)",
-               (unsigned long long)p.cycle, attempt, before->recov,
-               restored->recov,
-               restored->sticky & PMR_STK_RETRY ? "raised" : "clear",
+               slot_text(w1).c_str());
+    if (before && ((!last && !retry) || (early != previous && early != shown) ||
+                   bool(walked->sticky & PMR_STK_RETRY) != retry))
+      env.fail("drop at cycle %llu: RECOV_STATUS 0x%08x before the dropped "
+               "window, 0x%08x after the restore window and 0x%08x after the "
+               "walk granted at %llu (RETRY %s), where the retry shows by the "
+               "walk, or after the last attempt ATTEMPT stays",
+               (unsigned long long)p.cycle, before->recov, restored->recov,
                walked->recov, (unsigned long long)w1.ack_rise,
-               (unsigned long long)w2.ack_rise);
-    if (attempt >= retry_max) {
+               walked->sticky & PMR_STK_RETRY ? "raised" : "clear");
+    if (last) {
       fallbacks++;
       if (!fell || !(walked->lane_fallback >> lane & 1u) ||
           !(walked->sticky & PMR_STK_FALLBACK))
@@ -726,19 +729,18 @@ PMR_TEST(drop_withdrawn_write) {
       continue;
     }
     if (fell)
-      env.fail("drop at cycle %llu in attempt %u: the retrain ended in the "
-               "walk (LANE_STATE 0x%04x, LANE_FALLBACK 0x%x), before its "
-               "last attempt", (unsigned long long)p.cycle, attempt,
-               walked->lane_state, walked->lane_fallback);
+      env.fail("drop at cycle %llu: the retrain ended in the walk (LANE_STATE "
+               "0x%04x, LANE_FALLBACK 0x%x) with RECOV_STATUS 0x%08x, before "
+               "its last attempt", (unsigned long long)p.cycle,
+               walked->lane_state, walked->lane_fallback, walked->recov);
     else if (!w2.slot_commands ||
-             PMR_RECOV_ATTEMPT(retried->recov) != attempt + 1 ||
+             PMR_RECOV_ATTEMPT(retried->recov) != shown ||
              PMR_RECOV_STATE(retried->recov) != PMR_RECOV_WREYE)
-      env.fail("drop at cycle %llu in attempt %u: the second slot after the "
-               "restore window (granted at %llu) ran %s and left RECOV_STATUS "
-               "0x%08x, where the retry runs there with ATTEMPT %u",
-               (unsigned long long)p.cycle, attempt,
-               (unsigned long long)w2.ack_rise, slot_text(w2).c_str(),
-               retried->recov, attempt + 1);
+      env.fail("drop at cycle %llu: the second slot after the restore window "
+               "(granted at %llu) ran %s and left RECOV_STATUS 0x%08x, where "
+               "the retry runs there with ATTEMPT %u",
+               (unsigned long long)p.cycle, (unsigned long long)w2.ack_rise,
+               slot_text(w2).c_str(), retried->recov, shown);
   }
 
   if (!t.limit.hung && fired < kDrops / 2)
@@ -856,7 +858,8 @@ struct StressDrop {
 // 0.9. A share of the windows, drawn per seed, has an early drop near a
 // slot boundary (the slot's start, a slice's pause, its closing command,
 // the end of the slot), while a slice command waits, or anywhere in the
-// window. The restore window is granted 1 to 8 edges after the drop.
+// window, and a fifth of the drops is followed by one in the next window.
+// The restore window is granted 1 to 8 edges after the drop.
 // Checked at the ports and between windows:
 // - every window closes within the bound of the slot
 // - the restore window takes no command after a write-eye slot (the
@@ -888,7 +891,7 @@ PMR_TEST(drop_stress) {
   unsigned sweep = (b.apb_read(PMR_SWEEP) >> 8) & 0xFFu;
   sweep = std::min(128u, std::max(1u, sweep));
   const unsigned slot_bound = 2 * sweep + 128 * (4 * retry_max + 2);
-  const double share = 0.05 + 0.15 * unit(rng);
+  const double share = 0.03 + 0.07 * unit(rng);
   const unsigned rounds = args.quick ? 1 : 3;
   b.info("drops in %.0f%% of the windows, recovery bound %u slots",
          100.0 * share, slot_bound);
@@ -904,7 +907,7 @@ PMR_TEST(drop_stress) {
   size_t armed_window = 0;   // log index of that window
   StressEvent armed_event = AT_UNIFORM;
   size_t quiet_until = 0;    // no drop planned before this log index
-  size_t last_drop = 0;      // log index of the last dropped tracking window
+  bool chain_next = false;   // a drop planned in the next window for sure
   unsigned last_length = 600;
 
   auto retraining = [&](const StatusPoll &p, int lane) {
@@ -927,8 +930,8 @@ PMR_TEST(drop_stress) {
     const StatusPoll *restored = t.poll_after(r);
     const StatusPoll *walked = t.poll_after(w1);
     const StatusPoll *retried = t.poll_after(w2);
-    if (!walked && w1 >= 0 && w[w1].req_fall == 0) return false;
-    if (!retried && (w2 < 0 || w[w2].req_fall == 0)) return false;
+    bool met = (w1 >= 0 && w[w1].early) || (w2 >= 0 && w[w2].early);
+    if (!met && (w2 < 0 || !w[w2].req_fall)) return false;
     d.done = true;
     uint64_t at = w[d.window].ack_fall;
     if (w[r].commands && restored &&
@@ -937,8 +940,7 @@ PMR_TEST(drop_stress) {
                "took %u commands after a write-eye slot",
                (unsigned long long)at, kStressNames[d.event],
                (unsigned long long)w[r].ack_rise, w[r].commands);
-    if (!before || !restored || !walked || !retried || chain ||
-        w[w1].early || w[w2].early) {
+    if (!before || !restored || !walked || !retried || chain || met) {
       chained++;
       return true;
     }
@@ -958,20 +960,19 @@ PMR_TEST(drop_stress) {
                (unsigned long long)restored->cycle,
                t.lane_targets(lane, *restored, false).c_str());
 
-    // ATTEMPT shows the attempt of the dropped slice until a retry starts.
-    // Over the dropped window it can only start a step (0) or, after a
-    // walk, the retry.
-    unsigned a0 = PMR_RECOV_ATTEMPT(before->recov);
-    unsigned a = PMR_RECOV_ATTEMPT(restored->recov);
-    bool after_walk = d.window > 0 && !w[d.window - 1].slot_commands;
-    if (a != a0 && a != 0 && !(after_walk && a == a0 + 1)) {
+    // The judgement of a cut slice can land after a short restore window
+    // has closed, so the value it shows is taken after the next slot and
+    // the restore window may still show the one before.
+    unsigned previous = PMR_RECOV_ATTEMPT(before->recov);
+    unsigned shown = PMR_RECOV_ATTEMPT(walked->recov);
+    unsigned early = PMR_RECOV_ATTEMPT(restored->recov);
+    if (early != previous && early != shown)
       env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
-               "dropped window and 0x%08x after its restore window, where "
-               "ATTEMPT changes only when a step or a retry starts",
-               (unsigned long long)at, kStressNames[d.event], before->recov,
-               restored->recov);
-      a = a ? a - 1 : 0;
-    }
+               "dropped window, 0x%08x after its restore window and 0x%08x "
+               "after the next slot", (unsigned long long)at,
+               kStressNames[d.event], before->recov, restored->recov,
+               walked->recov);
+    bool after_walk = d.window > 0 && !w[d.window - 1].slot_commands;
 
     // a drop inside the tracker's part comes before the slot
     if (d.in_part && !after_walk && !w[w1].slot_commands &&
@@ -980,8 +981,17 @@ PMR_TEST(drop_stress) {
                "commands, before the slot: the next slot (granted at %llu) "
                "ran no slice", (unsigned long long)at, kStressNames[d.event],
                w[d.window].commands, d.part, (unsigned long long)w[w1].ack_rise);
+
+    // A slice that goes on keeps the attempt, or shows 0 for a step that
+    // started in the dropped window.
     if (w[w1].slot_commands) {
       kept++;
+      if (shown != previous && shown != 0)
+        env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
+                 "dropped window and 0x%08x after the next slot (granted at "
+                 "%llu), which runs a slice with no walk",
+                 (unsigned long long)at, kStressNames[d.event], before->recov,
+                 walked->recov, (unsigned long long)w[w1].ack_rise);
       return true;
     }
     if (!retraining(*walked, lane)) return true;  // ended, judged below
@@ -994,28 +1004,44 @@ PMR_TEST(drop_stress) {
                t.lane_codes(lane, walked->codes).c_str(),
                (unsigned long long)w[w1].ack_rise,
                t.lane_targets(lane, *walked, true).c_str());
-    if (a >= retry_max)
+
+    // A cut slice is judged at the drop, so its retry shows by the walk slot
+    // (1 for a step that started in the dropped window). A walk
+    // cut before it ended, or a slot cut before its slice began, is made
+    // again with the attempt as it was. The retry runs after the walk.
+    bool sliced = w[d.window].slot_commands > 0;
+    bool retry = shown >= 1 && (shown == previous + 1 || shown == 1);
+    bool again = shown == previous && !sliced;
+    if (sliced && shown == previous && previous >= retry_max) {
       env.fail("drop at cycle %llu (%s) in the last attempt: lane %d still "
                "in RETRAINING after the walk granted at %llu, RECOV_STATUS "
                "0x%08x", (unsigned long long)at, kStressNames[d.event], lane,
                (unsigned long long)w[w1].ack_rise, walked->recov);
-    else if (!w[w2].slot_commands ||
-             PMR_RECOV_ATTEMPT(retried->recov) != a + 1 ||
-             PMR_RECOV_STATE(retried->recov) != PMR_RECOV_STATE(restored->recov))
-      env.fail("drop at cycle %llu (%s) in attempt %u: after the walk the slot "
-               "granted at %llu ran %s and left RECOV_STATUS 0x%08x (0x%08x "
-               "after the restore window), where the retry runs there with "
-               "ATTEMPT %u",
-               (unsigned long long)at, kStressNames[d.event], a,
+      return true;
+    }
+    if (!retry && !again) {
+      env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
+               "dropped window (%s) and 0x%08x after the walk slot",
+               (unsigned long long)at, kStressNames[d.event], before->recov,
+               sliced ? "a slice cut" : "no slice command", walked->recov);
+      return true;
+    }
+    if (!w[w2].slot_commands ||
+        PMR_RECOV_ATTEMPT(retried->recov) != shown ||
+        PMR_RECOV_STATE(retried->recov) != PMR_RECOV_STATE(walked->recov))
+      env.fail("drop at cycle %llu (%s): after the walk the slot granted at "
+               "%llu ran %s and left RECOV_STATUS 0x%08x (0x%08x after the "
+               "walk), where the retry runs there with that ATTEMPT",
+               (unsigned long long)at, kStressNames[d.event],
                (unsigned long long)w[w2].ack_rise, slot_text(w[w2]).c_str(),
-               retried->recov, restored->recov, a + 1);
+               retried->recov, walked->recov);
     return true;
   };
 
   // ATTEMPT BETWEEN TWO POLLS
-  // It holds within a step but for a retry, one higher and only after a
-  // drop, and for the next step, which starts at 0; after a retrain it
-  // keeps the value of its last step.
+  // It holds within a step but for a retry, one higher, and for the next
+  // step, which starts at 0. After a retrain it keeps the value of its last
+  // step.
   auto check_attempt = [&](const StatusPoll &prev, const StatusPoll &cur) {
     unsigned a0 = PMR_RECOV_ATTEMPT(prev.recov);
     unsigned a1 = PMR_RECOV_ATTEMPT(cur.recov);
@@ -1031,13 +1057,11 @@ PMR_TEST(drop_stress) {
       // a dropped window is judged with its drop
       if (!was || !is || env.ctrl.windows[cur.windows - 1].restore) continue;
       bool same = PMR_RECOV_STATE(prev.recov) == PMR_RECOV_STATE(cur.recov);
-      bool retry = a1 == a0 + 1 && same && last_drop + 4 >= cur.windows;
-      if (a1 != a0 && a1 != 0 && !retry)
+      if (a1 != a0 && a1 != 0 && !(a1 == a0 + 1 && same))
         env.fail("RECOV_STATUS from 0x%08x to 0x%08x over the window granted "
-                 "at %llu in the retrain of lane %d (last drop in log window "
-                 "%zu of %zu)", prev.recov, cur.recov,
+                 "at %llu in the retrain of lane %d", prev.recov, cur.recov,
                  (unsigned long long)env.ctrl.windows[cur.windows - 1].ack_rise,
-                 r.lane, last_drop, cur.windows - 1);
+                 r.lane);
     }
   };
 
@@ -1080,7 +1104,10 @@ PMR_TEST(drop_stress) {
     bool running = false;
     for (const Retrain &r : retrains)
       running = running || (r.started && !r.ended && retraining(cur, r.lane));
-    if (!running || cur.windows < quiet_until || unit(rng) >= share) return;
+    bool chain = chain_next;
+    chain_next = false;
+    if (!running) return;
+    if (!chain && (cur.windows < quiet_until || unit(rng) >= share)) return;
     bool write = PMR_RECOV_STATE(cur.recov) == PMR_RECOV_WREYE;
     StressEvent e = StressEvent(rng() % kStressEvents);
     DropPlan p;
@@ -1151,11 +1178,12 @@ PMR_TEST(drop_stress) {
         d.part = armed_part;
         d.in_part = d.window >= 0 && w[size_t(d.window)].commands < armed_part;
         fired_kind[armed_event]++;
-        last_drop = size_t(d.window);
         fired.push_back(d);
-        // the restore window and the two slots that judge it stay clear,
-        // but for a few that let drops meet each other
-        quiet_until = unit(rng) < 0.15 ? 0 : cur.windows + 2;
+        // The two slots that judge a drop stay clear, but a fifth of the
+        // drops is followed by one in the next slot, the walk slot when the
+        // drop failed an attempt.
+        quiet_until = cur.windows + 2;
+        chain_next = unit(rng) < 0.2;
       } else {
         p.window = kNever;
       }
