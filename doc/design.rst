@@ -1394,6 +1394,15 @@ grant the restore window one cycle after the drop, while the eye trainer
 still offers. The engine that offered simply waits, and its abort then
 ends the offer.
 
+The return of a restore window waits until no lane interpolator is owned
+by the eye trainer or the supervisor. After a drop in a slot, the
+supervisor hands the lane back only once the aborted eye run or the cut
+walk has drained the port and its launched steps have landed, which can be
+after the restore grant. With the wait, that lane returns to its working
+codes with the tracker's interpolators, as it does when the drop finds it
+between slots. An MPR_EXIT that the restore window owes waits for the same
+hand-back, because the port follows the lane.
+
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
@@ -1401,7 +1410,11 @@ closes. A watchdog abort that finds the tracker past its steps with no slot
 given (``ST_CLOSE``), or in a restore window, is ignored, and that window
 closes normally. The stepper owners and the command port stay with the
 tracker while ``maint_req`` is high, so that return can finish after
-``init_done`` falls.
+``init_done`` falls. With ``init_done`` low a window that is not granted loses
+its request, for example when the controller takes ``maint_ack`` away in
+the cycle of the fall or during the return. The tracker then stops at once
+and leaves its interpolators where they are, because no move can be handed
+over any more, and the boot that follows sets them again.
 A window that ends this way or by an early drop starts no accumulation, and
 the next preparation clears the window estimates that its probes left, so
 none of it reaches the history. A failed preparation held for step 1 is

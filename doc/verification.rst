@@ -1251,7 +1251,13 @@ no slot is given at or after the drop edge and that the withdrawal stays
 up until the restore window ends. A tracker abort at the same edges must
 give no slot, and a slot given before it must run to its end. Drops spread
 over the steps of a window must abort the tracker's moves in the cycle of
-the drop edge itself, not only with the drop pulse after it.
+the drop edge itself, not only with the drop pulse after it. Drops in the
+slot that leave a lane with the eye trainer for up to 12 cycles after the
+restore grant must hold the return of the restore window until the lane is
+handed back, and the return must then take the lane along. Windows whose
+``init_done`` falls in the cycle of the drop pulse, or falls in the granted
+window one to three cycles before a drop, must end their request with no
+restore window, and windows must follow again once ``init_done`` is back.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
@@ -1995,7 +2001,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:builder``
      - killed
      - current
-   * - M36, M38, M54, M57, M66, M68
+   * - M36, M38, M54, M57, M66, M68, M83
      - ``unit:recovery``
      - killed
      - current
@@ -2007,7 +2013,7 @@ M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
      - ``unit:stepper``
      - killed
      - current
-   * - M40, M41, M42, M55, M65, M69, M70, M74
+   * - M40, M41, M42, M55, M65, M69, M70, M74, M84, M85, M86
      - ``unit:tracker``
      - killed
      - current
