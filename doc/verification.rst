@@ -447,26 +447,28 @@ Top-level tests
        withdrawn command is never taken, and the restore window takes only
        the MPR_EXIT of the open MPR mode
    * - ``drop_withdrawn_write``
-     - as ``drop_withdrawn`` in the write eye and write refresh: a PAT_WRITE
-       or PAT_READ waits at the drop, restore windows 1 to 3 edges later.
-       The restore window takes no command and leaves the lane where it
-       was, the next slot only walks it to its last-good codes and the one
-       after runs the retry. ``RECOV_STATUS.ATTEMPT`` and ``RETRY`` show the
-       retry by the walk slot. After the last attempt the walk is
-       the fallback and the lane is queued again
+     - as ``drop_withdrawn`` in the write eye and write refresh: a
+       PAT_WRITE or PAT_READ waits at the drop, restore windows 1 to 3
+       edges later. The restore window takes no command and returns the
+       lane to its working codes, the next slot only walks it to its
+       last-good codes and the one after runs the retry.
+       ``RECOV_STATUS.ATTEMPT`` and ``RETRY`` show the retry before the
+       restore window ends. After the last attempt the walk is the
+       fallback and the lane is queued again
    * - ``drop_stress``
      - three rounds of one or two lanes retrained on ``CTRL.RETRAIN``,
        windows granted 1 to 8 cycles after the request, commands at a
-       probability drawn per window from 0.3 to 0.9. Drops in 3 to 10 % of
-       the windows (drawn per seed) at a slot's start, a slice's pause or
-       closing command, the end of a slot, a waiting slice command or any
-       cycle, a fifth of them followed by a drop in the next window,
-       restore windows 1 to 8 edges later. Every window closes within 3,000
-       cycles, every drop is followed by a slice or by a walk to the
-       last-good codes and the retry, ``ATTEMPT`` changes only for a retry
-       or a new step, every retrain ends in ``RETRAIN_OK`` or a fallback
-       within the recovery bound, and the tracking reference checks the
-       other lanes
+       probability drawn per window from 0.3 to 0.9. Drops in 3 to 10 %
+       of the windows (drawn per seed) at a slot's start, a slice's
+       pause or closing command, the end of a slot, a waiting slice
+       command or any cycle, a fifth of them followed by a drop in the
+       next window, restore windows 1 to 8 edges later. Every window
+       closes within 3,000 cycles, every restore window returns the lane
+       to its working codes, every drop is followed by a slice or by a
+       walk to the last-good codes and the retry, ``ATTEMPT`` changes
+       only for a retry or a new step, every retrain ends in
+       ``RETRAIN_OK`` or a fallback within the recovery bound, and the
+       tracking reference checks the other lanes
 
 Fault tests
 -----------

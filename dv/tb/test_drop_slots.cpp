@@ -1,7 +1,6 @@
 #include <algorithm>
 #include <cstdint>
 #include <functional>
-#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -64,47 +63,17 @@ int port_code(const Bench &b, int pi) {
   return gray_to_binary(pi_code_field(b.top->pi_code, pi));
 }
 
-// Codes of every interpolator five edges after each early drop, when a step
-// launched before the drop has landed, by index of the dropped grant in the
-// controller's log
-class DropCodes : public Agent {
- public:
-  explicit DropCodes(const CtrlModel &ctrl) : ctrl(ctrl) {}
-  std::map<int, std::vector<int>> codes;
-
-  void clk_after_edge(Bench &b) override {
-    bool ack = b.top->maint_ack;
-    if (!ack && ack_level && b.top->maint_req && b.top->init_done) {
-      window = int(ctrl.windows.size()) - 1;
-      left = 5;
-    }
-    ack_level = ack;
-    if (left && --left == 0) {
-      std::vector<int> &c = codes[window];
-      for (int pi = 0; pi < PiBank::kPiNum; pi++) c.push_back(port_code(b, pi));
-    }
-  }
-
- private:
-  const CtrlModel &ctrl;
-  bool ack_level = false;
-  int window = -1;
-  unsigned left = 0;
-};
-
 // Common mission of the tests: reset settings, tracking and recovery on,
 // grants of windows and commands as the test sets them.
 struct DropBench {
   MissionConfig cfg;
   MissionEnv env;
   WindowLimit limit;
-  DropCodes drop_codes{env.ctrl};
   std::vector<StatusPoll> polls;
   std::function<void()> on_poll;  // after each new poll
 
   explicit DropBench(uint64_t seed) : env(seed, cfg) {
     env.bench.add_agent(&limit);
-    env.bench.add_agent(&drop_codes);
     env.sticky_allowed = PMR_STK_RETRY | PMR_STK_RETRAIN_OK | PMR_STK_EYE_FAIL |
                          PMR_STK_LANE_FAULT | PMR_STK_FALLBACK;
   }
@@ -185,16 +154,7 @@ struct DropBench {
     return table.valid ? table.code[index] : index;
   }
 
-  // The restore window of a drop in a slot moves none of the lane's
-  // interpolators, and one of a drop before the slot returns them to their
-  // working codes with the tracker's own.
-  bool lane_kept(int lane, int dropped, const StatusPoll &p) {
-    auto found = drop_codes.codes.find(dropped);
-    if (found == drop_codes.codes.end()) return false;
-    for (int k = 0; k < 3; k++)
-      if (p.codes[3 * lane + k] != found->second[3 * lane + k]) return false;
-    return true;
-  }
+  // the lane's three interpolators on their working or last-good codes
   bool lane_on(int lane, const StatusPoll &p, bool good) {
     for (int k = 0; k < 3; k++) {
       int pi = 3 * lane + k;
@@ -574,9 +534,9 @@ PMR_TEST(drop_withdrawn) {
 // PAT_READ of a slice waits for its grant, and the restore window is granted
 // one, two or three edges later. No mode is open, so the restore window must
 // take no command. The slice was still measuring, so the attempt fails: the
-// restore window leaves the lane where it was, the next slot only walks it
-// to its last-good codes and the slot after that runs the retry, or after
-// the last attempt the walk is the fallback and the retrain ends.
+// restore window returns the lane to its working codes, the next slot only
+// walks it to its last-good codes and the slot after that runs the retry,
+// or after the last attempt the walk is the fallback and the retrain ends.
 PMR_TEST(drop_withdrawn_write) {
   DropBench t(args.seed);
   MissionEnv &env = t.env;
@@ -672,18 +632,18 @@ PMR_TEST(drop_withdrawn_write) {
                (unsigned long long)p.cycle, (unsigned long long)r.ack_rise,
                r.commands);
 
-    // The lane stays where the drop left it until the walk, and the walk
-    // ends on its last-good codes.
+    // The restore window returns the lane to its working codes with the
+    // tracker's interpolators, and the walk ends on its last-good codes.
     int dropped = -1;
     for (size_t w = 0; w < env.ctrl.windows.size(); w++)
       if (env.ctrl.windows[w].drop == int(index)) dropped = int(w);
-    if (!t.lane_kept(lane, dropped, *restored))
+    if (!t.lane_on(lane, *restored, false))
       env.fail("drop at cycle %llu: lane %d on codes %s after the restore "
-               "window (closed by cycle %llu), where the restore window "
-               "moves only the tracker's interpolators",
+               "window (closed by cycle %llu), its working codes are %s",
                (unsigned long long)p.cycle, lane,
                t.lane_codes(lane, restored->codes).c_str(),
-               (unsigned long long)restored->cycle);
+               (unsigned long long)restored->cycle,
+               t.lane_targets(lane, *restored, false).c_str());
     bool fell = !PMR_LANE_RETRAINING(walked->lane_state, lane);
     if (!t.lane_on(lane, *walked, true))
       env.fail("drop at cycle %llu: lane %d on codes %s after the walk slot "
@@ -692,15 +652,13 @@ PMR_TEST(drop_withdrawn_write) {
                t.lane_codes(lane, walked->codes).c_str(),
                (unsigned long long)w1.ack_rise, t.lane_targets(lane, *walked, true).c_str());
 
-    // The retry shows, and raises RETRY, once the cut slice is judged, a
-    // few cycles after the drop, so by the walk slot at the latest. A step
-    // that started in the dropped window shows its attempt 0 there, and its
-    // retry shows 1. After the last attempt ATTEMPT stays and the walk is
-    // the fallback.
+    // The retry shows, and raises RETRY, once the cut slice is judged,
+    // before the restore window has ended. A step that started in the
+    // dropped window shows its attempt 0 there, and its retry shows 1. After
+    // the last attempt ATTEMPT stays and the walk is the fallback.
     const StatusPoll *before = t.poll_after(dropped - 1);
     unsigned previous = before ? PMR_RECOV_ATTEMPT(before->recov) : 0;
-    unsigned shown = PMR_RECOV_ATTEMPT(walked->recov);
-    unsigned early = PMR_RECOV_ATTEMPT(restored->recov);
+    unsigned shown = PMR_RECOV_ATTEMPT(restored->recov);
     bool last = previous >= retry_max && shown == previous;
     bool retry = shown >= 1 && (shown == previous + 1 || shown == 1);
     if (w1.slot_commands)
@@ -708,15 +666,17 @@ PMR_TEST(drop_withdrawn_write) {
                "at %llu) ran %s, where the cut slice leaves it only the walk",
                (unsigned long long)p.cycle, (unsigned long long)w1.ack_rise,
                slot_text(w1).c_str());
-    if (before && ((!last && !retry) || (early != previous && early != shown) ||
-                   bool(walked->sticky & PMR_STK_RETRY) != retry))
+    if (before && ((!last && !retry) ||
+                   PMR_RECOV_ATTEMPT(walked->recov) != shown ||
+                   bool(restored->sticky & PMR_STK_RETRY) != retry))
       env.fail("drop at cycle %llu: RECOV_STATUS 0x%08x before the dropped "
-               "window, 0x%08x after the restore window and 0x%08x after the "
-               "walk granted at %llu (RETRY %s), where the retry shows by the "
-               "walk, or after the last attempt ATTEMPT stays",
+               "window, 0x%08x after the restore window (RETRY %s) and 0x%08x "
+               "after the walk granted at %llu, where the retry shows before "
+               "the restore window ends, or after the last attempt ATTEMPT "
+               "stays",
                (unsigned long long)p.cycle, before->recov, restored->recov,
-               walked->recov, (unsigned long long)w1.ack_rise,
-               walked->sticky & PMR_STK_RETRY ? "raised" : "clear");
+               restored->sticky & PMR_STK_RETRY ? "raised" : "clear",
+               walked->recov, (unsigned long long)w1.ack_rise);
     if (last) {
       fallbacks++;
       if (!fell || !(walked->lane_fallback >> lane & 1u) ||
@@ -732,7 +692,7 @@ PMR_TEST(drop_withdrawn_write) {
       env.fail("drop at cycle %llu: the retrain ended in the walk (LANE_STATE "
                "0x%04x, LANE_FALLBACK 0x%x) with RECOV_STATUS 0x%08x, before "
                "its last attempt", (unsigned long long)p.cycle,
-               walked->lane_state, walked->lane_fallback, walked->recov);
+               walked->lane_state, walked->lane_fallback, restored->recov);
     else if (!w2.slot_commands ||
              PMR_RECOV_ATTEMPT(retried->recov) != shown ||
              PMR_RECOV_STATE(retried->recov) != PMR_RECOV_WREYE)
@@ -863,8 +823,8 @@ struct StressDrop {
 // Checked at the ports and between windows:
 // - every window closes within the bound of the slot
 // - the restore window takes no command after a write-eye slot (the
-//   controller model flags any but an open mode's exit), and it leaves the
-//   lane where the drop left it or returns it to its working codes
+//   controller model flags any but an open mode's exit), and it returns the
+//   lane to its working codes
 // - a drop inside the tracker's part leaves the next slot its slice
 // - after a drop the next slot runs a slice or walks the lane to its
 //   last-good codes, and after a walk the retry runs with ATTEMPT one
@@ -950,28 +910,16 @@ PMR_TEST(drop_stress) {
     if (lane < 0) return true;
     outcomes++;
 
-    if (!t.lane_kept(lane, d.window, *restored) &&
-        !t.lane_on(lane, *restored, false))
+    if (!t.lane_on(lane, *restored, false))
       env.fail("drop at cycle %llu (%s): lane %d on codes %s after the restore "
-               "window (closed by cycle %llu), neither where the drop left it "
-               "nor on its working codes %s",
+               "window (closed by cycle %llu), its working codes are %s",
                (unsigned long long)at, kStressNames[d.event], lane,
                t.lane_codes(lane, restored->codes).c_str(),
                (unsigned long long)restored->cycle,
                t.lane_targets(lane, *restored, false).c_str());
 
-    // The judgement of a cut slice can land after a short restore window
-    // has closed, so the value it shows is taken after the next slot and
-    // the restore window may still show the one before.
     unsigned previous = PMR_RECOV_ATTEMPT(before->recov);
-    unsigned shown = PMR_RECOV_ATTEMPT(walked->recov);
-    unsigned early = PMR_RECOV_ATTEMPT(restored->recov);
-    if (early != previous && early != shown)
-      env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
-               "dropped window, 0x%08x after its restore window and 0x%08x "
-               "after the next slot", (unsigned long long)at,
-               kStressNames[d.event], before->recov, restored->recov,
-               walked->recov);
+    unsigned shown = PMR_RECOV_ATTEMPT(restored->recov);
     bool after_walk = d.window > 0 && !w[d.window - 1].slot_commands;
 
     // a drop inside the tracker's part comes before the slot
@@ -988,10 +936,10 @@ PMR_TEST(drop_stress) {
       kept++;
       if (shown != previous && shown != 0)
         env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
-                 "dropped window and 0x%08x after the next slot (granted at "
-                 "%llu), which runs a slice with no walk",
+                 "dropped window and 0x%08x after its restore window, and "
+                 "the next slot (granted at %llu) runs a slice with no walk",
                  (unsigned long long)at, kStressNames[d.event], before->recov,
-                 walked->recov, (unsigned long long)w[w1].ack_rise);
+                 restored->recov, (unsigned long long)w[w1].ack_rise);
       return true;
     }
     if (!retraining(*walked, lane)) return true;  // ended, judged below
@@ -1005,8 +953,8 @@ PMR_TEST(drop_stress) {
                (unsigned long long)w[w1].ack_rise,
                t.lane_targets(lane, *walked, true).c_str());
 
-    // A cut slice is judged at the drop, so its retry shows by the walk slot
-    // (1 for a step that started in the dropped window). A walk
+    // A cut slice is judged before its restore window ends, so its retry
+    // shows from then on (1 for a step that started in the dropped window). A walk
     // cut before it ended, or a slot cut before its slice began, is made
     // again with the attempt as it was. The retry runs after the walk.
     bool sliced = w[d.window].slot_commands > 0;
@@ -1019,11 +967,13 @@ PMR_TEST(drop_stress) {
                (unsigned long long)w[w1].ack_rise, walked->recov);
       return true;
     }
-    if (!retry && !again) {
+    if ((!retry && !again) || PMR_RECOV_ATTEMPT(walked->recov) != shown) {
       env.fail("drop at cycle %llu (%s): RECOV_STATUS 0x%08x before the "
-               "dropped window (%s) and 0x%08x after the walk slot",
+               "dropped window (%s), 0x%08x after its restore window and "
+               "0x%08x after the walk slot",
                (unsigned long long)at, kStressNames[d.event], before->recov,
-               sliced ? "a slice cut" : "no slice command", walked->recov);
+               sliced ? "a slice cut" : "no slice command", restored->recov,
+               walked->recov);
       return true;
     }
     if (!w[w2].slot_commands ||
