@@ -14,9 +14,10 @@ foreach {clock_name clock_period} [list clk $clk_period tone_clk $tone_period] {
   }
 }
 
-# The synchronizers carry every crossing, so their first flops need no
-# exception beyond these groups.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tone_clk]
+# The clocks have no fixed phase to each other. Paths between them are kept
+# in timing, so the bundles below keep their bounds. Every other crossing is
+# cut at the first flop of its synchronizer.
+set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks tone_clk]
 
 # PORT GROUPS
 # Ports of the tone domain are known by name at the top. A unit without a clk
@@ -72,3 +73,34 @@ foreach {clock_name clock_period inputs outputs} [list \
 
 # PORT LOADS
 set_load 0.01 [all_outputs]
+
+# CLOCK CROSSINGS
+# The registers are named as in the whole block. A unit that lacks either
+# end of a crossing skips it, because an empty list would widen the exception.
+proc cross_exception {launch capture command args} {
+  if {[llength $launch] > 0 && [llength $capture] > 0} {
+    $command -from $launch -to $capture {*}$args
+  }
+}
+
+# Synchronized bits and the tone reset
+cross_exception [get_clocks clk] \
+  [get_cells -quiet {u_cal_counter.u_sync_req.meta_q* u_rst_tone.*}] set_false_path
+cross_exception [get_clocks tone_clk] \
+  [get_cells -quiet {u_cal_ctrl.u_sync_ack.meta_q* u_tone_mon.u_sync_*.meta_q*}] set_false_path
+
+# The tone domain decodes the command bundle (cc_cmd, cc_log2) once the
+# synchronized request has risen, and the controller loads the count bundle
+# through its select while the synchronized ack holds it. Each bundle must
+# settle within one period of the capturing clock, with no clock latency and
+# no hold check, as a datapath-only bound.
+set command_launch [get_cells -quiet {u_cal_ctrl.cc_cmd* u_cal_ctrl.cc_log2*}]
+set command_capture [get_cells -quiet {u_cal_counter.state_q* u_cal_counter.run_left_q*
+  u_cal_counter.long_left_q* u_cal_counter.cc_ack* u_cal_counter.cc_gate_*}]
+cross_exception $command_launch $command_capture set_false_path -hold
+cross_exception $command_launch $command_capture set_max_delay -ignore_clock_latency $tone_period
+
+set count_launch [get_cells -quiet {u_cal_counter.cc_xor_cnt* u_cal_counter.cc_early_cnt*}]
+set count_capture [get_cells -quiet {u_cal_ctrl.res_xor* u_cal_ctrl.res_early*}]
+cross_exception $count_launch $count_capture set_false_path -hold
+cross_exception $count_launch $count_capture set_max_delay -ignore_clock_latency $clk_period
