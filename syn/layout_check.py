@@ -52,8 +52,12 @@ def check_unit(unit_dir):
         if not match:
             problems.append(f"unparsed line: {line.strip()}")
         elif match.group(4) is not None:
+            if unrouted is not None:
+                problems.append("more than one count of unrouted nets")
             unrouted = int(match.group(4))
         else:
+            if match.group(1) in slacks:
+                problems.append(f"more than one slack line at the {match.group(1)} corner")
             slacks[match.group(1)] = (float(match.group(2)), float(match.group(3)))
     if unrouted is None:
         problems.append("no count of unrouted nets")

@@ -14,10 +14,11 @@ foreach corner $::env(CORNERS) {
 }
 
 # UNROUTED NETS
-# A signal net with two or more pins must have wires.
+# Every net with two or more pins must have wires, clock and reset nets
+# among them. Power and ground are left to the grid.
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
