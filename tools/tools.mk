@@ -102,7 +102,11 @@ pnr: $(UNIT_NETLIST)
 
 # EQUIVALENCE OF THE ROUTED NETLIST
 # The checker refuses inputs in its working folder, so they go one folder
-# below. Only the clocks that the unit has are listed.
+# below. Only the clocks and resets that the unit has are listed, and a unit
+# without a reset input is proved from any power-up. The resets are named
+# because the whole block pairs too few registers without them. The
+# synchronized resets inside follow from these inputs, since they are
+# asserted at once.
 eqcheck:
 	@test -s $(UNIT_RESULTS)/6_final.v || { echo "no routed netlist of $(UNIT), run make pnr UNIT=$(UNIT)"; exit 1; }
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
@@ -112,8 +116,11 @@ eqcheck:
 	cp $(MACRO_SLOW_LIB) $(EQ_DIR)/in/sram.lib
 	clocks=$$(for clock in clk tone_clk; do \
 		grep -qE "^\s*input\s+$$clock\s*;" $(EQ_DIR)/in/net.v && printf "'%s', " $$clock; done); \
+	resets=$$(for reset in rst_n por_n tone_rst_n; do \
+		grep -qE "^\s*input\s+$$reset\s*;" $(EQ_DIR)/in/net.v && printf "%s: 0, " $$reset; done); \
+	reset_edit="s/^reset: .*/reset: {$${resets%, }}/"; test -n "$$resets" || reset_edit="/^reset/d"; \
 	sed -e "s/'pmr_top'/'$(UNIT_TOP)'/" -e "s/^clock: .*/clock: [$${clocks%, }]/" \
-		tools/eqcheck.yaml > $(EQ_DIR)/job.yaml
+		-e "$$reset_edit" tools/eqcheck.yaml > $(EQ_DIR)/job.yaml
 	$(GATESYN) ref --top $(UNIT_TOP) --lib $(STD_SLOW_LIB) --lib $(MACRO_SLOW_LIB) \
 		--findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(RTL_F)
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
