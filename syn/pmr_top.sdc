@@ -83,11 +83,13 @@ proc cross_exception {launch capture command args} {
   }
 }
 
-# Synchronized bits and the tone reset
+# Synchronized bits and the tone reset. The tone monitor laid out alone
+# keeps the synchronizer of its tone reset input.
 cross_exception [get_clocks clk] \
   [get_cells -quiet {u_cal_counter.u_sync_req.meta_q* u_rst_tone.*}] set_false_path
 cross_exception [get_clocks tone_clk] \
-  [get_cells -quiet {u_cal_ctrl.u_sync_ack.meta_q* u_tone_mon.u_sync_*.meta_q*}] set_false_path
+  [get_cells -quiet {u_cal_ctrl.u_sync_ack.meta_q* u_tone_mon.u_sync_*.meta_q*
+    u_sync_tone_rst.meta_q*}] set_false_path
 
 # The tone domain decodes the command bundle (cc_cmd, cc_log2) once the
 # synchronized request has risen, and the controller loads the count bundle
