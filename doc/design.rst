@@ -833,6 +833,12 @@ trained interpolators of the failed lanes to their last-good codes with
 is aborted ends with its done pulse once its port has drained, and the
 sequencer counts every lane of that run as failed.
 
+The attempt counter returns to 0 as soon as a step ends, because the next
+step's widening depends on it. The attempt shown in ``RECOV_STATUS``
+(``bs_attempt``) therefore has a register of its own, which is loaded when a
+run of any step starts and when a retry is decided, and keeps the last
+step's attempt in between.
+
 A ``CTRL.BOOT`` in DONE goes to RECHECK, where the short window runs with
 the mission untouched. On a pass the sequencer clears the valid flags,
 drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
@@ -890,6 +896,11 @@ run whose eye touches either fails the attempt. A passing retrain also
 clears the streak bit of its lane, which starts its row of center checks
 again.
 
+In mission ``recov_attempt`` comes from the supervisor's own copy of the
+shown attempt. It follows ``bs_attempt`` while ``bs_mission`` is low and is
+loaded from the retrain's attempt counter with every ``eye_start`` of a
+retrain run and every retry, so a tracking walk or a recalibration's tone check leaves it alone.
+
 In mission the interpolators of the lane being served belong to the eye
 trainer during RUN and SETTLE, to the supervisor during FALL, and to the
 tracker otherwise. Every other lane belongs to the tracker throughout, and
@@ -910,11 +921,21 @@ walk.
 ``bs_boot_start`` cancels the sequencer, which aborts a running or paused
 eye run and returns to IDLE without a walk.
 
+The supervisor judges a slice in the cycle in which SETTLE ends, and a
+``win_drop`` or ``bs_boot_start`` pulse up to that cycle counts. A drop
+then fails the attempt and a boot cancels it, and a run that has paused is
+aborted too, because the eye trainer takes ``eye_start`` only when idle and
+would otherwise stay paused. A drop that comes in END, after the judgement,
+keeps the outcome, and the slot ends with no ``win_slot_done``, as it does
+when ``init_done`` falls there. A
+``win_slot_go`` in the cycle of a ``win_drop`` pulse is not taken, so no
+slot starts in a window that has closed.
+
 A tracking step is judged when a window ends, for the lanes tracked in
-that window and still tracked then. A tracker abort (``rc_trk_abort``) fails
-every lane tracked in the window. The abort follows an expiry of watchdog
-4, of watchdog 5 while the tracker owns the port, or of watchdog 6 on one
-of the tracker's steppers.
+that window and still tracked then. A tracker abort (``rc_trk_abort``) that
+comes before the window is judged fails every lane tracked in the window.
+The abort follows an expiry of watchdog 4, of watchdog 5 while the tracker
+owns the port, or of watchdog 6 on one of the tracker's steppers.
 
 Watchdogs
 ~~~~~~~~~
@@ -1001,7 +1022,8 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor, registers
      - pulse, ``maint_ack`` fell while ``maint_req`` was high; every
        engine stops issuing moves and commands and drains the port; a slot
-       in progress ends with no ``win_slot_done``
+       in progress ends with no ``win_slot_done``, and a ``win_slot_done``
+       in the cycle of the pulse was handed back at the drop edge
    * - ``win_slot_req``
      - supervisor
      - tracker
@@ -1011,7 +1033,9 @@ wide. Lane vectors carry lane L in bit L.
      - supervisor
      - pulse, the slot starts; the port is idle and owned by the
        supervisor until ``win_slot_done``; a slot the supervisor has no
-       use for is handed back in the next cycle
+       use for is handed back in the next cycle; given only when
+       ``maint_ack`` is high at its edge, so never with or after
+       ``win_drop`` in the same window
    * - ``win_slot_done``
      - supervisor
      - tracker
@@ -1030,7 +1054,8 @@ wide. Lane vectors carry lane L in bit L.
      - tracker
      - pulse, window watchdog expiry; the tracker aborts its walks,
        drains the port, returns its lanes to their working codes and ends
-       the window
+       the window with no slot; a pulse that comes after ``win_slot_go``
+       leaves the slot to run to its end
    * - ``trk_center_valid``, ``trk_center_pass``
      - tracker
      - supervisor, registers
@@ -1356,14 +1381,22 @@ trainer of a retrain slot learns of the drop only through the registered
 commands of its point for two cycles after the drop. In mission the port
 therefore takes no command and keeps none waiting unless ``maint_req`` and
 ``maint_ack`` are both high, which also covers every other owner that
-might offer a command outside a granted window. The engine that offered it
-simply waits, and its abort then ends the offer.
+might offer a command outside a granted window. From a drop until the
+window ends, the withdrawal also holds through the restore grant and lifts
+only while the restore window has an exit to send or waiting in the port
+(``seq_exit``). The grant alone is not enough, because the controller can
+grant the restore window one cycle after the drop, while the eye trainer
+still offers. The engine that offered simply waits, and its abort then
+ends the offer.
 
 A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
-closes. The stepper owners and the command port stay with the tracker while
-``maint_req`` is high, so that return can finish after ``init_done`` falls.
+closes. A watchdog abort that finds the tracker past its steps with no slot
+given (``ST_CLOSE``), or in a restore window, is ignored, and that window
+closes normally. The stepper owners and the command port stay with the
+tracker while ``maint_req`` is high, so that return can finish after
+``init_done`` falls.
 A window that ends this way or by an early drop starts no accumulation, and
 the next preparation clears the window estimates that its probes left, so
 none of it reaches the history. A failed preparation held for step 1 is
@@ -1383,8 +1416,8 @@ from acceptance to ``mv_done`` (section Code stepper, Walk rate).
 The longest case puts the probe base one index outward (an edge estimate
 just below a grid point, or the first window after arming) and has a
 move in step 1. The read DQS then walks 20 codes out, one between the
-points and 21 back. The longest column takes every latency at 32 and every
-grant within two cycles.
+points and 21 back. The longest column takes every latency at 32 and
+assumes that every grant comes within two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1436,8 +1469,21 @@ grant within two cycles.
      - **289**
 
 The read window has no margin in its longest case, and the write window
-about 10 cycles. ``window_budget`` measures the longest window over three
-seeds of about 40 windows each (299, 300 and 297 cycles), and
+about 10 cycles. The controller model does not keep the assumption on
+grants. It grants with probability 0.7 in each cycle, so the wait for a
+grant has no bound, and no fixed window content can keep every window
+within 300 cycles. The probe walks of a read window also reach 22 codes
+out and 23 back in the runs below, where the derivation takes 20 and 21.
+The window length target is therefore not met at reset settings.
+
+``window_length`` (``make test``) measures 1,500 windows on each of seeds 1
+to 4 under the controller model, with 40-step eyes drifting one step per
+20,000 cycles. The median window lasts 276 to 278 cycles, and 9 to 48
+windows of each seed last more than 300. Every one of them is a read window
+with a move in step 1. The longest lasts 314 cycles (seed 2), with walks
+of 22 codes out and 23 back and grants that waited 12 cycles in all and at
+most 4 at a time. Over about 40 windows each, ``window_budget`` measures
+296, 299 and 298 cycles on seeds 1 to 3 (seeds 2 and 3 run by hand) and
 ``track_window_budget`` 290 cycles over 24 windows, with every window
 rising exactly one interval after the one before.
 
@@ -1591,7 +1637,7 @@ Trade table
 
 Each row changes the reset settings as named. The longest window is
 derived as in section Window length, and measured on the design by
-``window_budget`` for the reset row. The worst read DQS and the still-eye
+``window_length`` (``make test``) for the reset row. The worst read DQS and the still-eye
 moves come from the closed loop of the tracking rules (``make track-loop``
 with the row's settings as ``LOOP_SET``, seeds 1, 2 and 3): the worst read
 DQS of near-ideal interpolators under the drift of the requirement, and
@@ -1610,7 +1656,7 @@ drift target.
      - worst read DQS
      - still-eye moves
    * - reset (``SPAN`` 1, ``TRK_READS`` 4, ``HYST`` 32, ``PERSIST`` 1)
-     - 302 (300 measured)
+     - 302 (314 measured)
      - 0.87
      - 180 to 405
    * - ``SPAN`` 2, ``TRK_READS`` 2

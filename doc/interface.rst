@@ -637,8 +637,10 @@ lane is tracked.
 Window protocol
 ~~~~~~~~~~~~~~~
 
-* The first rise of ``maint_req`` comes ``WINDOW_INTERVAL`` cycles after the
-  first cycle in which tracking is enabled. Each later rise comes
+* The first rise of ``maint_req`` comes at edge e + ``WINDOW_INTERVAL``,
+  where e is the edge after which ``init_done`` and ``TRACK_EN`` are first
+  both high (for a write of ``TRACK_EN``, the edge that completes it).
+  Each later rise comes
   ``WINDOW_INTERVAL`` cycles after the previous one (a rise at edge t is
   followed by a rise at edge t + ``WINDOW_INTERVAL``), however long the
   controller takes to grant. A rise that falls due while a window is still
@@ -646,9 +648,11 @@ Window protocol
   window, or before the next tracking window is prepared (section Decision),
   is delayed until the first edge at which none of these holds. A
   ``WINDOW_INTERVAL`` of 0 acts as 1.
-* The controller raises ``maint_ack`` to open the window and must hold it
-  until ``maint_req`` falls. It then drops ``maint_ack``, and the block does
-  not raise ``maint_req`` again before it has seen ``maint_ack`` low.
+* The controller raises ``maint_ack`` to open the window and holds it until
+  ``maint_req`` falls. It may also drop it earlier, which the block handles
+  as an early drop (below). After the fall it drops ``maint_ack``, and the
+  block does not raise ``maint_req`` again before it has seen ``maint_ack``
+  low.
 * The block drops ``maint_req`` only when every stepper is settled, no
   strobe is pending, the command port is idle and no read is in flight.
   The two exceptions are an early drop of ``maint_ack`` and the fall of
@@ -658,7 +662,10 @@ Window protocol
 * The controller must not grant a command (``trn_gnt``) in a cycle in which
   ``maint_ack`` is low while ``init_done`` is high.
 * A window requested or granted runs to its end when ``TRACK_EN`` is
-  cleared. No new window is requested while tracking is disabled.
+  cleared. No new window is requested while tracking is disabled. When it
+  is enabled again, also before that window has ended, tracking starts
+  after the window as after a first enable (n = 0, every tracked lane armed
+  again).
 * When ``init_done`` falls (a recalibration), a request that has not been
   granted falls at the next edge. A window already granted is ended by the
   abort rule of section Errors and recovery: no further probe, the reads
@@ -687,24 +694,28 @@ interval goes on counting from the rise of the dropped window.
 A command that is waiting for its grant when ``maint_ack`` falls early is
 withdrawn. This is the one exception to the rule that ``trn_req`` is held
 until taken: ``trn_req`` is low from the first edge at which ``maint_ack`` is
-low, and the command is never sent. A watchdog abort or the fall of
-``init_done`` withdraws nothing, because the window is still open. Reads already taken retire by the
-arrival-window rules, and their results are discarded.
+low, and the command is never sent, not even in the restore window. A
+watchdog abort or the fall of ``init_done`` withdraws nothing, because the
+window is still open. Reads already taken retire by the arrival-window
+rules, and their results are discarded.
 
 The restore window first waits until no read is in flight. It then sends
 MPR_EXIT when an MPR_ENTER has been taken with no MPR_EXIT taken after it,
 and WL_EXIT likewise for WL_ENTER. It moves every interpolator that the
-tracker owns back to its working code (``MV_WORK``), which is a raw move
-with no table lookup, and ends. It sends no other command and updates no
-working code or estimate. A step that was launched but not strobed when the
-window closed is strobed first, as soon as the restore window opens. An
-early drop of the restore window leads to another restore window.
+tracker owns back to its working code with no table lookup (``MV_WORK``),
+which restores its index and residue, and ends. It sends no other command
+and updates no working code or estimate. A step that was launched but not
+strobed when the window closed is strobed first, as soon as the restore
+window opens. An early drop of the restore window leads to another restore
+window.
 
 The saves of step 3 are made at a single edge, the fourth after the edge at
 which the center-check read retired, or later when the command port is
-still busy then. They are made only when ``maint_ack`` is still high at
-that edge. A drop at that edge or earlier therefore leaves every working and
-last-good code as it was, and a drop after it keeps the saves.
+still busy then (a command waiting for its grant, a read not retired or a
+write burst still to leave). They are made only when ``maint_ack`` is
+still high at that edge. A drop at that edge or earlier therefore leaves
+every working and last-good code as it was, and a drop after it keeps the
+saves.
 
 Window content
 ~~~~~~~~~~~~~~
@@ -730,7 +741,8 @@ With ``c = n mod 4``, a tracking window runs these steps in order.
 #. Saves. In every lane that passed, each interpolator that completed its
    move in step 1 has its working and last-good codes set to the new code.
    A lane that failed keeps its working codes, and its interpolators return
-   to them in step 6.
+   to them in step 6. Saves made before the tracker acts on an abort stand,
+   and no save is made after it.
 #. Out. Every interpolator that probes an edge in this window moves to its
    first probe point by a raw move (``MV_RAW``) to the raw code of the
    table entry, all at once.
@@ -900,11 +912,12 @@ Accumulation
 ~~~~~~~~~~~~
 
 Each edge keeps a history of eight slots. When tracking window n ends
-without an early drop, slot ``n mod 8`` of every edge of every tracked
-interpolator takes ``W_e`` and is marked valid if the edge was probed, and
-is marked invalid otherwise. Then, for each such edge, with A' = ``ACC``
-after its limits, the valid slots among ``(n - j) mod 8`` for j = 0 to
-A' - 1 are counted (cnt). When cnt is above 0,
+without an early drop, slot ``n mod 8`` of every edge of every
+interpolator tracked when the window was prepared, also one whose lane
+becomes faulty in that window, takes ``W_e`` and is marked valid if the
+edge was probed, and is marked invalid otherwise. Then, for each such edge,
+with A' = ``ACC`` after its limits, the valid slots among ``(n - j) mod 8``
+for j = 0 to A' - 1 are counted (cnt). When cnt is above 0,
 
 * ``S = sum over those valid slots of sd(slot - E)``,
 * ``E = (E + ((S * Q(cnt) + 2^15) >>> 16)) mod 2^16``,
@@ -1047,7 +1060,11 @@ at every restart.
 An expiry raises ``WDOG`` and bit n of ``WDOG_STATUS``. The engine of the
 step is aborted, which ends its run with no result field changed and no
 ``WL_FAIL`` or ``EYE_FAIL``, once its reads have drained. The step then
-counts as failed.
+counts as failed. An expiry of watchdog 0, 1, 2 or 3 at the edge at which
+its step ends, or of watchdog 4 at the edge at which its window ends (the
+fall of ``maint_req`` or an early drop), comes too late to stop the step.
+It is reported in ``WDOG_STATUS`` and ``STICKY.WDOG`` and has no other
+effect.
 
 .. list-table::
    :header-rows: 1
@@ -1073,8 +1090,15 @@ counts as failed.
    * - 4
      - in mission, from the rise of ``maint_ack`` until the slot starts or
        the window ends
-     - the tracker ends the window by the abort rule below; the tracking
-       step fails on every tracked lane
+     - an expiry before the edge at which the window ends fails the
+       tracking step of every tracked lane. With g the first edge at which
+       ``maint_ack`` is high, the expiry comes at edge g + ``WDOG4`` and
+       sets ``WDOG_STATUS`` bit 4 at the next edge. In a tracking window the
+       tracker takes no command and makes no save from edge
+       g + ``WDOG4`` + 3 and cuts the window short by the abort rule below,
+       unless it had finished its steps and given no slot when it acts on
+       the expiry, in which case the window closes normally and counts. A
+       restore window runs to its end
    * - 5
      - while a command waits for its grant or a read is unretired; it
        restarts at every grant and every retired read
@@ -1089,7 +1113,8 @@ counts as failed.
 
 On a tracker abort the tracker issues no further probe, lets its reads
 drain, returns its lanes to their working codes and ends the window with
-no slot. Apart from the withdrawal on an early drop of a window (section
+no slot. An abort that comes once a retrain slot has started lets the slot
+run to its end, and the window then closes. Apart from the withdrawal on an early drop of a window (section
 Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
@@ -1105,8 +1130,16 @@ Retries
 A failed step runs again up to ``RETRY_MAX`` times. Attempt 0 is the first
 run and each later attempt is a retry, which raises ``RETRY`` at its start.
 ``RECOV_STATUS.ATTEMPT`` shows the attempt of the boot step or retrain step
-in progress, and after it ends that of the last one. A retry runs only on what failed, and
-every retry is widened as below.
+in progress, and after it ends that of the last one, in a boot, in mission
+and from the end of a boot into the mission. A step is in progress from the
+start of its first run (in mission, its first slice), so ATTEMPT reads 0
+from then until the step retries, and START, which is never retried, reads
+0. A retry shows from its start. After a reset ATTEMPT reads 0. The tone
+check of RECHECK is not shown, because ``RECOV_STATUS`` shows the mission
+while it runs. A refused recalibration therefore leaves ATTEMPT as it was,
+and after a passing one ATTEMPT keeps its value until the sweep of CAL
+starts. A retry runs only on what failed, and every retry is widened as
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1123,7 +1156,8 @@ every retry is widened as below.
      - ``SAMPLE_LOG2 + 1`` (15 at most), the same on every retry
    * - tone check (TONE, RECHECK)
      - an expiry of watchdog 1
-     - the short window
+     - the short window, requested about 512 cycles after the expiry so
+       that no late report of the dropped window is taken for its own
      - not widened
    * - write leveling
      - a lane with no edge or a parity error; every lane of the run on an
@@ -1258,9 +1292,9 @@ read refresh), and attempt a of a refresh has the margin ``m = 8 * 2^a``
 with ``READS`` reads a point at attempt 0 and ``RETRY_CFG.READS`` on a
 retry. It passes only when its eye holds neither its first nor its last
 point, unless it sweeps 128 points, because an eye that reaches an end of
-the sweep may go on past it. An attempt that fails on this rule leaves the
-edge and center fields of its run, and its interpolator returns to its
-last-good code as after any failed attempt. A passing refresh sets the edge
+the sweep may go on past it. An attempt that fails on this rule keeps the
+edge and center fields that its run wrote, and its interpolator returns to
+its last-good code as after any failed attempt. A passing refresh sets the edge
 and center fields of its kind and makes its center the working and
 last-good code, as an eye run does. The write refresh reads back with read
 DQS on the center of the first read eye.
@@ -1297,10 +1331,14 @@ next slice goes on from the next point. The slice in which a run ends also
 makes its final move, or the return of a failed lane to its last-good code,
 and the next step or attempt starts in the next slot. A dropped window
 (``WIN_DROP``) during a slot stops the slice and ends the slot, and the
-attempt fails. A step of the slice that was launched but not strobed
-completes in the restore window. The error supervisor then walks the lane to
-its last-good codes in its next slot, which does nothing else, and the retry
-starts in the slot after that. The restore window itself moves only the
+attempt fails, also when the slice has just paused. A step of the slice
+that was launched but not strobed completes in the restore window. The
+error supervisor then walks the lane to its last-good codes in its next
+slot, which does nothing else, and the retry starts in the slot after that.
+A window that drops at the edge at which its slot would start has no slot,
+and a drop in the last cycles of a slot, once the error supervisor has
+judged the slice (design note, section Error supervisor), keeps the outcome
+of the slice. The restore window itself moves only the
 tracker's interpolators. A walk to the last-good codes that a dropped window
 cuts, after a failed attempt or for a fallback, is made again in the next
 slot, and ``FALLBACK`` is raised once that walk has ended.
@@ -1421,11 +1459,15 @@ with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
 Lost tone and parity in mission
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A lost tone raises ``TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles of the
-last tone edge, and ``irq`` when enabled. In mission nothing else
-follows: no code moves, and tracking and retrains go on. A recalibration
-is refused while the tone is lost and accepted once the tone has returned
-and passed the check of RECHECK.
+A lost tone raises ``STATUS.TONE_LOST`` within ``LOST_LIMIT`` + 24 cycles
+of the last tone edge. ``STICKY.TONE_LOST``, and ``irq`` when enabled, is
+raised with it when ``STATUS.TONE_LOST`` has been low at some time since
+the last controller reset, and also when a boot meets a lost tone (Boot
+section). A tone lost ever since reset shows only in
+``STATUS.TONE_LOST``. In mission nothing else follows: no code moves, and
+tracking and retrains go on. A recalibration is refused while the tone is
+lost and accepted once the tone has returned and passed the check of
+RECHECK.
 
 A parity error on a lookup in mission fails its move, which leaves the code
 where it is, and raises ``PARITY`` and the interpolator's ``PARITY_PI``
@@ -1602,7 +1644,8 @@ these bits and only writes and resets clear them, so a boot clears none.
    * - 0x030
      - TONE_SHORT
      - RO
-     - [16:0] N_S of the last short window
+     - [16:0] N_S of the last short window, or after a short window
+       dropped by watchdog 1 the count reached when it was cut
    * - 0x034
      - TONE_LONG
      - RO
@@ -1749,7 +1792,8 @@ these bits and only writes and resets clear them, so a boot clears none.
    * - 0x800 to 0x9FC
      - TBL_ENTRY0 to 127
      - RO
-     - entry of index k of interpolator ``TBL_SEL``: [6:0] code;
+     - entry of index k of interpolator ``TBL_SEL`` as stored in the SRAM,
+       also for an invalid table, whose lookups do not use it: [6:0] code;
        [15:8] residue; [16] stored parity bit; [17] parity error. A read
        with ``TBL_SEL`` above 12 completes with ``pslverr``.
 

@@ -16,8 +16,18 @@ line of the test lists (``dv/tests/*.list``, a test name and a seed per
 line). It prints one line per test and a last line ``N passed, M failed``.
 A test passes only when it ends with no error. A crash, a test that prints
 nothing, a wall-clock time-out and the testbench's own cycle watchdog all
-count as failures. Tests listed in ``dv/tests/known_issues.list`` still run,
-and are reported as known issues without failing the target.
+count as failures.
+
+A run that fails for a known reason is listed in
+``dv/tests/known_issues.list`` as ``test_name seed /pattern/ reason``, the
+pattern being a Python regular expression. It is reported as a known issue,
+and does not fail the target, only when it ends on the test's own FAIL line
+with exit status 1, prints one ERROR line for each error it counts, and
+every ERROR line matches the pattern. Any other end
+fails the target as usual, with the reason printed as a note: a crash, the
+time-out, the cycle watchdog, an exception, errors past the print limit of
+40 per bench, an assertion of a bound checker, an error of the simulator
+or an ERROR line that the pattern does not match.
 
 Models
 ------
@@ -186,8 +196,13 @@ The hooks are public members that a test sets directly.
      - cleared by a test that drives ``maint_ack`` itself; the grant rule
        then follows ``maint_ack`` as the test drives it
    * - ``CtrlModel::drops``
-     - early drops (``DropPlan``: window, event, skip, delay; ``fired`` and
-       ``cycle`` once done)
+     - early drops (``DropPlan``: window, event, skip, delay, opcodes of a
+       waiting slot command, edges to the restore grant; ``fired`` and
+       ``cycle`` once done). Three events look at the retrain slot, which
+       opens with the first MPR_EXIT that a tracking window requests: a
+       slot command waiting for its grant, the end of a write-eye point once
+       T + P as the ports show it has reached skip, and the end of the
+       tracker's part of the window before the slot's first command
    * - ``CtrlModel::windows``, ``req_rises``
      - every grant (``WindowRecord``) and every rise of ``maint_req``
    * - ``CtrlModel::check_app``
@@ -218,6 +233,12 @@ The controller model and ``StepMonitor`` add these checks to those above.
   ``pmr_top_train_checker`` asserts the same rule on every top-level test:
   after an edge in mission at which ``maint_req`` and ``maint_ack`` were
   not both high, ``trn_req`` is low unless ``init_done`` fell at that edge.
+  From an early drop until ``maint_req`` falls it takes only MPR_EXIT or
+  WL_EXIT, and only while that mode is open by the commands taken
+  (``a_restore_exits_only``). The controller model checks the same at
+  the port, so every test with drops fails on a command taken from the drop
+  to the end of the restore window other than the exit of a mode still
+  entered.
 * ``maint_req`` must not rise while ``maint_ack`` is still high, nor fall
   before its grant. After an early drop it stays high as the request of the
   restore window, which the controller grants again, and it must not fall
@@ -237,6 +258,11 @@ The controller model and ``StepMonitor`` add these checks to those above.
   window ends allow. A repeated raw code widens the set until a later code
   narrows it, and a window cut short widens it by one step. Interpolators
   named in ``unchecked`` (a lane in a retrain, for example) are left out.
+* Inside the block, the tracker's bound checker asserts that no
+  ``win_slot_go`` comes from the edge of an early drop until ``maint_req``
+  falls (``a_no_slot_after_drop``), and the supervisor's that no eye run
+  starts while another is open or paused (``a_start_no_run_open``). A
+  ``win_slot_done`` after the drop pulse already fails ``a_slot_done_once``.
 
 Readings of the interface note
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -384,7 +410,8 @@ Top-level tests
        budgets (retry passes), and a lost tone (no retry)
    * - ``wdog_maint_ack``
      - ``maint_ack`` withheld for five intervals (nothing moves, no
-       watchdog), then a tracker budget of 16 cycles for one window
+       watchdog), then a tracker budget of 16 cycles for one window, then
+       a budget that expires on the fall of ``maint_req``
    * - ``wdog_step``
      - the START walk of CK/CA cut by the stepper budget; it stays where it
        stopped and training follows it
@@ -401,6 +428,24 @@ Top-level tests
      - ``rst_n`` alone in a write-eye slice of a retrain, inside the MPR
        part of a read-eye slice and in a fallback walk, an APB access in the
        first cycle after it, and a boot that must pass
+   * - ``drop_slice_pause``
+     - a retrain on ``CTRL.RETRAIN`` with the other lanes faulty and
+       waiting, windows granted 3 to 8 cycles after the request: drops 1 to
+       8 edges after a write-eye point ended past the slice budget, restore
+       windows 3 to 8 edges later, no drop in a step's last attempt. Every
+       window closes within 3,000 cycles and a slice runs in one of the two
+       tracking windows after each restore window
+   * - ``drop_slot_start``
+     - a lane queued with its read eye moved 33 steps: drops 1 to 6 edges
+       after the tracker's part of a window, before the slice's first
+       command, restore windows 3 to 6 edges later. The restore window takes
+       no command, and the next slot runs a slice or walks the lane ahead of
+       the retry with ``RECOV_STATUS.ATTEMPT`` one higher
+   * - ``drop_withdrawn``
+     - a retrain with commands granted at 0.3: drops while a slice command
+       waits for its grant, restore windows 1 or 2 edges later. The
+       withdrawn command is never taken, and the restore window takes only
+       the MPR_EXIT of the open MPR mode
 
 Fault tests
 -----------
@@ -433,6 +478,28 @@ reference expects the write refresh and then the read refresh, each over
 the points of the interface note, and takes the edges and centers of a
 passed retrain from the refreshes. A retrain that a parity error
 cuts short is checked on its outcome alone.
+
+The tracker watchdog is checked at its edges in ``wdog_maint_ack``, with g
+the first edge at which ``maint_ack`` is high. Under a budget of 16 cycles
+``irq``, with only ``STICKY.WDOG`` enabled, must rise at edge
+g + ``WDOG4`` + 1. No command may be taken from edge g + ``WDOG4`` + 3 to
+the end of the window, and every ``WORK`` register must read after the
+window as it did before. A save is allowed four edges after the
+center-check read retired, so the ``WORK`` check needs that read to retire
+at edge g + ``WDOG4`` - 1 or later, and the test fails when it retired
+earlier.
+
+For the expiry on the fall, the eyes are stopped, no edge is probed and the
+controller grants every command at once with a fixed read latency, so the
+windows repeat their length. ``WDOG4`` is set to the length of the last
+window, counted in edges from g to the fall of ``maint_req``. When the next
+window ends on that edge, ``irq`` must rise at the edge after the fall,
+``WDOG_STATUS`` must show bit 4 and ``STICKY`` must hold ``WDOG`` without
+``RETRY``, ``WIN_DROP``, ``FALLBACK`` or ``LANE_FAULT``. The window counts,
+so the next window must check the next center pattern. A window of
+another length is tried again, up to six times, and the test fails when
+none ends on the edge of its budget. Each of these checks failed on seed 1
+in a copy of the testbench that expected a wrong edge or value.
 
 Where the interface note leaves a reading open, the tests take these.
 
@@ -524,7 +591,8 @@ the log. Runs that fail are listed in ``dv/tests/known_issues.list``.
    * - a ``maint_ack`` that never comes
      - ``wdog_maint_ack`` 1
      - five intervals without a grant (nothing moves, no watchdog, no
-       window counted), then a tracker budget of 16 cycles
+       window counted), then a tracker budget of 16 cycles checked at the
+       edges of the expiry, and a budget equal to the window length
    * - the other engine budgets
      - ``wdog_engines`` 1, 2; ``wdog_step`` 1
      - leveling and eye budgets of 3,000 cycles, and a START walk cut by
@@ -620,9 +688,16 @@ comes one interval after the one before. A rise that falls due earlier may
 wait until two cycles after the last window has ended and its grant is low,
 and until 420 cycles after the fall of ``maint_req`` that ended it, the
 longest preparation that the interface note allows (section Mission,
-Decision). The first rise may come up to 420 cycles after tracking is
-enabled when the interval is shorter. The first few mismatches of each kind are
-printed and the others counted.
+Decision). The first rise after ``TRK_CFG`` enables tracking must come
+exactly ``WINDOW_INTERVAL`` edges after the edge that completes the write
+when the interval is 421 cycles or more, because the preparation has
+finished by then. With a shorter interval it may come from the due edge
+up to 421 edges after the write, the longest preparation and one edge
+more. The register tests check the first rise in the same way. With the
+first rise expected one edge later in a copy of the testbench,
+``drift_wrap`` and ``regs_windows_mission`` seed 1 failed on every first
+rise. The first few
+mismatches of each kind are printed and the others counted.
 
 The drift tests measure the distance in steps between the phase of read
 DQS and the read eye center of the model, and between write DQ and the
@@ -732,6 +807,19 @@ the target of the requirement, while write DQ is held to the budget only.
        the one before. The share of cycles with ``maint_req`` or
        ``maint_ack`` high is printed as the channel time that maintenance
        takes.
+   * - ``window_length``
+     - the window length under the controller of the design note's
+       derivation (section Window length): 40-step eyes whose centers
+       drift one step per 20,000 cycles in runs of 20,000 to 200,000
+       cycles, commands granted with probability 0.7 in each cycle with no
+       bound on the wait, read latencies uniform over 4 to 32 cycles, and
+       windows granted within 40 cycles. 1,500 tracking windows (200 in the
+       short form) on each of seeds 1 to 4, failing on every window over
+       300 cycles. The longest window and every window over the limit are
+       printed with their walks and grant waits. The target is not met: 9 to
+       48 windows of each seed last more than 300 cycles, up to 314 (seed
+       2), and the four runs are listed as known issues. A run takes about
+       45 seconds.
    * - ``track_window_budget``
      - the same budget, rise rule and share on ideal interpolators with
        windows counted from the ports alone
@@ -1065,10 +1153,6 @@ The interface note leaves some points open. We decided them as follows.
   release, although the note says only "at the earliest". A register
   access has no other cause to wait, so a later completion is taken as an
   error.
-* Tracking becomes enabled in the cycle after the ``TRK_CFG`` write, and
-  the note counts the first interval from that cycle without naming an
-  edge, so the first rise may come ``WINDOW_INTERVAL`` or one more edges
-  after the edge that took the write.
 * A configuration field sampled at an edge takes a write whose access phase
   ended at least two edges before it. A write one edge before, or on that
   edge, may or may not be taken, so the tests place no write there.
@@ -1109,7 +1193,18 @@ refresh that fails in every attempt, the
 retry and fallback counts and the fallback interpolators, that no
 interpolator of another lane leaves the tracker, a second fault during a
 retrain, a tracking fallback, a dropped window in a slot, expiries of the
-eye and window watchdogs, and a boot in the middle of a retrain.
+eye and window watchdogs, and a boot in the middle of a retrain. It also
+follows ``ATTEMPT`` in every cycle from the boot's value through a retrain
+whose read eye and read refresh pass on their retries, a retrain that falls
+back, tracking retries with their walk and a recalibration up to its sweep. Case
+``drop_races`` meets the ends of a slot with the drop pulse: a slot offered
+in the cycle of the pulse, and a drop 0, 1 and 2 cycles after a slice
+paused (RUN, the judgement in SETTLE, END), with the outcome and the next
+two slots that the design note gives for each. The eye model fails the run
+on an ``eye_start`` while a run is open or paused, and the window model on
+a ``win_slot_done`` with no slot in progress. Case ``boot_at_pause`` starts a
+boot at the same three cycles and checks that no eye run is left open or
+paused.
 
 ``unit:tracker`` runs the fetch engine and the four lanes of the drift
 tracker for 2,000 windows against its own model of the interface note,
@@ -1123,7 +1218,12 @@ step sequencer with the command port and steppers played as always ready.
 It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
 ``TRACK_EN`` is cleared at four different points and set again, the report
 of a failed preparation in step 1 of its window and its loss on an abort,
-and that a lane with a failed move saves nothing.
+and that a lane with a failed move saves nothing. With slots asked for, it
+drops windows from three cycles before to two after the edge of
+``win_slot_go``, with restore grants 0 to 3 cycles later, and checks that
+no slot is given at or after the drop edge and that the withdrawal stays
+up until the restore window ends. A tracker abort at the same edges must
+give no slot, and a slot given before it must run to its end.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
@@ -1471,7 +1571,10 @@ and the time-out of 600 s each fail the target.
        ``close_ok`` (steppers settled, no strobe pending, port idle), or
        after ``init_done`` fell. It rises at exactly the first edge at which
        a rise is due. An early drop keeps it high as a restore window until
-       the grant, and a window ends at the edge after its work is done.
+       the grant, and a window ends at the edge after its work is done. No
+       command may wait in mission unless the window is granted, and from
+       an early drop until ``maint_req`` falls only while ``seq_exit`` is
+       high.
      - ABC ``pdr``, unbounded
      - ``WINDOW_INTERVAL`` 0 to 7
    * - ``stepper``

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -104,6 +105,10 @@ class Bench {
   int trk_fail_lane = -1;        // fails its tracking step in every window
   bool drop_next_slot = false;
   bool stall_next_slice = false;  // the eye model never ends the slice
+  bool drop_with_slot = false;    // the next slot is offered in the cycle of a drop pulse
+  int drop_after_pause = -1;      // cycles from the next pause to a drop, -1 for none
+  bool boot_at_pause = false;     // the pause ends in a boot instead of a drop
+  int pause_countdown = -1;
 
   // REGISTER MODEL
   int lane_fallback = 0;
@@ -117,6 +122,7 @@ class Bench {
   int slot_done_count = 0;
   int slot_drops = 0;
   int slot_cancels = 0;
+  int late_slot_dones = 0;  // handed back after the window dropped
 
   // SLOT LOG
   struct SlotRecord {
@@ -147,6 +153,7 @@ class Bench {
 
   // STEPPER MODEL
   int move_timer[kPis] = {};
+  int moves_taken = 0;
 
   // EVENT COUNTS
   int lane_faults = 0;
@@ -266,6 +273,7 @@ class Bench {
     window_model();
     eye_model();
     stepper_model();
+    pause_drop_model();
     if (wdog_eye) dut->wd_expire |= 1 << kWdogEye;
     if (wdog_win) dut->wd_expire |= 1 << kWdogWin;
     tick();
@@ -289,6 +297,10 @@ class Bench {
       lane_fallback |= dut->ev_lane_fallback;
     }
     if (dut->rc_trk_abort) trk_aborts++;
+    if (dut->win_slot_done && !slot_active) {
+      late_slot_dones++;
+      report.error("win_slot_done with no slot in progress");
+    }
     for (int pi = 0; pi < kPis; pi++)
       if (dut->sup_save >> pi & 1) saves[pi]++;
 
@@ -344,6 +356,16 @@ class Bench {
         dut->trk_fail_lanes = 1 << trk_fail_lane;
       }
     }
+    if (win_phase == kSlotAt && drop_with_slot && dut->win_slot_req) {
+      // The slot and the drop pulse meet, so the window has closed before
+      // the slot could start.
+      drop_with_slot = false;
+      dut->win_slot_go = 1;
+      dut->win_drop = 1;
+      slot_drops++;
+      close_window();
+      return;
+    }
     if (win_phase == kSlotAt) {
       if (dut->win_slot_req) {
         dut->win_slot_go = 1;
@@ -369,6 +391,31 @@ class Bench {
       slot_active = false;
       close_window();
     }
+  }
+
+  // A drop pulse a set number of cycles after the slice pauses, 0 for the
+  // cycle of eye_pause itself.
+  void pause_drop_model() {
+    if (!slot_active) pause_countdown = -1;
+    if (drop_after_pause < 0 || !slot_active) return;
+    if (pause_countdown < 0) {
+      if (!dut->eye_pause) return;
+      pause_countdown = drop_after_pause;
+    }
+    if (pause_countdown-- > 0) return;
+    drop_after_pause = -1;
+    pause_countdown = -1;
+    if (boot_at_pause) {
+      boot_at_pause = false;
+      dut->init_done = 0;
+      dut->bs_boot_start = 1;
+      return;
+    }
+    dut->win_drop = 1;
+    slot_drops++;
+    slot_log.back().dropped = true;
+    slot_active = false;
+    close_window();
   }
 
   void close_window() {
@@ -499,6 +546,7 @@ class Bench {
     for (int pi = 0; pi < kPis; pi++) {
       if (!(ready >> pi & 1)) continue;
       move_timer[pi] = kMoveCycles;
+      moves_taken++;
       if (slot_active) slot_log.back().moves++;
     }
     dut->sup_mv_ready = ready;
@@ -810,6 +858,107 @@ int test_drop_and_expiry(uint64_t seed) {
   return b.report.errors;
 }
 
+// Drops that meet the ends of a slot. A slot offered in the cycle of the
+// drop pulse is not taken. A drop with the pause of a slice, or in the
+// cycle in which the supervisor judges it, fails the attempt and aborts the
+// paused run, the next slot only walks the lane and the retry starts in the
+// slot after it. A drop as the slot is handed back keeps the slice, and the
+// next slot resumes it. No slot is handed back after its window dropped.
+int test_drop_races(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.slots > 1; }, 8 * kInterval);
+  b.center_bad[lane] = false;
+
+  // slot and drop in the same cycle
+  int drops = b.slot_drops;
+  b.drop_with_slot = true;
+  b.run_until([&] { return b.slot_drops > drops; }, 2 * kInterval);
+  if (b.slot_drops == drops) b.report.error("no slot offered with a drop");
+  int runs = b.eye_starts + b.eye_resumes;
+  int moves = b.moves_taken;
+  int retries = b.retries;
+  b.run(kInterval / 2);
+  if (b.eye_starts + b.eye_resumes != runs || b.moves_taken != moves || b.retries != retries)
+    b.report.error("slot taken with the drop: %d eye runs, %d moves, %d retries", b.eye_starts + b.eye_resumes - runs,
+                   b.moves_taken - moves, b.retries - retries);
+
+  for (int delay = 0; delay <= 2; delay++) {
+    drops = b.slot_drops;
+    retries = b.retries;
+    int starts = b.eye_starts;
+    b.drop_after_pause = delay;
+    b.run_until([&] { return b.slot_drops > drops; }, 6 * kInterval);
+    if (b.slot_drops == drops) {
+      b.report.error("no pause to drop at, delay %d", delay);
+      continue;
+    }
+    size_t dropped = b.slot_log.size() - 1;
+    b.run_until([&] { return b.slot_log.size() >= dropped + 3 && !b.slot_active; }, 5 * kInterval);
+    if (b.slot_log.size() < dropped + 3) {
+      b.report.error("no two slots after the drop at delay %d", delay);
+      continue;
+    }
+    const Bench::SlotRecord &next = b.slot_log[dropped + 1];
+    const Bench::SlotRecord &after = b.slot_log[dropped + 2];
+    if (delay < 2) {
+      if (b.retries != retries + 1) b.report.error("delay %d: %d retries, expected 1", delay, b.retries - retries);
+      if (next.eye_runs != 0 || next.moves != kPisPerLane)
+        b.report.error("delay %d: slot after the drop has %d eye runs and %d moves, expected 0 and %d", delay,
+                       next.eye_runs, next.moves, kPisPerLane);
+      if (after.eye_runs != 1 || b.eye_starts != starts + 1)
+        b.report.error("delay %d: retry slot has %d eye runs, %d starts", delay, after.eye_runs,
+                       b.eye_starts - starts);
+    } else {
+      if (b.retries != retries) b.report.error("delay %d: %d retries, expected 0", delay, b.retries - retries);
+      if (next.eye_runs != 1 || next.moves != 0 || b.eye_starts != starts)
+        b.report.error("delay %d: slot after the drop has %d eye runs, %d moves, %d starts, expected a resume",
+                       delay, next.eye_runs, next.moves, b.eye_starts - starts);
+    }
+  }
+
+  b.run_until([&] { return b.retrain_oks > 0; }, 80 * kInterval);
+  if (b.retrain_oks != 1) b.report.error("no RETRAIN_OK after the drops");
+  if (b.late_slot_dones != 0) b.report.error("%d slots handed back after their window dropped", b.late_slot_dones);
+  return b.report.errors;
+}
+
+// A boot with the pause of a slice, in the cycle in which the supervisor
+// judges it, or as the slot is handed back leaves no run open or paused.
+int test_boot_at_pause(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.reset();
+  b.run(kInterval + 50);
+  for (int delay = 0; delay <= 2; delay++) {
+    int lane = static_cast<int>(rng() % kLanes);
+    b.dut->ctrl_retrain_lanes = 1 << lane;
+    b.dut->ctrl_retrain = 1;
+    b.tick();
+    b.dut->ctrl_retrain = 0;
+    int slots = b.slots;
+    b.run_until([&] { return b.slots > slots + 1; }, 4 * kInterval);
+    b.drop_after_pause = delay;
+    b.boot_at_pause = true;
+    if (!b.run_until([&] { return !b.dut->init_done; }, 4 * kInterval)) {
+      b.report.error("no pause to boot at, delay %d", delay);
+      break;
+    }
+    b.run(kInterval / 2);
+    if (b.eye_running || b.eye_paused)
+      b.report.error("delay %d: eye run %s after the boot", delay, b.eye_paused ? "paused" : "running");
+    if (b.dut->mission_idle != 1) b.report.error("delay %d: mission not idle after the boot", delay);
+    b.dut->init_done = 1;
+    b.run(kInterval);
+  }
+  if (b.fallbacks != 0 || b.retries != 0) b.report.error("FALLBACK %d RETRY %d on boots", b.fallbacks, b.retries);
+  return b.report.errors;
+}
+
 // A boot cancels a retrain, the queue empties and no walk or fallback follows.
 int test_boot_cancel(uint64_t seed) {
   Bench b;
@@ -879,6 +1028,114 @@ int test_queued_not_watched(uint64_t seed) {
   return b.report.errors;
 }
 
+// RECOV_STATUS.ATTEMPT shows the attempt of the retrain step in progress and
+// after it ends that of the last one, from the hand-over of the boot's value
+// on. A step starts with its first slice, and a retry shows from its RETRY.
+// Tracking retries and walks and the tone check of a recalibration leave it
+// alone. The expected value follows those events, with two cycles allowed for
+// it to change.
+int test_attempt_shown(uint64_t seed) {
+  Bench b;
+  std::mt19937_64 rng(seed);
+  b.sweep_points = 16;
+  b.reset();
+  int lanes[kLanes] = {0, 1, 2, 3};
+  std::shuffle(lanes, lanes + kLanes, rng);
+  int refreshed = lanes[0];  // read eye and read refresh each pass on their retry
+  int failing = lanes[1];    // write eye fails in every attempt
+  int tracked = lanes[2];    // tracking step fails in every window
+
+  int want = 0;
+  uint64_t changed = 0;
+  int mismatches = 0;
+  auto expect_now = [&](const char *where) {
+    if (b.dut->recov_attempt == want || b.cycle - changed <= 2) return;
+    if (mismatches++ < 5) b.report.error("ATTEMPT %d, expected %d (%s)", b.dut->recov_attempt, want, where);
+  };
+  auto set_want = [&](int value) {
+    if (value != want) changed = b.cycle;
+    want = value;
+  };
+  // one cycle of the bench, with the events of the edge just taken
+  auto watch = [&](const char *where) {
+    b.step();
+    if (b.dut->eye_start && !b.dut->eye_wide) set_want(0);
+    if (b.dut->ev_retry && b.dut->lane_retraining != 0) set_want(want + 1);
+    expect_now(where);
+  };
+  auto watch_until = [&](const std::function<bool()> &done, int limit, const char *where) {
+    for (int i = 0; i < limit && !done(); i++) watch(where);
+    return done();
+  };
+
+  // the boot's last step passed at attempt 2
+  b.dut->init_done = 0;
+  b.dut->bs_mission = 0;
+  b.dut->bs_attempt = 2;
+  for (int i = 0; i < 20; i++) b.tick();
+  set_want(2);
+  expect_now("boot");
+  b.dut->init_done = 1;
+  b.dut->bs_mission = 1;
+  b.tick();
+  for (int i = 0; i < 3 * kInterval; i++) watch("mission, before any retrain");
+
+  // read eye: attempt 0 fails, the retry passes; read refresh likewise
+  b.center_bad[refreshed] = true;
+  b.rd_eye_bad[refreshed] = true;
+  b.refresh_open_ends = 1;
+  if (!watch_until([&] { return b.eye_starts > 0; }, 6 * kInterval, "waiting for the first slice"))
+    b.report.error("retrain of lane %d never started", refreshed);
+  b.center_bad[refreshed] = false;
+  if (!watch_until([&] { return b.retries > 0; }, 6 * kInterval, "read eye, attempt 0"))
+    b.report.error("read eye not retried");
+  b.rd_eye_bad[refreshed] = false;
+  if (!watch_until([&] { return b.retrain_oks > 0; }, 80 * kInterval, "retrain"))
+    b.report.error("no RETRAIN_OK");
+  if (b.retries != 2) b.report.error("%d retries in the retrain, expected 2", b.retries);
+  for (int i = 0; i < 3 * kInterval; i++) watch("after RETRAIN_OK");
+  if (b.dut->recov_attempt != 1) b.report.error("ATTEMPT %d after RETRAIN_OK, expected 1", b.dut->recov_attempt);
+
+  // write eye fails in every attempt and falls back
+  b.center_bad[failing] = true;
+  b.wr_eye_bad[failing] = true;
+  if (!watch_until([&] { return b.fallbacks > 0; }, 120 * kInterval, "failing retrain"))
+    b.report.error("no FALLBACK");
+  b.center_bad[failing] = false;
+  for (int i = 0; i < 2 * kInterval; i++) watch("after FALLBACK");
+  if (b.dut->recov_attempt != b.retry_max)
+    b.report.error("ATTEMPT %d after FALLBACK, expected %d", b.dut->recov_attempt, b.retry_max);
+
+  // tracking retries and a tracking fallback walk
+  int retries_before = b.retries;
+  b.trk_fail_lane = tracked;
+  if (!watch_until([&] { return b.fallbacks > 1; }, (b.retry_max + 4) * kInterval, "tracking fallback"))
+    b.report.error("no tracking fallback");
+  b.trk_fail_lane = -1;
+  for (int i = 0; i < 2 * kInterval; i++) watch("after the tracking walk");
+  if (b.retries != retries_before + b.retry_max)
+    b.report.error("%d tracking retries, expected %d", b.retries - retries_before, b.retry_max);
+
+  // a recalibration whose tone check retried passes: the mission's value
+  // stays until the sweep of CAL starts at attempt 0
+  b.dut->bs_attempt = 1;
+  b.dut->init_done = 0;
+  b.dut->bs_boot_start = 1;
+  b.tick();
+  b.dut->bs_boot_start = 0;
+  for (int i = 0; i < 50; i++) {
+    b.tick();
+    expect_now("recalibration before the sweep");
+  }
+  b.dut->bs_attempt = 0;
+  b.dut->bs_mission = 0;
+  b.tick();
+  set_want(0);
+  changed = 0;
+  expect_now("sweep of CAL");
+  return b.report.errors;
+}
+
 struct TestCase {
   const char *name;
   int (*run)(uint64_t);
@@ -890,6 +1147,8 @@ const TestCase kTests[] = {
     {"drop_and_expiry", test_drop_and_expiry}, {"boot_cancel", test_boot_cancel},
     {"queued_not_watched", test_queued_not_watched}, {"refresh_fallback", test_refresh_fallback},
     {"row_after_retrain", test_row_after_retrain}, {"refresh_unbracketed", test_refresh_unbracketed},
+    {"attempt_shown", test_attempt_shown},
+    {"drop_races", test_drop_races},         {"boot_at_pause", test_boot_at_pause},
 };
 
 }  // namespace
