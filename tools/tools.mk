@@ -101,30 +101,50 @@ pnr: $(UNIT_NETLIST)
 	$(MAKE) --no-print-directory eqcheck UNIT=$(UNIT)
 
 # EQUIVALENCE OF THE ROUTED NETLIST
-# The checker refuses inputs in its working folder, so they go one folder
-# below. Only the clocks and resets that the unit has are listed, and a unit
-# without a reset input is proved from any power-up. The resets are named
-# because the whole block pairs too few registers without them. The
-# synchronized resets inside follow from these inputs, since they are
-# asserted at once.
+# Two proofs chain the RTL to the routed netlist: the RTL against the
+# netlist that the flow took, with the stages of its synthesis as hints, and
+# that netlist against the routed one. One job from the RTL to the routed
+# netlist of the whole block is far slower. A unit passes only when both
+# jobs exit 0 and leave their log and report. The checker refuses inputs in
+# its working folder, so they go one folder below. Only the clocks and
+# resets that the unit has are listed, and a unit without a reset input is
+# proved from any power-up. The synchronized resets inside follow from these
+# inputs, since they are asserted at once.
 eqcheck:
-	@test -s $(UNIT_RESULTS)/6_final.v || { echo "no routed netlist of $(UNIT), run make pnr UNIT=$(UNIT)"; exit 1; }
+	@for netlist in $(UNIT_RESULTS)/1_2_yosys.v $(UNIT_RESULTS)/6_final.v; do \
+		test -s $$netlist || { echo "no netlist $$netlist of $(UNIT), run make pnr UNIT=$(UNIT)"; exit 1; }; \
+	done
+	@test -d $(UNIT_DIR)/synth/stages || { echo "no synthesis stages of $(UNIT) in $(UNIT_DIR)/synth"; exit 1; }
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	cp -r $(UNIT_DIR)/synth/stages $(EQ_DIR)/in/stages
+	cp $(UNIT_RESULTS)/1_2_yosys.v $(EQ_DIR)/in/synth.v
 	cp $(UNIT_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	cp $(STD_SLOW_LIB) $(EQ_DIR)/in/std.lib
 	cp $(MACRO_SLOW_LIB) $(EQ_DIR)/in/sram.lib
 	clocks=$$(for clock in clk tone_clk; do \
 		grep -qE "^\s*input\s+$$clock\s*;" $(EQ_DIR)/in/net.v && printf "'%s', " $$clock; done); \
+	test -n "$$clocks" || { echo "no clock input found in the routed netlist of $(UNIT)"; exit 1; }; \
 	resets=$$(for reset in rst_n por_n tone_rst_n; do \
 		grep -qE "^\s*input\s+$$reset\s*;" $(EQ_DIR)/in/net.v && printf "%s: 0, " $$reset; done); \
 	reset_edit="s/^reset: .*/reset: {$${resets%, }}/"; test -n "$$resets" || reset_edit="/^reset/d"; \
-	sed -e "s/'pmr_top'/'$(UNIT_TOP)'/" -e "s/^clock: .*/clock: [$${clocks%, }]/" \
-		-e "$$reset_edit" tools/eqcheck.yaml > $(EQ_DIR)/job.yaml
+	for job in eqcheck eqcheck_route; do \
+		sed -e "s/'pmr_top'/'$(UNIT_TOP)'/" -e "s/^clock: .*/clock: [$${clocks%, }]/" \
+			-e "$$reset_edit" tools/$$job.yaml > $(EQ_DIR)/$$job.yaml || exit 1; \
+	done
 	$(GATESYN) ref --top $(UNIT_TOP) --lib $(STD_SLOW_LIB) --lib $(MACRO_SLOW_LIB) \
 		--findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(RTL_F)
-	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-		status=$$?; tail -n 5 eqcheck.log; echo "eqcheck $(UNIT): exit $$status"; exit $$status
+	@test -s $(EQ_DIR)/in/ref.v || { echo "no reference netlist of $(UNIT)"; exit 1; }
+	@cd $(EQ_DIR) && for job in eqcheck:report.json eqcheck_route:report_route.json; do \
+		name=$${job%%:*}; report=$${job#*:}; \
+		rm -f $$name.log $$report; \
+		$(EQCHECK) --config $$name.yaml > $$name.log 2>&1; status=$$?; \
+		tail -n 5 $$name.log; \
+		echo "eqcheck $(UNIT), $$name.yaml: exit $$status"; \
+		test $$status -eq 0 || exit 1; \
+		test -s $$name.log || { echo "eqcheck $(UNIT): no log of $$name.yaml"; exit 1; }; \
+		test -s $$report || { echo "eqcheck $(UNIT): no report $$report of $$name.yaml"; exit 1; }; \
+	done; \
+	echo "eqcheck $(UNIT): RTL equivalent to the routed netlist"
 endif
 
 # X-START OF THE NETLIST
