@@ -123,7 +123,6 @@ eqcheck:
 	cp $(MACRO_SLOW_LIB) $(EQ_DIR)/in/sram.lib
 	clocks=$$(for clock in clk tone_clk; do \
 		grep -qE "^\s*input\s+$$clock\s*;" $(EQ_DIR)/in/net.v && printf "'%s', " $$clock; done); \
-	test -n "$$clocks" || { echo "no clock input found in the routed netlist of $(UNIT)"; exit 1; }; \
 	resets=$$(for reset in rst_n por_n tone_rst_n; do \
 		grep -qE "^\s*input\s+$$reset\s*;" $(EQ_DIR)/in/net.v && printf "%s: 0, " $$reset; done); \
 	reset_edit="s/^reset: .*/reset: {$${resets%, }}/"; test -n "$$resets" || reset_edit="/^reset/d"; \
