@@ -182,14 +182,26 @@ The SDC times clk at 80 MHz and tone_clk at 84 MHz, the top of the tone
 band. Every port has a maximum delay of 25 % and a minimum of 5 % of its
 clock period, on each side. A unit without a clock port keeps its port
 delays on a virtual clock of the same name, and the tone counter, which has
-no clk port, is timed on tone_clk alone. The two clocks are asynchronous
-groups, because every crossing goes through the synchronizers.
+no clk port, is timed on tone_clk alone. The two clocks have no fixed
+phase, and the paths between them stay timed. The single-bit crossings and
+the tone reset are cut at the first flop of their synchronizers. Two
+crossings are bundles of data qualified by a synchronized bit, not
+synchronizers: the command (`cc_cmd`, `cc_log2`) that the calibration
+counter decodes in the tone domain once its synchronized request has risen,
+and the count bundle that `pmr_cal_ctrl` loads through its select while its
+synchronized acknowledge holds it. Each bundle has a datapath-only maximum
+delay of one period of its capturing clock and no hold check, so that it
+settles before the qualifier is used. A crossing that the SDC does not name
+shows up as a timing failure.
 
-A unit passes when `syn/layout_check.py` finds every net routed, no DRC
+A unit passes when `syn/layout_check.py` finds every net routed (every net
+but power and ground is counted, clock and reset nets among them), no DRC
 violation left by the router, and no negative setup or hold slack at either
 corner. The flow repairs hold to a margin of 0.2 ns. The check fails on a
-missing report or a line it cannot read. The equivalence checker then proves
-the routed netlist of the unit equal to its RTL.
+missing report or a line it cannot read. The equivalence checker then
+proves the routed netlist of the unit equal to its RTL in two chained
+proofs, the RTL against the synthesized netlist that the flow took and that
+netlist against the routed one. Only a proof that ends equivalent passes.
 
 | unit | modules | RTL | cells, synthesis | area, µm² | setup slack slow, ns | setup slack fast, ns | hold slack slow, ns | hold slack fast, ns | equivalence |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
