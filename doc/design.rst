@@ -489,7 +489,9 @@ its settling.
 Abort
 ~~~~~
 
-``mv_abort`` is a one-cycle pulse from the owner of the move port.
+``mv_abort`` comes from the owner of the move port. The training engines
+send a one-cycle pulse, and the error supervisor holds it high as a level
+(``slot_hold``) while no window is open with ``maint_ack`` high.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +501,7 @@ Abort
      - meaning
    * - ``mv_abort``
      - in
-     - pulse, ends the move in progress with neither ``mv_done`` nor
+     - ends the move in progress with neither ``mv_done`` nor
        ``mv_err``
 
 A stepper that is idle ignores it, including in the cycle in which it
@@ -934,10 +936,9 @@ and one register for software to poll.
 Mission and recovery contracts
 ------------------------------
 
-The mission part adds the drift tracker (``pmr_drift_tracker`` and the
-units under it, among them the window protocol) and splits the supervisor
-into the boot sequencer (``pmr_boot_seq``) and the error supervisor
-(``pmr_recovery``). Ownership of the steppers is set per interpolator
+In mission the drift tracker (``pmr_drift_tracker`` and the units under
+it, among them the window protocol) works beside the boot sequencer
+(``pmr_boot_seq``) and the error supervisor (``pmr_recovery``). Ownership of the steppers is set per interpolator
 (``own_sel``, owner codes ``OWN_*`` of the shared include file), so a lane
 can be retrained while the tracker owns the others. The command port has
 three owners (``tp_sel``: leveling, eye trainer, tracker). Within a window
@@ -946,9 +947,8 @@ are back on their working codes, it gives the rest of the window to the
 error supervisor as a slot, and closes the window once the slot is done.
 The tracker keeps its interpolators and the port while ``maint_req`` is
 high, also after ``init_done`` falls, so that its abort path can return
-them. Until the error supervisor drives ``own_sel`` and ``tp_sel``,
-``pmr_top`` gives every stepper and the port to the tracker while
-``init_done`` or ``maint_req`` is high.
+them. The error supervisor drives ``own_sel`` and ``tp_sel``, and passes
+the boot sequencer's choice on outside mission.
 
 The signals between these units are fixed below. Pulses are one cycle
 wide. Lane vectors carry lane L in bit L.
@@ -1068,7 +1068,8 @@ wide. Lane vectors carry lane L in bit L.
        ``recov_attempt``, ``recov_detect``
      - supervisor
      - registers
-     - fields of ``LANE_STATE`` and ``RECOV_STATUS``
+     - levels, the fields of ``LANE_STATE`` and ``RECOV_STATUS``
+       (``lane_center_fail``, the center check failed in the last window)
    * - ``lane_fallback``
      - registers
      - supervisor
@@ -1107,19 +1108,6 @@ wide. Lane vectors carry lane L in bit L.
      - watchdogs
      - levels, the budget of watchdog n at bits ``n*WDOG_W``, loaded when
        the watchdog starts
-   * - ``lane_tracked``, ``lane_faulty``, ``lane_retraining``
-     - supervisor
-     - registers
-     - levels, the fields of LANE_STATE
-   * - ``lane_center_fail``
-     - tracker
-     - registers
-     - level, center check failed in the last window
-   * - ``recov_state``, ``recov_lane``, ``recov_attempt``,
-       ``recov_detect``
-     - supervisor
-     - registers
-     - levels, the fields of RECOV_STATUS
    * - ``trk_windows``, ``trk_win_len_max``, ``trk_edge``
      - tracker
      - registers
@@ -1598,8 +1586,7 @@ because both spend the same noise, and more reads a window, the one lever
 that lowers it, do not fit the 300-cycle window. This is a conflict
 between two targets of the requirements that the customer must settle with
 the trade table below. Until then we keep the drift target at reset
-settings, and the still-eye requirement is not met there (see the README,
-known issues).
+settings, and the still-eye requirement is not met there.
 
 Trade table
 ^^^^^^^^^^^
