@@ -6,10 +6,10 @@ behavioral models of the interpolators, the phase detectors, the DRAM and
 the memory controller, and a transaction-level reference model of every
 calibration and training decision. The reference model and the top-level
 tests were written from the interface note alone. Where the design and the
-model disagree, the interface note decides which one is fixed. The stepper
-and the table builder are the hardest units, so each has a testbench of its
-own as well, and so has the register file, whose mission events have no
-source in the top level yet.
+model disagree, the interface note decides which one is fixed. Six units
+also have a testbench of their own: the stepper, the table builder, the
+register file, the error supervisor, the drift tracker and the training
+engines.
 
 ``make test`` builds the testbenches and runs every unit testbench and every
 line of the test lists (``dv/tests/*.list``, a test name and a seed per
@@ -370,6 +370,11 @@ Top-level tests
      - eight rounds of ``rst_n`` in early CAL and a new boot, on a tone near
        200 MHz with the band set around it; the new long window is counted
        on its own
+   * - ``long_verdict_change``
+     - one tone at 1,024 samples whose long count passes the ratio check
+       at a ``QMAX`` of 16 and fails it at 256, and three boots at
+       ``QMAX`` 256, 8 and 256, the last two recalibrations with no reset
+       between: each boot follows its own long verdict
    * - ``sram_inject``
      - the injection path: every entry found holds 16 bits, a flip for one
        read shows in exactly one debug read, a kept flip until undone
@@ -859,7 +864,9 @@ the target of the requirement, while write DQ is held to the budget only.
        sharp edges so that every trained index is next to its center, and
        the jitter is 1.0 step from the first window on. Windows are
        requested every 500 cycles, because still eyes need no drift
-       interval, and a run takes about 35 seconds.
+       interval, and a run takes about 35 seconds. The three runs are
+       listed as known issues, because interpolators whose centers lie
+       half-way between two indices move between them.
    * - ``window_budget``
      - the longest window at reset settings (``SETTLE`` included) with
        40-step eyes against 300 cycles, with the shortest length that the
@@ -884,6 +891,17 @@ the target of the requirement, while write DQ is held to the budget only.
    * - ``track_window_budget``
      - the same budget, rise rule and share on ideal interpolators with
        windows counted from the ports alone
+   * - ``track_smoke``
+     - a boot at 64 samples per code, then 80 tracking windows (30 in the
+       short form) on 40-step eyes drifting one step per 20,000 cycles:
+       windows at the interval, working codes between windows, every read
+       DQS and write DQ within 1.5 steps of its eye center. The netlist
+       tests run it
+   * - ``track_drop``
+     - early drops 1 to 500 cycles into about three windows in ten, over
+       60 windows (30 in the short form): ``WIN_DROP``, working codes
+       between windows, read DQS and write DQ within 1.5 steps of their eye
+       centers
    * - ``maint_ack_drop``
      - sixteen early drops at random cycles, between a code change and its
        strobe, after a strobe with steps to come and with a read in
@@ -1380,6 +1398,20 @@ a clearing write of the same bits about 2,000 times per run. The run fails
 if it reaches too few of these races, writes during a boot, table reads,
 slave errors or falls of ``irq``.
 
+``unit:engines`` runs the leveling engine, the eye trainer, the sweep
+sequencer and the training port against models of the steppers, the
+lookups and the DRAM and controller, and against decision rules of its own
+written from the interface note, sections Write leveling and Eye training.
+Its cases are random leveling and eye runs, eye runs cut into slices and
+resumed, slices with a budget of one cycle, which must pause after every
+point, the narrow sweeps of the refreshes, widened or not, and an abort at
+every cycle offset of a short leveling, read and write run, each followed
+by a plain run. It checks every command and its pattern, the DRAM mode of
+each command, the moves of each point and that no move is taken with the
+port busy or outside the lanes of the run, the pauses, the results of each
+lane, and that an aborted run stops its moves and commands and changes no
+result.
+
 Netlist tests
 -------------
 
@@ -1469,9 +1501,10 @@ To keep the run near ten minutes, every test of ``dv/tests/*.list`` runs
 once, on the first seed it is listed with, and in its shorter form where it
 has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
-``maint_ack_drop`` and ``drop_sweep``). Every unit testbench runs its own
-cases once. The other seeds and the full forms run in ``make test`` only,
-and their coverage is not counted. Known issues still run and count.
+``maint_ack_drop`` and ``drop_sweep``). The lists hold 131 top-level tests.
+Every one of the six unit testbenches runs its own cases once. The other
+seeds and the full forms run in ``make test`` only, and their coverage is
+not counted. Known issues still run and count.
 Toggle and expression coverage are not collected, and the testbench, the
 checkers and our model of the SRAM macro are not counted.
 
@@ -1526,9 +1559,6 @@ builds that were already there.
    * - cover points hit
      - all
      - 40 of 41 in the release run, 41 of 41 in the run on the final tree
-   * - tests run
-     - every listed test once, every unit testbench
-     - 121 runs, top-level tests and unit testbenches
    * - run time
      - none given
      - about 13 minutes for the instrumented builds and 7 minutes of tests
@@ -1611,8 +1641,10 @@ Gaps
 ~~~~
 
 These lines and branches ran in no test, and no test has been written for
-them yet. The reading of why the tests miss them is ours and has not been
-checked by a run.
+them yet. ``make coverage`` on commit 8182846 reported the rows of
+``pmr_boot_seq``, ``pmr_recovery``, ``pmr_track_seq`` and
+``pmr_window_ctrl``. The reading of why the tests miss them is ours and has
+not been checked by a run.
 
 .. list-table::
    :header-rows: 1
@@ -1624,29 +1656,38 @@ checked by a run.
        ``ST_SHORT`` and ``ST_TAIL``
      - no test aborts a count or a short window while the tone domain is
        still counting it
-   * - ``pmr_boot_seq``: RECHECK refused by a watchdog 1 expiry in its
-       last attempt
+   * - ``pmr_boot_seq``: RECHECK refused by an expiry of the tone watchdog
+       (watchdog 1) in its last attempt
      - no test lets the short window of a recalibration outlast its budget
-   * - ``pmr_boot_seq``: a calibration watchdog expiry with no retry left
+   * - ``pmr_boot_seq``: a calibration watchdog expiry with no retry left,
+       which leads to the fallback
      - ``cal_retry_attempt`` and ``wdog_tone`` expire with retries left
    * - ``pmr_boot_seq``: the waiting arms of ``hand_ok`` and ``settle_ok``
-       in the training states
-     - the steppers have always settled when a training step begins
+     - the engines always finish with the steppers settled and the port
+       idle, so the sequencer never waits; not proved unreachable
    * - ``pmr_boot_train``: leveling followed by the write eye with the read
        eye disabled
      - no test disables the read eye alone
-   * - ``pmr_recovery``: a slot handed back at once, a cancel in
-       ``RSEQ_WAIT`` before the eye run has started, and a drop during a
-       fallback walk
-     - no test meets these orders of a boot, a slot and a drop
+   * - ``pmr_recovery``: a slot handed back at once because a boot started
+       between the slot request and the slot
+     - no test starts a boot in that interval
+   * - ``pmr_recovery``: a cancel in ``RSEQ_WAIT``, before the eye run has
+       started
+     - no test cancels a retrain between the choice of its lane and its
+       first slot
+   * - ``pmr_recovery``: an early drop during a fallback walk
+     - no test drops a window while a lane walks to its last-good codes
+   * - ``pmr_recovery``: ``refresh_count`` saturated at 128
+     - no refresh sweep is long enough, with the margin of its attempt,
+       to reach 256 points
    * - ``pmr_lin_merge``: the guards of ``pick_pi`` and ``pick_slot``
        against indices past the last interpolator and slot
      - no build presents such an index, which may be impossible; not
        proved
    * - ``pmr_track_seq``: a restore window that exits leveling mode
      - no tracking window is dropped in leveling mode
-   * - ``pmr_window_ctrl``: the interval counter and the window length at
-       their saturation values
+   * - ``pmr_window_ctrl``: the interval counter and the window length
+       saturated at 65,535 cycles
      - no test waits 65,535 cycles
    * - ``pmr_sweep_seq``: a point with no commands, and mode exits not
        taken in their first cycle
@@ -1658,21 +1699,26 @@ checked by a run.
 Formal proofs
 -------------
 
-Seven proofs cover six properties of the block. Each runs in SymbiYosys
-on a small harness in ``dv/formal`` with one ``.sby`` file. A harness
-instantiates the units, models the side of the block that drives them with
-free inputs, and states the rules as immediate assertions over history
-registers, because the Yosys front end (``read_slang``) takes no sequences.
-Rules about the environment are built into the harness rather than assumed,
-so the same harness also runs in simulation with random inputs. The one
-assumption is the clock ratio of the count crossing.
+Eight proofs, one ``.sby`` file each in ``dv/formal``, cover seven
+properties of the block. Seven are unbounded, and the count crossing is
+proved only to a bound of 140 steps. Each runs in SymbiYosys on a small
+harness, which instantiates the units, models the side of the block that
+drives them with free inputs, and states the rules as immediate assertions
+over history registers, because the Yosys front end (``read_slang``) takes
+no sequences. Rules about the environment are built into the harness rather
+than assumed, so a harness can also run in simulation with random inputs.
+The one assumption is the clock ratio of the count crossing.
 
-``make formal`` runs the proofs, three at a time (``FORMAL_JOBS``), and
-then ``make formal-sim``, which runs each harness that has a testbench in
-``dv/formal/sim`` with random stimulus and the bound checkers of ``dv/sva``
-(see ``tools/README.rst``). A proof passes
-only when SymbiYosys reports PASS. A failed or undecided proof, an error
-and the time-out of 600 s each fail the target.
+``make formal`` runs every ``.sby`` file, three at a time
+(``FORMAL_JOBS``), and then ``make formal-sim``, which runs each harness
+that has a testbench in ``dv/formal/sim`` with random stimulus on seeds 1
+to 3 and the bound checkers of ``dv/sva`` (see ``tools/README.rst``). Six
+harnesses have one: ``status``, ``watchdog``, ``move_mux``, ``window``,
+``stepper`` and ``cal_cross``. ``wdog_count`` and ``boot_fine`` have none.
+The counter of ``wdog_count`` runs inside the ``watchdog`` harness, and
+the assertion of ``boot_fine`` is bound into every top-level test. A proof
+passes only when SymbiYosys reports PASS. A failed or undecided proof, an
+error and the time-out of 600 s each fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -1680,14 +1726,14 @@ and the time-out of 600 s each fail the target.
 
    * - proof
      - what it states
-     - engine and depth
+     - bound and engine
      - size
    * - ``status``
      - Every bit of STICKY, PARITY_PI, LANE_FAIL, WDOG_STATUS,
        LANE_FALLBACK and PI_FALLBACK is set by its event, cleared by a
        write of 1 and kept set when both meet in one cycle. IRQ_EN takes
        its writes, and ``irq`` equals ``|(STICKY & IRQ_EN)`` in every cycle.
-     - k-induction (yices), closes at depth 3, unbounded
+     - unbounded, k-induction (yices) at depth 4
      - full register widths
    * - ``watchdog``
      - Each of watchdogs 0 to 5 and the 13 stepper watchdogs of
@@ -1695,19 +1741,19 @@ and the time-out of 600 s each fail the target.
        its budget (0 acting as 1), with the step and restart signals of the
        interface note, and at no other time. ``ev_wdog`` follows the
        expiries.
-     - ABC ``pdr``, unbounded
+     - unbounded, ABC ``pdr``
      - budgets 0 to 3
    * - ``wdog_count``
      - The same expiry rule for one ``pmr_wdog_count``, with the count
        left named in a helper assertion so that induction closes.
-     - k-induction (yices), closes at depth 6, unbounded
+     - unbounded, k-induction (yices) at depth 6
      - full 24-bit budget
    * - ``move_mux``
      - Every interpolator has one owner, only the owner gets ``mv_ready``,
        the stepper sees the owner's move and abort, and the stepper takes a
        move exactly when one client sees its move taken, also while owners
        change under waiting moves.
-     - k-induction (yices), closes at depth 3, unbounded
+     - unbounded, k-induction (yices) at depth 3
      - all 13 interpolators, owner codes 0 to 4
    * - ``window``
      - ``maint_req`` falls only with its grant, ``seq_close`` and
@@ -1718,7 +1764,7 @@ and the time-out of 600 s each fail the target.
        command may wait in mission unless the window is granted, and from
        an early drop until ``maint_req`` falls only while ``seq_exit`` is
        high.
-     - ABC ``pdr``, unbounded
+     - unbounded, ABC ``pdr``
      - ``WINDOW_INTERVAL`` 0 to 7
    * - ``stepper``
      - On ``pmr_stepper`` with ``pmr_pi_out``, every code change is one
@@ -1727,15 +1773,23 @@ and the time-out of 600 s each fail the target.
        the window open and come at least ``SETTLE + 1`` cycles apart. The
        code does not change once the stepper has been idle for a cycle,
        which covers the end of an abort and the recovery after ``rst_n``.
-     - ABC ``pdr``, unbounded
+     - unbounded, ABC ``pdr``
      - ``SETTLE`` 0 to 7, held from power-on
+   * - ``boot_fine``
+     - On ``pmr_boot_seq`` with ``pmr_boot_cal`` and ``pmr_boot_train``,
+       every input free: in FINE a long tone verdict has come since the
+       sweep started, and ``TONE_OK`` then takes the verdict that was
+       latched.
+     - unbounded, ABC ``pdr``
+     - full widths
    * - ``cal_cross``
      - On ``pmr_cal_counter`` and ``pmr_cal_ctrl`` with their
        synchronizers and two free clocks, every count that the controller
        loads comes from the one bundle written after its MEASURE request,
        and that bundle is not written again until the last interpolator is
        loaded. A stream starts at interpolator 0.
-     - ABC ``bmc3``, bounded at 140 steps of the two clocks
+     - bounded, ABC ``bmc3`` to 140 steps of the two clocks; not an
+       unbounded proof
      - 16 samples per code, clocks within a ratio of two
 
 The count crossing is the one bounded proof. A step of it is one edge of
@@ -1778,6 +1832,9 @@ and run in ``make formal-sim``.
    * - ``cal_cross``
      - ``pmr_cal_cross_checker``, bound to ``pmr_top``, with
        ``pmr_cal_checker`` and ``pmr_cal_counter_checker``
+   * - ``boot_fine``
+     - ``a_fine_has_long_verdict`` of ``pmr_boot_fine_checker``, bound to
+       ``pmr_boot_seq``, for the first of its two rules
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1842,6 +1899,14 @@ a counterexample. None of them is kept in the tree.
    * - ``cal_cross``
      - the handshake guard is cut to one cycle
      - count from the bundle of its request
+   * - ``boot_fine``
+     - CAL is left at the end of the sweep and the build, without waiting
+       for the long verdict
+     - long verdict in FINE
+   * - ``boot_fine``
+     - ``long_pass`` back to its old choice, the live ratio verdict in the
+       cycle of ``tm_long_done``
+     - ``TONE_OK`` takes the latched verdict
 
 ``make formal-sim`` fails as well with the faults of the move multiplexer,
 the window close, the watchdog, the STICKY write, the strobe window and the
@@ -1886,11 +1951,8 @@ Limits
 * The count crossing assumes that neither clock has more than two edges
   between two edges of the other. The tone check rejects tones far from
   the clock.
-* The invariant of BOOT_FINE (the long tone verdict is in before FINE is
-  entered) is proved by ``boot_fine`` on the sequencer with every input
-  free. That proof has no harness in the simulator, because its
-  assertion is bound into every top-level test as
-  ``a_fine_has_long_verdict``.
+* ``boot_fine`` covers the boot sequencer alone, with the tone monitor,
+  the calibration and the engines played by free inputs.
 * The proofs run on the logic as Yosys reads it. Timing, the synchronizer
   flops as real metastable cells and the X behaviour of registers without
   reset are outside them.
@@ -2015,129 +2077,103 @@ change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
 of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
 lines, one below its share, until a later draw adds one.
 
+M76 to M86 were not drawn. They came with the design changes that added
+their conditions to the error supervisor (M76 to M79 and M83), the window
+controller (M80) and the step sequencer of the tracker (M81, M82 and M84 to
+M86). M36, M57, M59 and M67 left the table when their lines changed.
+
 Results
 ~~~~~~~
 
-The table holds 66 rows. ``make mutants-ci`` in a clean clone of the
-design before the change to FINE, with every baseline passing, gave 65
-killed, 2 survived with a waiver (M52, M56) and 1 known survivor without
-one (M39), in about 10 minutes on 8 idle cores. M39 and M56 have left the
-table since (section Equivalent rows). The five rows in ``pmr_boot_seq``
-and ``pmr_boot_cal`` were run again on the new design and were killed, and
-the other rows change files that the change left alone. The table below
-gives the verdict of each row from the runs made during the work; where its
-design column says earlier, that clean run has judged it again with the
-same verdict. M34 and M46 were judged by that run alone.
-
-The register and mutant-kill tests were later folded onto shared functions
-with the same checks. The rows whose tests live in those files (M01, M07,
-M39, M43, M45, M46, M56, M61, M73 and M75) were run again on that tree with
-``dv/mutants/run.sh`` at two jobs, and each kept its verdict.
+The table holds 86 rows: 73 live rows and 13 ``#left`` rows. ``make
+mutants-ci`` on commit 8182846 ran the 69 rows that the table held then
+and gave 68 killed, 1 waived and 0 not killed of 69. M52 is the waived row
+(section Equivalent rows). M83 to M86 were added after that commit and were
+run by id with ``dv/mutants/run.sh``, M83 to M85 on commit 12456b0 and M86
+on commit 66ba582. Each baseline passed and the four rows were killed. The
+table below gives the verdict of every live row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 28 22 20
+   :widths: 40 35 25
 
    * - rows
      - test
      - verdict
-     - design
    * - M03, M17, M29
      - ``top:apb_after_reset:1``
      - killed
-     - current
-   * - M04, M18, M21, M25, M33
+   * - M04, M18, M21, M25, M33, M34
      - ``top:boot_train_full:1``
      - killed
-     - current
    * - M61
      - ``top:cal_retry_attempt:1``
      - killed
-     - current
    * - M51
      - ``top:drift_target:1``
      - killed
-     - current
    * - M58, M72
      - ``top:maint_ack_drop:1``
      - killed
-     - current
    * - M05, M06, M09, M15, M23, M28
      - ``top:random_init_boot:1``
      - killed
-     - current
-   * - M73
-     - ``top:regs_irq_wdog:1``
-     - killed
-     - current
-   * - M75
-     - ``top:regs_reset:1``
-     - killed
-     - current
-   * - M26
-     - ``top:rst_in_cal:1``
-     - killed
-     - current
-   * - M07
-     - ``top:tone_count_wrap:1``
-     - killed
-     - current
-   * - M01
-     - ``top:tone_fast_restart:1``
-     - killed
-     - current
-   * - M08, M19, M24
-     - ``top:tone_sweep:1``
-     - killed
-     - current
-   * - M43, M44, M53, M59
-     - ``top:trk_fields_windows:1``
-     - killed
-     - current
-   * - M67
-     - ``top:wdog_maint_ack:1``
-     - killed
-     - current
-   * - M48
-     - ``top:wdog_tone:1``
-     - killed
-     - current
-   * - M45, M47, M60
-     - ``top:window_requests_status:1``
-     - killed
-     - current
-   * - M10, M22, M31, M32, M35
-     - ``unit:builder``
-     - killed
-     - current
-   * - M36, M38, M54, M57, M66, M68, M83
-     - ``unit:recovery``
-     - killed
-     - current
-   * - M37, M49, M50, M63, M64
-     - ``unit:regs``
-     - killed
-     - current
-   * - M02, M12, M13, M16
-     - ``unit:stepper``
-     - killed
-     - current
-   * - M40, M41, M42, M55, M65, M69, M70, M74, M84, M85, M86
-     - ``unit:tracker``
-     - killed
-     - current
-   * - M52
-     - ``unit:tracker``
-     - survived, waived
-     - current
-   * - M34
-     - ``top:boot_train_full:1``
-     - killed
-     - current
    * - M46
      - ``top:regs_cfg_in_boot:1``
      - killed
-     - current
+   * - M73
+     - ``top:regs_irq_wdog:1``
+     - killed
+   * - M75
+     - ``top:regs_reset:1``
+     - killed
+   * - M26
+     - ``top:rst_in_cal:1``
+     - killed
+   * - M07
+     - ``top:tone_count_wrap:1``
+     - killed
+   * - M01
+     - ``top:tone_fast_restart:1``
+     - killed
+   * - M08, M19, M24
+     - ``top:tone_sweep:1``
+     - killed
+   * - M43, M44, M53
+     - ``top:trk_fields_windows:1``
+     - killed
+   * - M78
+     - ``top:wdog_maint_ack:1``
+     - killed
+   * - M48
+     - ``top:wdog_tone:1``
+     - killed
+   * - M45, M47, M60
+     - ``top:window_requests_status:1``
+     - killed
+   * - M10, M22, M31, M32, M35
+     - ``unit:builder``
+     - killed
+   * - M38, M54, M66, M68, M76, M77, M79, M83
+     - ``unit:recovery``
+     - killed
+   * - M37, M49, M50, M63, M64
+     - ``unit:regs``
+     - killed
+   * - M02, M12, M13, M16
+     - ``unit:stepper``
+     - killed
+   * - M40, M41, M42, M55, M65, M69, M70, M74, M80, M81, M82, M84, M85,
+       M86
+     - ``unit:tracker``
+     - killed
+   * - M52
+     - ``unit:tracker``
+     - survived, waived
+
+The error supervisor and the step sequencer of the tracker
+(``pmr_recovery.v`` and ``pmr_track_seq.v``) changed after commit 8182846.
+Every row still finds its old text on the line it names.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
@@ -2163,12 +2199,7 @@ watchdog of its own. The lines of both rows are gone, so the rows are
 marked ``#left`` and their ``#waived`` and ``#survivor`` lines were
 removed. The rule no longer rests on the timing of the sweep. The proof
 ``boot_fine`` states it on ``pmr_boot_seq`` with its submodules and every
-input free: in FINE a long verdict has come since the sweep started, and
-``TONE_OK`` then takes the verdict that was latched. ABC ``pdr`` proves
-both without a bound in under a second. With the CAL exit back to the
-sweep and the build alone, or with the old choice of ``long_pass``, the
-proof fails with a counterexample. ``a_fine_has_long_verdict`` in
-``pmr_boot_fine_checker`` checks the first rule in every test.
+input free (section Formal proofs).
 
 Tests written for the rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
