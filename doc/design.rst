@@ -50,7 +50,10 @@ request falls therefore reaches one flop only, which resolves to a step or
 to none, and the code change and the pending flag both follow that one
 flop. The next gray code is computed from the stage's own code register.
 
-Every crossing sits behind ``pmr_sync_bit``.
+Every single-bit crossing sits behind ``pmr_sync_bit``. The two bundles
+of the calibration handshake cross as data qualified by a synchronized bit,
+and the SDC bounds each with a datapath-only maximum delay of one period of
+its capturing clock.
 
 * The calibration handshake is four-phase. The controller raises
   ``cc_req`` with ``cc_cmd`` and ``cc_log2`` held stable, and the tone side

@@ -157,9 +157,9 @@ unless the row says otherwise.
 | equivalence of each routed unit to its RTL | equivalent | not met: 16 of 17 equivalent; the whole block is inconclusive after 26 minutes, with no difference found and 1,342 registers left unpaired | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
-| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.1 % (3,247 of 3,277), branches 98.5 % (1,580 of 1,604), 41 of 41 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
-| formal proofs | every proof passes | 8 of 8: 7 unbounded (status, watchdogs, one watchdog counter, move ownership, window, stepper, boot order of the tone verdict), the count crossing bounded at 140 steps | `make formal` |
-| mutants | every one killed, at most two waived | 65 rows in the table (the others have left it with their lines): 64 killed, M52 waived as equivalent (proved), 0 not killed | `make mutants-ci` |
+| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.3 % (3,277 of 3,301), branches 98.7 % (1,592 of 1,613), 41 of 41 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
+| formal proofs | every proof passes | 8 of 8: 7 unbounded (status, watchdogs, one watchdog counter, move ownership, window, stepper, boot order of the tone verdict), the count crossing bounded at 140 steps only | `make formal` |
+| mutants | every one killed, at most two waived | 73 rows in the table (the others have left it with their lines): 72 killed, M52 waived as equivalent (proved), 0 not killed | `make mutants-ci` |
 
 ## Layout and sign-off
 
