@@ -10,10 +10,10 @@ in parallel. In mission it tracks drift in maintenance windows and recovers
 lanes from faults. The RTL is Verilog-2005.
 
 This tree is the candidate for release 1.0. It has every feature of the
-requirements and has been laid out unit by unit at both corners. Two
-sign-off checks of the release are still open: the synthesis slack of the
-table merge and the equivalence proof of the whole routed block. They and
-the targets the block misses are listed with their best figures under
+requirements and has been laid out unit by unit and as a whole block at
+both corners, with every routed netlist proven equal to its RTL. One
+sign-off check is still open, the synthesis slack of the table merge. It
+and the targets the block misses are listed with their best figures under
 Known issues.
 
 ```
@@ -152,9 +152,9 @@ unless the row says otherwise.
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
 | other lanes during a recovery | read DQS within one step of the eye center | up to about 1.9 steps on drifting eyes | `make test`, `fault_isolation` (known issue) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | not met: worst setup slack −0.34 ns (`p7_pair_sum_q` of the table merge), total −0.66 ns over three endpoints; 106,287 cells, 18,017 flops, 1.83 mm² with the SRAM macro | `make synth` |
-| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +2.70 ns (`recovery`, slow), worst hold slack +0.147 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
-| equivalence of each routed unit to its RTL | equivalent | not met: 16 of 17 equivalent; the whole block is inconclusive after 26 minutes, with no difference found and 1,342 registers left unpaired | `make pnr`, `make eqcheck` |
+| synthesis, slow corner, 80 MHz | no negative slack | not met: worst setup slack −0.163 ns (`p7_pair_sum_q[25]` of the table merge), total −0.284 ns over two endpoints; 106,133 cells, 18,021 flops, 1.83 mm² with the SRAM macro | `make synth` |
+| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.163 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
+| equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them (RTL to synthesized netlist in 62 s, synthesized to routed in 3 s) | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.3 % (3,277 of 3,301), branches 98.7 % (1,592 of 1,613), 41 of 41 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
@@ -205,36 +205,41 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 
 | unit | modules | RTL | cells, synthesis | area, µm² | setup slack slow, ns | setup slack fast, ns | hold slack slow, ns | hold slack fast, ns | equivalence |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `cal_counter` | `pmr_cal_counter` (tone domain) | 4267b17 | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
-| `cal_ctrl` | `pmr_cal_ctrl` | 4267b17 | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
-| `tone_mon` | `pmr_tone_mon` | 4267b17 | 2,447 | 41,985 | 3.200 | 6.844 | 0.386 | 0.201 | equivalent |
-| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 4267b17 | 26,071 | 459,239 | 4.779 | 5.690 | 0.351 | 0.197 | equivalent |
-| `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 4267b17 | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
-| `move_mux` | `pmr_move_mux` | 4267b17 | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
-| `stepper` | `pmr_stepper`, one of 13 | 229c16a | 533 | 12,015 | 3.630 | 5.165 | 0.375 | 0.201 | equivalent |
-| `pi_out` | `pmr_pi_out`, one of 13 | 4267b17 | 50 | 1,825 | 7.225 | 8.473 | 0.494 | 0.206 | equivalent |
-| `train_port` | `pmr_train_port`, `pmr_match_count` | 229c16a | 2,793 | 54,423 | 4.322 | 5.445 | 0.369 | 0.201 | equivalent |
-| `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 229c16a | 4,365 | 80,480 | 6.673 | 8.229 | 0.376 | 0.195 | equivalent |
-| `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 229c16a | 6,620 | 122,926 | 4.717 | 5.610 | 0.308 | 0.197 | equivalent |
-| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 5d1e6ec | 1,170 | 34,180 | 5.748 | 7.859 | 0.441 | 0.200 | equivalent |
-| `recovery` | `pmr_recovery` | 229c16a | 1,502 | 31,572 | 2.701 | 5.197 | 0.424 | 0.195 | equivalent |
-| `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 4267b17 | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
-| `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 5d1e6ec | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
-| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 229c16a | 40,450 | 651,192 | 4.530 | 5.512 | 0.273 | 0.197 | equivalent |
-| `top` | the whole block | 5d1e6ec | 106,287 | 1,920,703 | 3.780 | 5.590 | 0.236 | 0.147 | inconclusive |
+| `cal_counter` | `pmr_cal_counter` (tone domain) | 72488c7 | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
+| `cal_ctrl` | `pmr_cal_ctrl` | 3054f4f | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
+| `tone_mon` | `pmr_tone_mon` | 72488c7 | 2,447 | 42,147 | 3.305 | 7.145 | 0.294 | 0.200 | equivalent |
+| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 72488c7 | 26,071 | 459,239 | 4.779 | 5.690 | 0.351 | 0.197 | equivalent |
+| `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 3054f4f | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
+| `move_mux` | `pmr_move_mux` | 72488c7 | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
+| `stepper` | `pmr_stepper`, one of 13 | 72488c7 | 533 | 12,015 | 3.630 | 5.165 | 0.375 | 0.201 | equivalent |
+| `pi_out` | `pmr_pi_out`, one of 13 | 72488c7 | 50 | 1,825 | 7.225 | 8.473 | 0.494 | 0.206 | equivalent |
+| `train_port` | `pmr_train_port`, `pmr_match_count` | c0276f1 | 2,793 | 54,423 | 4.322 | 5.445 | 0.369 | 0.201 | equivalent |
+| `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 72488c7 | 4,365 | 80,480 | 6.673 | 8.229 | 0.376 | 0.195 | equivalent |
+| `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | c0276f1 | 6,620 | 122,926 | 4.717 | 5.610 | 0.308 | 0.197 | equivalent |
+| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | c0276f1 | 1,213 | 34,539 | 4.281 | 5.560 | 0.373 | 0.202 | equivalent |
+| `recovery` | `pmr_recovery` | c0276f1 | 1,525 | 31,912 | 3.803 | 5.220 | 0.344 | 0.198 | equivalent |
+| `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3054f4f | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
+| `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 72488c7 | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
+| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | c0276f1 | 40,360 | 651,087 | 4.423 | 5.473 | 0.287 | 0.195 | equivalent |
+| `top` | the whole block | c0276f1 | 106,133 | 1,924,933 | 3.852 | 5.545 | 0.269 | 0.163 | equivalent |
 
 Areas are those of the placed standard cells and the macro. Every unit was
-routed with no unrouted net and no router DRC violation. Without `top`, the
-units hold 106,297 synthesized cells, counting the stepper and its output
-stage 13 times.
+routed with no unrouted net, no router DRC violation and no slew,
+capacitance or fanout violation in the final metrics. Without `top`, the
+units hold 106,273 synthesized cells, counting the stepper and its output
+stage 13 times. The proofs compare the macro at its pins and, with two
+clocks in a unit, leave glitches and crossings unchecked.
 
-The RTL column gives the commit each unit was laid out from. The units
-whose modules or include files changed after commit 4267b17 were laid out
-again on the final RTL. Six of them were run on commit 229c16a, whose RTL
-of these modules is the same as that of 5d1e6ec, and `boot_seq`,
-`apb_regs` and the whole block on 5d1e6ec. The other eight units keep the
-figures taken on 4267b17. Their modules have not changed since, and none
-of the constants they read from the include files has changed.
+The RTL column gives the commit each unit was laid out from. The release
+RTL is that of commit c0276f1. On 3054f4f and 72488c7 the modules of the
+units laid out there, the include files, the SDC and the layout scripts are
+the same as on c0276f1. Only `pmr_recovery` and the drift tracker changed
+after them, and both were laid out again on c0276f1 with the whole block.
+The paths from the `maint_ack` pin to the command-port withdrawal
+and to the tracker's move abort are timed in the `drift_tracker` and `top`
+layouts (worst +4.42 ns and +5.06 ns at the slow corner). The two bundled
+crossings have +8.94 ns (command) and +10.12 ns (count) at the slow corner
+of the whole block.
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
@@ -305,19 +310,16 @@ Targets missed:
   boot runs unlinearized. Short calibrations (below 16,384 samples a code)
   resolve fewer orders and need a lower `QMAX` for valid tables.
 
-- Synthesis of the whole block misses 80 MHz (`make synth`). Its timing
-  uses ideal clocks and wires estimated from fan-out, before any repair.
-  Two bits of the pair sum of the table merge (`p7_pair_sum_q[25:24]`)
-  fail by 0.34 and 0.31 ns, on the path from the pending counts
-  (`st_count_q`) through the pick and the phase select to the adder, and
-  one bit of the tone monitor (`p1_rhs_q[33]`) by 0.01 ns. The RTL of both
-  units is unchanged since commit 4267b17, for which +0.11 ns was recorded.
-  The routed block meets setup by 3.780 ns at the slow corner.
-- The routed netlist of the whole block is not proven equal to its RTL.
-  On commit 5d1e6ec the equivalence checker found no difference but paired
-  too few registers to conclude (1,342 left unpaired), and asked for the
-  resets to be named. Every unit below the top is proven, the tracker
-  among them. On 4267b17 the same job proved the whole block equivalent.
+- Synthesis of the whole block misses 80 MHz (`make synth`, commit
+  c0276f1). Its timing uses ideal clocks and wires estimated from fan-out,
+  before any repair. Two bits of the pair sum of the table merge
+  (`p7_pair_sum_q[25:24]`) fail by 0.163 and 0.121 ns, on the path from the
+  pending counts (`st_count_q`) through the pick and the phase select to
+  the adder. The figure moves with unrelated changes, because the
+  estimate depends on the whole netlist. On commit 72488c7, whose RTL of
+  the table merge is the same, it was +0.153 ns. The table merge was not
+  changed in this release, and the routed block meets setup by 3.852 ns at
+  the slow corner.
 
 Rules for software:
 
@@ -341,10 +343,30 @@ Weaknesses:
   the requirements.
 - The recovery bound of the interface note is 2,050 windows at reset
   settings, with the time-bounded slices and the two refreshes.
-- `drop_sweep` seeds 4 and 5, which are in no test list, fail. Seed 5
-  misses the restore window of a drop in the last window of the run, and
-  seed 4 disagrees with the reference on a landing in the first four
-  cycles after a drop. Neither has been analysed.
+- Early drops near the ends of a slot have one of two outcomes at the
+  ports, because the slot starts and the slice is judged at edges that the
+  ports do not show. The drop tests accept either, so they cannot tell
+  which of the two the block took.
+- An eye-trainer move offered in the cycle of its abort can be taken in a
+  restore window granted one edge after the drop. The abort reaches the
+  stepper in the next cycle, before any step, so no code changes, but the
+  stepper does a table lookup in that window.
+- The return of a restore window waits until the error supervisor has
+  handed the lane of a cut slot back to the tracker. That wait is bounded
+  by the drain of the aborted eye run, and no watchdog of its own covers it.
+- A watchdog 6 expiry at the end of a move still aborts the move's owner.
+  The rule that an expiry at the end of its step has no effect but its
+  status is stated for watchdogs 0 to 4 only.
+- The controller model stops checking code moves at the restore grant.
+  Moves inside a restore window are checked by the tracking reference and
+  by the drop tests at the window's end. `drop_launch` drifts the read eyes
+  at four times the drift target to get frequent moves, and its restore
+  windows have no mode to exit.
+- No test drops a restore window by plan, drops at the edge at which
+  `maint_req` falls, or starts the retrains of `drop_stress` from a fault
+  rather than `CTRL.RETRAIN`. Reachable branches that no test takes are
+  listed in the verification note (Coverage, Not yet covered), among them a
+  drop during a fallback walk and the saturation of the window counters.
 - The tracking reference does not model when the command port goes idle
   after a center check, so a drop in that gap would be judged against
   saves that the design has not made yet.
