@@ -119,6 +119,9 @@ and checks that the tools are present. `make synth`, `make pnr`,
 `LOOP_SET`) run outside CI. The tools behind each target are listed in
 `tools/README.rst`.
 
+On the 8-core machine of this release `.ci/run` took 58 minutes on a clean
+clone of commit c0276f1, with a layout running beside it.
+
 ## Layout
 
 | folder | contents |
