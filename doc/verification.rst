@@ -1533,16 +1533,8 @@ must match a point, and a point that it excludes must never run.
 Results
 ~~~~~~~
 
-The release run of ``make ci`` in a clean clone (8 cores, other jobs on
-the machine) gave the figures below for ``make coverage``. That run failed
-the target on one cover point, ``c_drop_save``, which ``drop_sweep`` had
-hit before the window was redesigned and missed after it. The test now
-also times drops from the retirement of the center check's read (section
-Tracking tests), and the short form of ``drop_sweep`` on the instrumented
-build of the release hits the point once (seed 1). ``make coverage`` run
-again alone on the final tree at eight jobs passed, with the same line and
-branch figures and all 41 cover points hit, in 6 minutes of tests on
-builds that were already there.
+The run of ``.ci/run`` on a clean clone of commit c0276f1 (8 cores, a
+layout running beside it) gave the figures below for ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1552,17 +1544,17 @@ builds that were already there.
      - measured
    * - lines of ``rtl/``
      - at least 90 %
-     - 3,247 of 3,277, 99.1 %
+     - 3,277 of 3,301, 99.3 %
    * - branches of ``rtl/``
      - at least 90 %
-     - 1,580 of 1,604, 98.5 %
+     - 1,592 of 1,613, 98.7 %
    * - cover points hit
      - all
-     - 40 of 41 in the release run, 41 of 41 in the run on the final tree
+     - 41 of 41, 6 points excluded by 6 entries, 253 coverage files
    * - run time
      - none given
-     - about 13 minutes for the instrumented builds and 7 minutes of tests
-       at eight jobs
+     - 30 minutes on commit 8182846 at four jobs, 21 of them for the
+       instrumented builds; not timed apart in the run on c0276f1
 
 Cover points
 ~~~~~~~~~~~~
@@ -1582,31 +1574,31 @@ cycle.
      - counts
    * - ``c_wrap_up``, ``c_wrap_down``
      - an output stage walks from raw code 127 to 0 and from 0 to 127
-     - 5,970, 3,732
+     - 5,634, 3,176
    * - ``c_abort_in_walk``, ``c_abort_in_lookup``
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
-     - 1,015, 40
+     - 791, 48
    * - ``c_drop_move``, ``c_drop_center``, ``c_drop_save``, ``c_drop_out``,
        ``c_drop_read_probe``, ``c_drop_write_probe``, ``c_drop_return``,
        ``c_drop_read_back``
      - an early drop of ``maint_ack`` in window steps 1 to 7 (step 2 with
        its drain, step 5 of a read and of a write window with its commands,
        drains and steps, step 7 with its commands and drain)
-     - not counted on the design with one edge a window; hit, see below
+     - 27, 58, 9, 90, 20, 6, 15, 1
    * - ``c_drop_slot``
      - an early drop in the slot of a retrain
-     - 4
+     - 56
    * - ``c_retrain_lane0`` to ``c_retrain_lane3``
      - the read eye of a retrain of each lane
-     - 766,525, 472,249, 625,687, 774,743
+     - 559,538, 546,386, 644,340, 564,113
    * - ``c_retrain_write_eye``, ``c_retrain_fallback``
      - the write eye of a retrain, and the walk of a lane that falls back
-     - 1,058,814, 165
+     - 1,277,604, 212
    * - ``c_cal_attempt1`` to ``3``, ``c_wl_attempt1`` to ``3``,
        ``c_eye_attempt1`` to ``3``
      - each widened retry of the calibration sweep, of write leveling and of
        an eye run in a boot
-     - 6, 1, 1, 14, 2, 2, 9, 2, 2
+     - 6, 1, 1, 14, 2, 2, 12, 3, 3
    * - ``c_parity_stepper``, ``c_parity_engine``, ``c_parity_tracker``
      - a parity error on a lookup of a stepper, of the training engines and
        of the tracker
@@ -1627,11 +1619,6 @@ cycle. Its place moves with the read latency of the center check, so the
 test also times eight drops from the retirement of that read, one cycle
 apart.
 
-The counts of this table come from the run on the design before the
-maintenance window was redesigned. The drop points were renamed for the
-new steps, and the release run of ``make coverage`` hits every point of
-the list, as its own report shows, without counts copied here.
-
 The window steps are named by the state encoding of ``pmr_track_seq``
 (``ST_MOVE`` to ``ST_BDRAIN`` and ``ST_SLOT``), which the bind of
 ``dv/sva/pmr_track_seq_cover.sv`` maps to steps 1 to 7 of the interface
@@ -1641,9 +1628,9 @@ Gaps
 ~~~~
 
 These lines and branches ran in no test, and no test has been written for
-them yet. ``make coverage`` on commit 8182846 reported the rows of
-``pmr_boot_seq``, ``pmr_recovery``, ``pmr_track_seq`` and
-``pmr_window_ctrl``. The reading of why the tests miss them is ours and has
+them yet. The rows of ``pmr_boot_seq``, ``pmr_recovery``,
+``pmr_track_seq`` and ``pmr_window_ctrl`` are those that ``make coverage``
+reported on commit c0276f1. The reading of why the tests miss them is ours and has
 not been checked by a run.
 
 .. list-table::
@@ -1675,8 +1662,6 @@ not been checked by a run.
        started
      - no test cancels a retrain between the choice of its lane and its
        first slot
-   * - ``pmr_recovery``: an early drop during a fallback walk
-     - no test drops a window while a lane walks to its last-good codes
    * - ``pmr_recovery``: ``refresh_count`` saturated at 128
      - no refresh sweep is long enough, with the margin of its attempt,
        to reach 256 points

@@ -368,8 +368,9 @@ Weaknesses:
 - No test drops a restore window by plan, drops at the edge at which
   `maint_req` falls, or starts the retrains of `drop_stress` from a fault
   rather than `CTRL.RETRAIN`. Reachable branches that no test takes are
-  listed in the verification note (Coverage, Not yet covered), among them a
-  drop during a fallback walk and the saturation of the window counters.
+  listed in the verification note (Coverage, Gaps), among them a cancel
+  while the error supervisor waits for its first slot and the saturation
+  of the window counters.
 - The tracking reference does not model when the command port goes idle
   after a center check, so a drop in that gap would be judged against
   saves that the design has not made yet.
