@@ -218,6 +218,39 @@ struct DropBench {
   bool closed(int index) const {
     return index >= 0 && env.ctrl.windows[index].req_fall != 0;
   }
+
+  // the restore window of a drop and the two tracking windows after it
+  struct Follow {
+    int restore = -1, first = -1, second = -1;
+  };
+  Follow follow_of(const DropPlan &plan) const {
+    Follow f;
+    f.restore = restore_of(plan);
+    if (f.restore < 0) return f;
+    f.first = tracking_after(f.restore, 1);
+    f.second = tracking_after(f.restore, 2);
+    return f;
+  }
+
+  // Runs until both tracking windows after the restore window have closed,
+  // and fails the run on a hung window or when they do not come.
+  bool await_follow(const DropPlan &plan, const char *hang, Follow &f) {
+    run((kFollowWindows + 2) * uint64_t(cfg.interval), [&] {
+      f = follow_of(plan);
+      return closed(f.second);
+    });
+    if (limit.hung) {
+      report_hang(hang);
+      return false;
+    }
+    if (!closed(f.second)) {
+      env.fail("drop at cycle %llu: two tracking windows did not follow its "
+               "restore window",
+               (unsigned long long)plan.cycle);
+      return false;
+    }
+    return true;
+  }
 };
 
 // The slice of a slot that ran, or the walk of a slot that sent nothing
@@ -314,25 +347,12 @@ PMR_TEST(drop_slice_pause) {
                    p.restore_delay);
 
     // the restore window and two tracking windows after it
-    int restore = -1, first = -1, second = -1;
-    t.run((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
-      restore = t.restore_of(p);
-      first = restore < 0 ? -1 : t.tracking_after(restore, 1);
-      second = restore < 0 ? -1 : t.tracking_after(restore, 2);
-      return t.closed(second);
-    });
-    if (t.limit.hung) {
-      t.report_hang("a window after a drop at a write-eye pause never ended");
+    DropBench::Follow f;
+    if (!t.await_follow(
+            p, "a window after a drop at a write-eye pause never ended", f))
       break;
-    }
-    if (!t.closed(second)) {
-      env.fail("drop at cycle %llu: two tracking windows did not follow its "
-               "restore window",
-               (unsigned long long)p.cycle);
-      break;
-    }
-    const WindowRecord &w1 = env.ctrl.windows[first];
-    const WindowRecord &w2 = env.ctrl.windows[second];
+    const WindowRecord &w1 = env.ctrl.windows[f.first];
+    const WindowRecord &w2 = env.ctrl.windows[f.second];
     if (!w1.slot_commands && !w2.slot_commands)
       env.fail("drop at cycle %llu: no slice in the two windows after its "
                "restore window (granted at %llu with %s, and at %llu with %s)",
@@ -416,26 +436,13 @@ PMR_TEST(drop_slot_start) {
                    i, (unsigned long long)p.cycle,
                    (unsigned long long)(p.cycle - p.anchor), p.restore_delay);
 
-    int restore = -1, first = -1, second = -1;
-    t.run((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
-      restore = t.restore_of(p);
-      first = restore < 0 ? -1 : t.tracking_after(restore, 1);
-      second = restore < 0 ? -1 : t.tracking_after(restore, 2);
-      return t.closed(second);
-    });
-    if (t.limit.hung) {
-      t.report_hang("a window after a drop at the start of a slot never ended");
+    DropBench::Follow f;
+    if (!t.await_follow(
+            p, "a window after a drop at the start of a slot never ended", f))
       break;
-    }
-    if (!t.closed(second)) {
-      env.fail("drop at cycle %llu: two tracking windows did not follow its "
-               "restore window",
-               (unsigned long long)p.cycle);
-      break;
-    }
     uint32_t after = env.bench.apb_read(PMR_RECOV_STATUS);
-    const WindowRecord &w1 = env.ctrl.windows[first];
-    const WindowRecord &w2 = env.ctrl.windows[second];
+    const WindowRecord &w1 = env.ctrl.windows[f.first];
+    const WindowRecord &w2 = env.ctrl.windows[f.second];
     bool same_step = PMR_RECOV_STATE(after) == PMR_RECOV_STATE(before);
     // a drop in the last attempt ends the retrain with the fallback walk
     bool fell = !PMR_LANE_RETRAINING(t.lane_state(), lane) &&
@@ -603,13 +610,12 @@ PMR_TEST(drop_withdrawn_write) {
                "PAT_READ", (unsigned long long)p.cycle, p.waiting);
 
     // the restore window and the two tracking windows after it
-    int restore = -1, first = -1, second = -1;
+    DropBench::Follow follow;
     t.run_polled((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
-      restore = t.restore_of(p);
-      first = restore < 0 ? -1 : t.tracking_after(restore, 1);
-      second = restore < 0 ? -1 : t.tracking_after(restore, 2);
-      return t.poll_after(second) != nullptr;
+      follow = t.follow_of(p);
+      return t.poll_after(follow.second) != nullptr;
     });
+    int restore = follow.restore, first = follow.first, second = follow.second;
     if (t.limit.hung) {
       t.report_hang("a window after a withdrawn write-eye command never ended");
       break;
