@@ -852,7 +852,7 @@ again.
 
 In mission ``recov_attempt`` comes from the supervisor's own copy of the
 shown attempt. It follows ``bs_attempt`` while ``bs_mission`` is low, is
-cleared when a lane is picked for a retrain, and is loaded from the
+cleared when a retrain starts from IDLE, and is loaded from the
 retrain's attempt counter with every ``eye_start`` of a retrain run and
 every retry. A tracking walk or a recalibration's tone check therefore
 leaves it alone.
