@@ -2057,7 +2057,9 @@ The other units named for this check hold their share or more
 ``pmr_reg_config`` and ``pmr_reg_status``). ``pmr_watchdog`` (1 candidate
 line), ``pmr_track_moves`` (6) and ``pmr_track_ram`` (1) have a share below
 one half and no row. The lines of M62 and M71 went away with later designs,
-so M73 and M74 were drawn for their files. M39 and M56 went away with the
+so M73 and M74 were drawn for their files, ``pmr_wdog_count`` and
+``pmr_track_lane``. The line of M74 later moved with the probe logic into
+``pmr_track_probe``, where the table now names it. M39 and M56 went away with the
 change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
 of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
 lines, one below its share, until a later draw adds one.
