@@ -149,6 +149,13 @@ int FaultEnv::finish() {
     bench.info("worst distance of a drifting isolated lane from its eye "
                "center: read DQS %.2f, write DQ %.2f steps",
                worst_isolation_read, worst_isolation_write);
+  if (ahead_count)
+    bench.info("mean distance of a drifting isolated lane from its eye "
+               "center, ahead of the drift: read DQS %.2f, write DQ %.2f "
+               "steps over %u lane windows",
+               ahead_sum_read / ahead_count, ahead_sum_write / ahead_count,
+               ahead_count);
+  report_slots();
   if (track_check) {
     const track_ref::Tracker::Stats &t = track.stats;
     bench.info("tracking reference: %u windows checked, %u moves, %u "
@@ -158,6 +165,90 @@ int FaultEnv::finish() {
     if (t.tracking == 0) fail("the tracking reference checked no window");
   }
   return train.finish();
+}
+
+// Mission windows only. The points of a slice are told apart by the reads
+// per point of the first attempt, so slices of a retried run are left out.
+void FaultEnv::report_slots() {
+  const std::vector<WindowRecord> &records = train.ctrl.windows;
+  std::vector<uint64_t> slot_lengths;
+  uint64_t other_sum = 0;
+  unsigned other_count = 0;
+  uint64_t rise_sum[2] = {};
+  unsigned rise_count[2] = {};
+  uint64_t rise_longest[2] = {};
+  unsigned long_slots = 0;
+  unsigned per_point = recov_ref::effective_reads(train.cfg.reads);
+  uint64_t spacing_sum[2] = {};
+  unsigned spacing_count[2] = {};
+  unsigned slices[2] = {};
+  unsigned skipped = 0;
+  for (size_t i = 0; i < records.size(); i++) {
+    const WindowRecord &w = records[i];
+    if (!w.mission || w.early || w.cut || w.restore || !w.req_fall) continue;
+    bool slot = w.slot_start != 0;
+    if (slot) {
+      slot_lengths.push_back(w.length());
+      long_slots += w.length() > 600;
+    } else {
+      other_sum += w.length();
+      other_count++;
+    }
+    if (i + 1 < records.size() && records[i + 1].mission &&
+        !records[i + 1].restore && records[i + 1].req_rise) {
+      uint64_t rise = records[i + 1].req_rise - w.req_rise;
+      rise_sum[slot] += rise;
+      rise_count[slot]++;
+      rise_longest[slot] = std::max(rise_longest[slot], rise);
+    }
+    if (!slot) continue;
+
+    std::vector<const ReadRecord *> reads;
+    for (const ReadRecord &r : train.ctrl.reads)
+      if ((r.opcode == ctrl::kMprRead || r.opcode == ctrl::kPatRead) &&
+          r.taken > w.slot_start && r.taken <= w.req_fall)
+        reads.push_back(&r);
+    if (reads.empty()) continue;
+    bool retried = i < retry_windows.size() && retry_windows[i];
+    if (retried || reads.size() % per_point) {
+      skipped++;
+      continue;
+    }
+    int kind = reads[0]->opcode == ctrl::kPatRead;
+    slices[kind]++;
+    for (size_t k = per_point; k < reads.size(); k += per_point) {
+      spacing_sum[kind] += reads[k]->taken - reads[k - per_point]->taken;
+      spacing_count[kind]++;
+    }
+  }
+  if (slot_lengths.empty()) return;
+
+  std::vector<uint64_t> sorted = slot_lengths;
+  std::sort(sorted.begin(), sorted.end());
+  uint64_t slot_sum = 0;
+  for (uint64_t n : sorted) slot_sum += n;
+  bench.info("windows with a slot: %zu, mean %.0f, longest %llu, 90 %% at "
+             "most %llu, %u above 600 cycles; windows without: %u, mean %.0f "
+             "cycles",
+             sorted.size(), double(slot_sum) / sorted.size(),
+             (unsigned long long)sorted.back(),
+             (unsigned long long)sorted[(sorted.size() * 9 - 1) / 10],
+             long_slots, other_count,
+             other_count ? double(other_sum) / other_count : 0.0);
+  bench.info("rise to next rise: mean %.0f, longest %llu cycles after a "
+             "window with a slot (%u), mean %.0f, longest %llu after one "
+             "without (%u)",
+             rise_count[1] ? double(rise_sum[1]) / rise_count[1] : 0.0,
+             (unsigned long long)rise_longest[1], rise_count[1],
+             rise_count[0] ? double(rise_sum[0]) / rise_count[0] : 0.0,
+             (unsigned long long)rise_longest[0], rise_count[0]);
+  bench.info("slice points, first read to first read: read eye %.1f cycles "
+             "(%u slices, %u gaps), write eye %.1f cycles (%u slices, %u "
+             "gaps), %u slices of retried runs or odd reads left out",
+             spacing_count[0] ? double(spacing_sum[0]) / spacing_count[0] : 0.0,
+             slices[0], spacing_count[0],
+             spacing_count[1] ? double(spacing_sum[1]) / spacing_count[1] : 0.0,
+             slices[1], spacing_count[1], skipped);
 }
 
 void FaultEnv::configure() {
@@ -370,6 +461,12 @@ Poll FaultEnv::poll() {
   for (int bit = 0; bit < 16; bit++)
     if ((p.sticky >> bit & 1u) && !first_seen[bit]) first_seen[bit] = p.cycle;
   last = p;
+  if (PMR_RECOV_ATTEMPT(p.recov)) {
+    size_t open = train.ctrl.windows.size();
+    if (retry_windows.size() < open + 1) retry_windows.resize(open + 1);
+    retry_windows[open] = true;
+    if (open) retry_windows[open - 1] = true;
+  }
   follow_tracked(p.lane_state);
   if (!track_check) track_windows.done.clear();
   if (track_check) {
@@ -550,6 +647,11 @@ void FaultEnv::watch_isolation(unsigned window) {
       int index = working(pi);
       bool still = drift.rate[l] == 0.0;
       double off = still ? 0.0 : center_distance(pi, index);
+      if (!still) {
+        double ahead = drift.rate[l] > 0.0 ? off : -off;
+        (k == 2 ? ahead_sum_read : ahead_sum_write) += ahead;
+        ahead_count += k == 2;
+      }
       double bound = k == 2 ? drift_bound : drift_bound_write;
       double &worst = k == 2 ? worst_isolation_read : worst_isolation_write;
       worst = std::max(worst, std::fabs(off));

@@ -143,6 +143,9 @@ class FaultEnv {
 
   void fail(const char *fmt, ...);
   int finish();
+  // length and spacing of the windows with a retrain slot, and the spacing
+  // of the points of their slices
+  void report_slots();
 
   void configure();
   // power-on, a checked boot with tracking off, then tracking on
@@ -232,6 +235,10 @@ class FaultEnv {
   int isolation_index[PiBank::kPiNum] = {};
   double worst_isolation_read = 0.0;
   double worst_isolation_write = 0.0;
+  double ahead_sum_read = 0.0;  // distance in the direction of the drift
+  double ahead_sum_write = 0.0;
+  unsigned ahead_count = 0;
+  std::vector<bool> retry_windows;  // a poll saw RECOV_STATUS.ATTEMPT above 0
   uint32_t track_reported = 0;  // interpolators off the tracking reference
   unsigned windows_seen = 0;
 };
