@@ -635,18 +635,23 @@ of the retrain. Both costs are bounded.
   only from one point to the next. Between slots the interpolator stays on the last point measured, unless
   a restore window or a tracker abort returns it to its working code
   (section Pause and resume). A slice therefore costs its commands and its
-  points, about 40 cycles a read point and 50 a write point. The time
-  budget is 300 cycles, the window length target, so a window with a slot
-  lasts at most the tracker's part plus about 300 cycles, and the windows
-  keep the interval whenever the tracker's part, the slot and the
-  preparation fit in it.
+  points. In the fault tests a point takes 54 to 55 cycles in the read
+  eye and 56 in the write eye, from the first read of one point to that of
+  the next, and a read eye of 128 points takes 26 slices (``make test``,
+  below). The time budget is 300 cycles, the window length target, so a
+  window with a slot lasts at most the tracker's part plus about 300
+  cycles, and the windows keep the interval whenever the tracker's part,
+  the slot and the preparation fit in it.
 * A retrain ends with two refreshes (interface note, section Errors and
   recovery, Retrain in mission). Once the write eye has passed, the write
   eye runs again over the points from eight below its left edge to eight
-  above its right edge, and then the read eye likewise. The 57 points of a
-  40-step read eye take about ten slices, so read DQS is trained on the eye
-  as it stood at most about ten windows before the end of the retrain, and
-  write DQ on the eye of about ten windows before that. The read refresh
+  above its right edge, and then the read eye likewise. On the eyes of 20
+  to 36 steps of ``fault_isolation`` and ``fault_stuck_bit`` (``make
+  test``), the read refresh sweeps 40 to 51 points in 9 to 11 slices and
+  the write refresh 34 to 51 points in 7 to 11. Read DQS is therefore
+  trained on points of the last 9 to 11 windows of the retrain, and write
+  DQ on points of the 7 to 11 windows before those. At that rate the 57
+  points of a 40-step read eye take about 12 slices. The read refresh
   comes last because the drift target is set on read DQS.
 * The margin of eight steps covers a drift of eight steps between a full
   sweep and its refresh. A retrain whose write eye is retried or cut by
@@ -656,11 +661,12 @@ of the retrain. Both costs are bounded.
   with twice the margin, so a late refresh costs a few slots and never a
   stale full sweep.
 
-The figures below come from ``fault_isolation`` seeds 1 and 2 and
-``fault_parity`` seed 1 (``make test``), with the window trace that the
-testbench prints when ``PMR_TRACE`` is set. The eyes drift one step per
-20,000 cycles and ``TRK_INTERVAL`` is 1,000 cycles. The retrain length
-comes from ``fault_stuck_bit``.
+The figures below are printed at the end of ``fault_isolation`` seeds 1
+and 2 and ``fault_parity`` seed 1 (``make test``). The eyes drift one step
+per 20,000 cycles and ``TRK_INTERVAL`` is 1,000 cycles. The rise intervals
+come from ``fault_isolation`` alone, because ``fault_parity`` withholds
+grants, and the retrain length from ``fault_stuck_bit`` seeds 1 and 2. A
+negative distance lies behind the drift.
 
 .. list-table::
    :header-rows: 1
@@ -668,33 +674,38 @@ comes from ``fault_stuck_bit``.
    * - figure
      - value
    * - windows with a slot, mean and longest
-     - 556 and 845 cycles (90 % below 574)
-   * - rise to rise, windows with and without a slot
-     - 1,012 and 1,012 cycles
-   * - tracked lanes, mean signed distance from center (read, write)
-     - -0.02 and -0.20 step
+     - 543 to 545 and 797 to 833 cycles (90 % at most 564)
+   * - rise to rise after a window with a slot and after one without, mean
+     - 1,013 and 1,002 cycles (seed 1), 1,014 and 1,000 cycles (seed 2)
+   * - lanes outside the fault, mean distance from center in the direction
+       of the drift (read, write)
+     - -0.07 and -0.08 step (seed 1), 0.01 and -0.01 step (seed 2), -0.15
+       and -0.29 step (``fault_parity`` 1)
    * - lanes outside the fault, largest distance from center (read, write)
-     - 1.90 and 2.25 steps (seed 1), 1.87 and 2.06 steps (seed 2)
+     - 1.90 and 2.25 steps (seed 1), 1.87 and 2.05 steps (seed 2), 2.09 and
+       2.49 steps (``fault_parity`` 1)
    * - retried lane of ``fault_parity`` 1 at ``RETRAIN_OK`` (read, write)
-     - -0.08 and -0.08 step
+     - -0.07 and -0.08 step
    * - retrains that pass at attempt 0 (``fault_stuck_bit``)
      - 68 to 73 windows
 
-Windows with a slot come at the same mean interval as those without. The
-largest distances of the lanes outside the fault come during retrains and
-the fallback, and they are above the limits of ``fault_isolation`` (one step
-for read DQS, 1.63 steps for write DQ), so both seeds of that test are
-known issues.
+A window with a slot is followed by the next rise 11 to 14 cycles later
+on average than one without. The largest distances of the lanes outside
+the fault come during retrains and the fallback, and they are above the
+limits of ``fault_isolation`` (one step for read DQS, 1.63 steps for write
+DQ), so both seeds of that test are known issues. ``fault_parity`` holds
+those lanes to three steps only.
 
 A few slices of a run outlast the budget, because their first point or
 their end always runs. The first slice of a run walks from the lane's code
 to the first point, up to 64 codes, and the last slice searches the sweep
 (up to 256 cycles on a full circle) and walks to the center, up to 64 codes
 at the walk rate of section Code stepper, Walk rate. In the runs of the
-table, 4 to 7 of the 219 to 263 windows with a slot last more than 600
-cycles, about three a retrain. Each of them delays the next rise by up to
-about 350 cycles. Moving the search and the final walk into a slot of their
-own would remove this, and is not built.
+table, 8 or 9 of the 268 to 298 windows with a slot last more than 600
+cycles. The longest rise to rise after a window with a slot is 1,391
+cycles (``fault_isolation`` 1) and 1,358 cycles (seed 2), so such a window
+delays the next rise by up to about 390 cycles. Moving the search and the
+final walk into a slot of their own would remove this, and is not built.
 
 Checks
 ~~~~~~
@@ -1277,9 +1288,10 @@ one probe of each read edge within its last three windows.
 
 A point costs its walk of one code and the latency of its reads, and the
 R reads of a point are sent back to back and are in flight together. More
-reads on fewer points therefore buy more samples for almost no time: two
-points of four reads take about 76 cycles with the step between them,
-where four points of two reads take about 147. We weighed moving on from a point as soon as its last
+reads on fewer points therefore buy more samples for almost no time. By
+the mean column of section Window length, two points of four reads take
+about 76 cycles with the step between them, where four points of two reads
+take about 147. We weighed moving on from a point as soon as its last
 burst has arrived rather than when the port is idle. The port is idle one
 or two cycles later, and a window has one step between points at reset,
 so the gain is a few cycles and the results would still be in flight
@@ -1444,7 +1456,7 @@ with a move in step 1. The longest lasts 314 cycles (seed 2), with walks
 of 22 codes out and 23 back and grants that waited 12 cycles in all and at
 most 4 at a time. Over about 40 windows each, ``window_budget`` measures
 296, 299 and 298 cycles on seeds 1 to 3 (seeds 2 and 3 run by hand) and
-``track_window_budget`` 290 cycles over 24 windows, with every window
+``track_window_budget`` 294 cycles over 24 windows, with every window
 rising exactly one interval after the one before.
 
 Three choices in the schedule shorten the window. The read-backs of a write
@@ -1525,8 +1537,9 @@ interpolator keeps its read DQS within 0.99 step of the center. An
 interpolator is decided only after a window that probed one of its edges,
 and a read DQS skips the decision after a write window, which has no new
 read estimate to act on, so this adds no delay. The paper sum is
-conservative. ``drift_target_ideal`` measures the worst read DQS on the
-design at 0.968 step (seed 1).
+conservative. ``drift_target_ideal`` (``make test``) measures the worst
+read DQS on the design at 0.915 step on seed 1, 0.885 on seed 2 and 0.877
+on seed 3.
 
 Estimate noise
 ^^^^^^^^^^^^^^

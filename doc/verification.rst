@@ -1236,10 +1236,11 @@ the due edge, one edge after ``maint_ack`` is seen low, and 420 cycles after
 the preparation started. The preparation starts at the edge after the fall of
 ``maint_req``, or at the first edge at which tracking is enabled. When the
 interval is longer than the window and the preparation, the two bounds meet
-and the rise must come on the due edge. The design prepares a window in
-263 cycles. With the bound cut to 200 cycles in a copy of the testbench,
-``regs_windows_mission`` failed on the five rises that wait for the
-preparation, so the check can fail.
+and the rise must come on the due edge. In ``regs_windows_mission`` seed 1
+(``make test``) the design prepares a window in 267 cycles. With the bound
+cut to 200 cycles in a copy of the testbench, ``regs_windows_mission``
+failed on the five rises that wait for the preparation, so the check can
+fail.
 
 Two more checks were run once against a planted fault in a copy of the
 testbench, and both failed as they should. With the tracking reference
