@@ -512,6 +512,22 @@ void MissionEnv::start_tracking() {
   last_close = 0;
 }
 
+bool MissionEnv::boot_and_track() {
+  power_on();
+  configure();
+  if (!boot()) return false;
+  start_tracking();
+  return true;
+}
+
+void MissionEnv::drift_read_eyes(double rate, uint64_t cycles) {
+  for (int l = 0; l < dram::kLanes; l++) {
+    DramLane &d = dram.lane[l];
+    d.rd_drift.clear();
+    d.rd_drift.add(cycles, l % 2 ? rate : -rate);
+  }
+}
+
 void MissionEnv::follow(int lane, bool on) {
   ref.follow(lane, on);
   ref.slots = false;
@@ -566,6 +582,14 @@ void MissionEnv::run(uint64_t cycles, const std::function<bool()> &until) {
     }
     if (until && !watch.open() && until()) return;
   }
+}
+
+void MissionEnv::run_past(uint64_t cycles, const std::function<bool()> &done) {
+  uint64_t done_at = 0;
+  run(cycles, [&] {
+    if (!done_at && done()) done_at = bench.clk_cycles;
+    return done_at && bench.clk_cycles > done_at + 4 * cfg.interval;
+  });
 }
 
 void collect_window(const CtrlModel &ctrl, size_t &cmd_cursor,

@@ -189,9 +189,17 @@ class MissionEnv {
   bool boot();
   // TRK_INTERVAL and TRK_CFG with TRACK_EN, and drift paths from this cycle
   void start_tracking();
+  // power_on, configure, boot and start_tracking; false when the boot failed
+  bool boot_and_track();
+  // every read eye drifts at rate steps per cycle for the given cycles, up on
+  // odd lanes and down on even ones
+  void drift_read_eyes(double rate, uint64_t cycles);
   // runs with every window checked as it closes; stops early when until()
   // turns true between windows
   void run(uint64_t cycles, const std::function<bool()> &until = nullptr);
+  // runs until done() turns true and four intervals past it, so that the
+  // windows after the last event are checked too
+  void run_past(uint64_t cycles, const std::function<bool()> &done);
   // hands a lane to a retrain, or takes it back, for the reference and the
   // step monitor
   void follow(int lane, bool on);

@@ -413,21 +413,14 @@ class LaunchSweep : public Agent {
 PMR_TEST(drop_launch) {
   MissionConfig cfg;
   MissionEnv env(args.seed, cfg);
-  env.power_on();
-  env.configure();
-  if (!env.boot()) return env.finish();
-  env.start_tracking();
+  if (!env.boot_and_track()) return env.finish();
 
   // Read eyes drift both ways, so that step 1 moves come often. Write eyes
   // stay, because a drifting write eye fails center checks here and hands
   // its lane to a retrain, which the reference does not follow.
   const double kRate = 1.0 / 5000;  // steps per cycle
   const uint64_t kHorizon = 3000000;
-  for (int l = 0; l < dram::kLanes; l++) {
-    DramLane &d = env.dram.lane[l];
-    d.rd_drift.clear();
-    d.rd_drift.add(kHorizon, l % 2 ? kRate : -kRate);
-  }
+  env.drift_read_eyes(kRate, kHorizon);
 
   // Step 1 shows its first code about ten edges after the grant, and step 4
   // about ten after the center-check read retired, so drops 1 to 16 edges
@@ -449,11 +442,7 @@ PMR_TEST(drop_launch) {
   LaunchSweep sweep(env, entries);
   env.bench.add_agent(&check);
   env.bench.add_agent(&sweep);
-  uint64_t done_at = 0;
-  env.run(kHorizon, [&] {
-    if (sweep.done() && !done_at) done_at = env.bench.clk_cycles;
-    return done_at && env.bench.clk_cycles > done_at + 4 * cfg.interval;
-  });
+  env.run_past(kHorizon, [&] { return sweep.done(); });
 
   // every plan fired, the ports saw each drop and its restore window
   unsigned fired = 0;

@@ -36,10 +36,7 @@ std::vector<unsigned> drop_delays(bool quick) {
 PMR_TEST(drop_sweep) {
   MissionConfig cfg;
   MissionEnv env(args.seed, cfg);
-  env.power_on();
-  env.configure();
-  if (!env.boot()) return env.finish();
-  env.start_tracking();
+  if (!env.boot_and_track()) return env.finish();
 
   std::vector<unsigned> delays = drop_delays(args.quick);
   unsigned window = 4;
@@ -195,28 +192,17 @@ class SaveDropArm : public Agent {
 PMR_TEST(drop_after_saves) {
   MissionConfig cfg;
   MissionEnv env(args.seed, cfg);
-  env.power_on();
-  env.configure();
-  if (!env.boot()) return env.finish();
-  env.start_tracking();
+  if (!env.boot_and_track()) return env.finish();
 
   const double kRate = 1.0 / 5000;  // steps per cycle
   const uint64_t kHorizon = 2000000;
-  for (int l = 0; l < dram::kLanes; l++) {
-    DramLane &d = env.dram.lane[l];
-    d.rd_drift.clear();
-    d.rd_drift.add(kHorizon, l % 2 ? kRate : -kRate);
-  }
+  env.drift_read_eyes(kRate, kHorizon);
 
   // the fifth edge first, then the sweep around it
   const std::vector<unsigned> delays = {4, 2, 3, 5, 6};
   SaveDropArm arm(env.ctrl, delays);
   env.bench.add_agent(&arm);
-  uint64_t done_at = 0;
-  env.run(kHorizon, [&] {
-    if (arm.done() && !done_at) done_at = env.bench.clk_cycles;
-    return done_at && env.bench.clk_cycles > done_at + 4 * cfg.interval;
-  });
+  env.run_past(kHorizon, [&] { return arm.done(); });
   if (!arm.done()) {
     env.fail("%zu of %zu drops after a move came in %llu cycles", arm.armed.size(), delays.size(),
              (unsigned long long)kHorizon);
