@@ -176,6 +176,20 @@ void FaultEnv::configure() {
 
 // The training checks read the controller log of the boot alone, so
 // tracking starts only after them.
+int FaultEnv::partial_sweep(int count) {
+  train.dram.randomize(20, 24, 20, 24);
+  int first = int(bench.rng() % 128);
+  train.cfg.sweep.first = first;
+  train.cfg.sweep.count = count;
+  return first;
+}
+
+void FaultEnv::place_eyes(int lane, int first, double write_offset, double read_offset) {
+  DramLane &d = train.dram.lane[lane];
+  d.skew = dram::wrap(32.0 - (first + write_offset));
+  d.rd_center = dram::wrap(first + read_offset);
+}
+
 void FaultEnv::boot_to_mission() {
   bench.power_on();
   configure();

@@ -145,6 +145,12 @@ class FaultEnv {
   int finish();
 
   void configure();
+  // A boot sweep of count indices from a random first one, over eyes 20 to
+  // 24 steps wide. Returns the first index.
+  int partial_sweep(int count);
+  // write and read eye centers of a lane at offsets past the first index of
+  // the sweep, with CK/CA on index 0 at phase 0
+  void place_eyes(int lane, int first, double write_offset, double read_offset);
   // power-on, a checked boot with tracking off, then tracking on
   void boot_to_mission();
   void start_mission();
@@ -238,3 +244,6 @@ class FaultEnv {
 
 // interpolator k (0 write DQS, 1 write DQ, 2 read DQS) of lane l
 inline int lane_pi(int l, int k) { return 3 * l + k; }
+
+// a random lane other than the one given
+inline int other_lane(Bench &b, int lane) { return (lane + 1 + int(b.rng() % 3)) % dram::kLanes; }

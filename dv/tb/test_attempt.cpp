@@ -182,22 +182,15 @@ void expect_reset_value(FaultEnv &env) {
 PMR_TEST(attempt_boot_retry) {
   FaultEnv env(args.seed);
   Bench &b = env.bench;
-  DramModel &dram = env.train.dram;
-  train_ref::TrainConfig &cfg = env.train.cfg;
-  dram.randomize(20, 24, 20, 24);
-  int first = int(b.rng() % 128);
-  cfg.sweep.first = first;
-  cfg.sweep.count = 64;
+  int first = env.partial_sweep(64);
   int read_lane = int(b.rng() % dram::kLanes);
-  int write_lane = (read_lane + 1 + int(b.rng() % 3)) % dram::kLanes;
+  int write_lane = other_lane(b, read_lane);
   int quiet_lane = 0;
   while (quiet_lane == read_lane || quiet_lane == write_lane) quiet_lane++;
-  for (int l = 0; l < dram::kLanes; l++) {
-    // CK/CA on index 0 at phase 0, leveling edges inside the sweep
-    double write_center = first + (l == write_lane ? 84.5 : 40.5);
-    dram.lane[l].skew = dram::wrap(32.0 - write_center);
-    dram.lane[l].rd_center = dram::wrap(first + (l == read_lane ? 100.5 : 24.5));
-  }
+
+  // leveling edges inside the sweep
+  for (int l = 0; l < dram::kLanes; l++)
+    env.place_eyes(l, first, l == write_lane ? 84.5 : 40.5, l == read_lane ? 100.5 : 24.5);
   b.info("sweep %d+64: read eye of lane %d and write eye of lane %d outside it", first, read_lane,
          write_lane);
   b.power_on();

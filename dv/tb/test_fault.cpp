@@ -479,10 +479,6 @@ void software_retrain(FaultEnv &env, Mission &m, int lane) {
   expect_retrained(env, m, lane);
 }
 
-int other_lane(Bench &b, int lane) {
-  return (lane + 1 + int(b.rng() % 3)) % dram::kLanes;
-}
-
 }  // namespace
 
 // STUCK SAMPLER BITS UNDER DRIFT
@@ -1758,19 +1754,11 @@ PMR_TEST(retry_widened) {
   Bench &b = env.bench;
   DramModel &dram = env.train.dram;
   train_ref::TrainConfig &cfg = env.train.cfg;
-  dram.randomize(20, 24, 20, 24);
-  int first = int(b.rng() % 128);
-  cfg.sweep.first = first;
-  cfg.sweep.count = 48;
+  int first = env.partial_sweep(48);
   int edge_lane = int(b.rng() % dram::kLanes);
   int eye_lane = other_lane(b, edge_lane);
-  for (int l = 0; l < dram::kLanes; l++) {
-    // write eye centers inside the sweep, CK/CA on index 0 at phase 0
-    double center = first + (l == edge_lane ? 16.5 : 36.5);
-    dram.lane[l].skew = dram::wrap(32.0 - center);
-    dram.lane[l].rd_center =
-        dram::wrap(first + (l == eye_lane ? 88.5 : 24.5));
-  }
+  for (int l = 0; l < dram::kLanes; l++)
+    env.place_eyes(l, first, l == edge_lane ? 16.5 : 36.5, l == eye_lane ? 88.5 : 24.5);
   b.info("sweep %d+48: lane %d edge at %d, lane %d read eye at %d", first,
          edge_lane, (first + 113) % 128, eye_lane, (first + 88) % 128);
   b.power_on();
