@@ -610,14 +610,81 @@ int retrain_slots(const Bench &b, int lane) {
          ceil_div(refresh_points(lane, false), kSlicePoints);
 }
 
+// Runs until two retrains have passed, allowing the slots of both and
+// eight windows more
+void expect_two_retrains(Bench &b, int first, int second) {
+  int expect_slots = retrain_slots(b, first) + retrain_slots(b, second);
+  b.run_until([&] { return b.retrain_oks == 2; }, (expect_slots + 8) * kInterval);
+  if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
+}
+
+// every lane tracked once the last retrain has handed back
+void expect_tracked_at_end(Bench &b) {
+  b.run(20);
+  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+}
+
+// reset and the first window, with a random lane for the test
+int start_with_lane(Bench &b, std::mt19937_64 &rng) {
+  b.reset();
+  int lane = static_cast<int>(rng() % kLanes);
+  b.run(kInterval + 50);
+  return lane;
+}
+
+// CTRL.RETRAIN for a mask of lanes
+void request_retrain(Bench &b, int lanes) {
+  b.dut->ctrl_retrain_lanes = lanes;
+  b.dut->ctrl_retrain = 1;
+  b.tick();
+  b.dut->ctrl_retrain = 0;
+}
+
+// the center checks of a lane fail until LANE_FAULT
+void fault_lane(Bench &b, int lane) {
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
+  b.center_bad[lane] = false;
+}
+
+// the center checks of a lane fail until its retrain has had more than
+// `slots` slots
+void fault_lane_until_slots(Bench &b, int lane, int slots, int windows) {
+  b.center_bad[lane] = true;
+  b.run_until([&] { return b.slots > slots; }, windows * kInterval);
+  b.center_bad[lane] = false;
+}
+
+// DROPPED SLOTS
+// runs until a slot is dropped; false when none was within the windows
+bool run_to_drop(Bench &b, int windows) {
+  int drops = b.slot_drops;
+  b.run_until([&] { return b.slot_drops > drops; }, windows * kInterval);
+  return b.slot_drops > drops;
+}
+
+// Runs until the two slots after the one just dropped have ended, and
+// gives the index of the dropped one. False when they did not come.
+bool run_two_slots(Bench &b, size_t &dropped) {
+  dropped = b.slot_log.size() - 1;
+  b.run_until([&] { return b.slot_log.size() >= dropped + 3 && !b.slot_active; }, 5 * kInterval);
+  return b.slot_log.size() >= dropped + 3;
+}
+
+// the slot after a drop that failed the attempt walks the lane back and
+// runs no slice
+void expect_walk_slot(Bench &b, const Bench::SlotRecord &slot, int delay) {
+  if (slot.eye_runs != 0 || slot.moves != kPisPerLane)
+    b.report.error("delay %d: slot after the drop has %d eye runs and %d moves, expected 0 and %d", delay,
+                   slot.eye_runs, slot.moves, kPisPerLane);
+}
+
 // A lane whose eye vanishes is flagged in the second window, retrained in
 // slices and tracked again; the other lanes stay tracked throughout.
 int test_detect_retrain(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
+  int lane = start_with_lane(b, rng);
   if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x before any fault", b.dut->rc_track_lanes);
 
   int fault_from = b.win_count + 1;
@@ -661,9 +728,7 @@ int test_retrain_fallback(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
   b.sweep_points = 24 + 8 * static_cast<int>(rng() % 4);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
+  int lane = start_with_lane(b, rng);
   b.center_bad[lane] = true;
   b.rd_eye_bad[lane] = true;
   int bound = ceil_div(b.sweep_points, kSlicePoints) + b.retry_max * (kFullCircle / kSlicePoints);
@@ -689,8 +754,7 @@ int test_retrain_fallback(uint64_t seed) {
   b.lane_fallback = 0;
   if (!b.run_until([&] { return b.retrain_oks > 0; }, 40 * kInterval))
     b.report.error("no retrain after LANE_FALLBACK was cleared");
-  b.run(20);
-  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  expect_tracked_at_end(b);
   return b.report.errors;
 }
 
@@ -703,9 +767,7 @@ int test_second_fault(uint64_t seed) {
   int first = static_cast<int>(rng() % kLanes);
   int second = (first + 1 + static_cast<int>(rng() % (kLanes - 1))) % kLanes;
   b.run(kInterval + 50);
-  b.center_bad[first] = true;
-  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
-  b.center_bad[first] = false;
+  fault_lane(b, first);
   b.run(3 * kInterval);
   int from = b.win_count + 1;
   b.center_bad[second] = true;
@@ -715,11 +777,8 @@ int test_second_fault(uint64_t seed) {
     b.report.error("second fault in window %d, expected by %d", b.fault_window[second], from + 1);
   if (b.dut->recov_lane != first) b.report.error("RECOV_LANE %d during the first retrain", b.dut->recov_lane);
   b.center_bad[second] = false;
-  int expect_slots = retrain_slots(b, first) + retrain_slots(b, second);
-  b.run_until([&] { return b.retrain_oks == 2; }, (expect_slots + 8) * kInterval);
-  if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
-  b.run(20);
-  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  expect_two_retrains(b, first, second);
+  expect_tracked_at_end(b);
   return b.report.errors;
 }
 
@@ -729,12 +788,8 @@ int test_refresh_fallback(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
   b.sweep_points = 16 + 8 * static_cast<int>(rng() % 4);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
-  b.center_bad[lane] = true;
-  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
-  b.center_bad[lane] = false;
+  int lane = start_with_lane(b, rng);
+  fault_lane(b, lane);
   b.refresh_bad[lane] = true;
   int bound = retrain_slots(b, lane);
   for (int attempt = 1; attempt <= b.retry_max; attempt++)
@@ -764,12 +819,8 @@ int test_refresh_unbracketed(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
   b.sweep_points = 16;
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
-  b.center_bad[lane] = true;
-  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
-  b.center_bad[lane] = false;
+  int lane = start_with_lane(b, rng);
+  fault_lane(b, lane);
   b.refresh_open_ends = 1;
   int expect_slots = retrain_slots(b, lane) + ceil_div(refresh_points(lane, false, 1), kSlicePoints);
   int slots_before = b.slots;
@@ -793,12 +844,8 @@ int test_row_after_retrain(uint64_t seed) {
   std::mt19937_64 rng(seed);
   b.sweep_points = 16;
   b.retrain_center_bad = true;
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
-  b.center_bad[lane] = true;
-  b.run_until([&] { return b.lane_faults > 0; }, 4 * kInterval);
-  b.center_bad[lane] = false;
+  int lane = start_with_lane(b, rng);
+  fault_lane(b, lane);
   if (!b.run_until([&] { return b.retrain_oks > 0; }, (retrain_slots(b, lane) + 6) * kInterval))
     b.report.error("no RETRAIN_OK");
   b.center_bad[lane] = true;
@@ -817,9 +864,7 @@ int test_row_after_retrain(uint64_t seed) {
 int test_tracking_fallback(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
+  int lane = start_with_lane(b, rng);
   b.trk_fail_lane = lane;
   bool widened = false;
   for (int w = 0; w < b.retry_max + 3 && b.fallbacks == 0; w++) {
@@ -844,12 +889,8 @@ int test_tracking_fallback(uint64_t seed) {
 int test_drop_and_expiry(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
-  b.center_bad[lane] = true;
-  b.run_until([&] { return b.slots > 0; }, 6 * kInterval);
-  b.center_bad[lane] = false;
+  int lane = start_with_lane(b, rng);
+  fault_lane_until_slots(b, lane, 0, 6);
   b.drop_next_slot = true;
   b.run(2 * kInterval + kSlotAt + kSliceCycles);
   if (b.retries != 1) b.report.error("%d retries after a dropped slot", b.retries);
@@ -902,18 +943,12 @@ int test_drop_and_expiry(uint64_t seed) {
 int test_drop_races(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
-  b.center_bad[lane] = true;
-  b.run_until([&] { return b.slots > 1; }, 8 * kInterval);
-  b.center_bad[lane] = false;
+  int lane = start_with_lane(b, rng);
+  fault_lane_until_slots(b, lane, 1, 8);
 
   // slot and drop in the same cycle
-  int drops = b.slot_drops;
   b.drop_with_slot = true;
-  b.run_until([&] { return b.slot_drops > drops; }, 2 * kInterval);
-  if (b.slot_drops == drops) b.report.error("no slot offered with a drop");
+  if (!run_to_drop(b, 2)) b.report.error("no slot offered with a drop");
   int runs = b.eye_starts + b.eye_resumes;
   int moves = b.moves_taken;
   int retries = b.retries;
@@ -923,18 +958,15 @@ int test_drop_races(uint64_t seed) {
                    b.moves_taken - moves, b.retries - retries);
 
   for (int delay = 0; delay <= 2; delay++) {
-    drops = b.slot_drops;
     retries = b.retries;
     int starts = b.eye_starts;
     b.drop_after_pause = delay;
-    b.run_until([&] { return b.slot_drops > drops; }, 6 * kInterval);
-    if (b.slot_drops == drops) {
+    if (!run_to_drop(b, 6)) {
       b.report.error("no pause to drop at, delay %d", delay);
       continue;
     }
-    size_t dropped = b.slot_log.size() - 1;
-    b.run_until([&] { return b.slot_log.size() >= dropped + 3 && !b.slot_active; }, 5 * kInterval);
-    if (b.slot_log.size() < dropped + 3) {
+    size_t dropped;
+    if (!run_two_slots(b, dropped)) {
       b.report.error("no two slots after the drop at delay %d", delay);
       continue;
     }
@@ -942,9 +974,7 @@ int test_drop_races(uint64_t seed) {
     const Bench::SlotRecord &after = b.slot_log[dropped + 2];
     if (delay < 2) {
       if (b.retries != retries + 1) b.report.error("delay %d: %d retries, expected 1", delay, b.retries - retries);
-      if (next.eye_runs != 0 || next.moves != kPisPerLane)
-        b.report.error("delay %d: slot after the drop has %d eye runs and %d moves, expected 0 and %d", delay,
-                       next.eye_runs, next.moves, kPisPerLane);
+      expect_walk_slot(b, next, delay);
       if (after.eye_runs != 1 || b.eye_starts != starts + 1)
         b.report.error("delay %d: retry slot has %d eye runs, %d starts", delay, after.eye_runs,
                        b.eye_starts - starts);
@@ -970,43 +1000,36 @@ int test_drop_races(uint64_t seed) {
 int test_drop_at_walk(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
   b.sweep_points = kSlicePoints;
+  int lane = start_with_lane(b, rng);
   b.rd_eye_bad[lane] = true;
-  b.run(kInterval + 50);
-  b.center_bad[lane] = true;
-  b.run_until([&] { return b.slots > 0; }, 6 * kInterval);
-  b.center_bad[lane] = false;
+  fault_lane_until_slots(b, lane, 0, 6);
 
   for (int delay = 1; delay <= 3; delay++) {
-    int drops = b.slot_drops;
     int retries = b.retries;
     int restores = b.restores;
     b.drop_at_done = true;
     b.drop_after_pause = delay;
     b.restore_next = true;
-    b.run_until([&] { return b.slot_drops > drops; }, 40 * kInterval);
+    bool dropped_run = run_to_drop(b, 40);
     b.drop_at_done = false;
-    if (b.slot_drops == drops) {
+    if (!dropped_run) {
       b.report.error("no end of a run to drop at, delay %d", delay);
       break;
     }
-    size_t dropped = b.slot_log.size() - 1;
-    b.run_until([&] { return b.slot_log.size() >= dropped + 3 && !b.slot_active; }, 5 * kInterval);
+    size_t dropped;
+    bool two_slots = run_two_slots(b, dropped);
     if (b.restores != restores + 1) b.report.error("delay %d: no restore window", delay);
     if (b.unslotted_moves != 0)
       b.report.error("delay %d: %d supervisor moves taken with no slot", delay, b.unslotted_moves);
     if (b.retries != retries + 1) b.report.error("delay %d: %d retries, expected 1", delay, b.retries - retries);
-    if (b.slot_log.size() < dropped + 3) {
+    if (!two_slots) {
       b.report.error("no two slots after the drop at delay %d", delay);
       break;
     }
     const Bench::SlotRecord &next = b.slot_log[dropped + 1];
     const Bench::SlotRecord &after = b.slot_log[dropped + 2];
-    if (next.eye_runs != 0 || next.moves != kPisPerLane)
-      b.report.error("delay %d: slot after the drop has %d eye runs and %d moves, expected 0 and %d", delay,
-                     next.eye_runs, next.moves, kPisPerLane);
+    expect_walk_slot(b, next, delay);
     if (after.eye_runs != 1)
       b.report.error("delay %d: retry slot has %d eye runs, expected 1", delay, after.eye_runs);
     b.unslotted_moves = 0;
@@ -1024,10 +1047,7 @@ int test_boot_at_pause(uint64_t seed) {
   b.run(kInterval + 50);
   for (int delay = 0; delay <= 2; delay++) {
     int lane = static_cast<int>(rng() % kLanes);
-    b.dut->ctrl_retrain_lanes = 1 << lane;
-    b.dut->ctrl_retrain = 1;
-    b.tick();
-    b.dut->ctrl_retrain = 0;
+    request_retrain(b, 1 << lane);
     int slots = b.slots;
     b.run_until([&] { return b.slots > slots + 1; }, 4 * kInterval);
     b.drop_after_pause = delay;
@@ -1051,16 +1071,11 @@ int test_boot_at_pause(uint64_t seed) {
 int test_boot_cancel(uint64_t seed) {
   Bench b;
   std::mt19937_64 rng(seed);
-  b.reset();
-  int lane = static_cast<int>(rng() % kLanes);
-  b.run(kInterval + 50);
+  int lane = start_with_lane(b, rng);
   b.dut->ctrl_retrain = 0;
   // software retrain of two lanes
   int lanes = (1 << lane) | (1 << ((lane + 2) % kLanes));
-  b.dut->ctrl_retrain_lanes = lanes;
-  b.dut->ctrl_retrain = 1;
-  b.tick();
-  b.dut->ctrl_retrain = 0;
+  request_retrain(b, lanes);
   if ((b.dut->rc_track_lanes & lanes) != 0) b.report.error("queued lanes still tracked");
   b.run_until([&] { return b.eye_resumes > 0 && b.eye_running; }, 8 * kInterval);
   b.dut->init_done = 0;
@@ -1091,10 +1106,7 @@ int test_queued_not_watched(uint64_t seed) {
   int first = static_cast<int>(rng() % (kLanes - 1));
   int waiting = first + 1 + static_cast<int>(rng() % (kLanes - 1 - first));
   b.run(kInterval + 50);
-  b.dut->ctrl_retrain_lanes = (1 << first) | (1 << waiting);
-  b.dut->ctrl_retrain = 1;
-  b.tick();
-  b.dut->ctrl_retrain = 0;
+  request_retrain(b, (1 << first) | (1 << waiting));
   if (!b.run_until([&] { return b.slots > 0; }, 4 * kInterval)) b.report.error("no slot for the retrain");
   if (b.dut->recov_lane != first) b.report.error("RECOV_LANE %d, expected %d", b.dut->recov_lane, first);
 
@@ -1107,12 +1119,9 @@ int test_queued_not_watched(uint64_t seed) {
                    waiting);
 
   b.center_bad[waiting] = false;
-  int expect_slots = retrain_slots(b, first) + retrain_slots(b, waiting);
-  b.run_until([&] { return b.retrain_oks == 2; }, (expect_slots + 8) * kInterval);
-  if (b.retrain_oks != 2) b.report.error("%d retrains passed, expected 2", b.retrain_oks);
+  expect_two_retrains(b, first, waiting);
   if (b.lane_faults != 0) b.report.error("%d LANE_FAULT events", b.lane_faults);
-  b.run(20);
-  if (b.dut->rc_track_lanes != 0xF) b.report.error("tracked 0x%x at the end", b.dut->rc_track_lanes);
+  expect_tracked_at_end(b);
   return b.report.errors;
 }
 
