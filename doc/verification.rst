@@ -1952,10 +1952,15 @@ that must catch the fault. That test is a unit testbench (``unit:NAME``,
 all of its cases) or one top-level test and seed (``top:TEST:SEED``, with
 ``:quick`` added for the shorter run of that test). ``dv/mutants/run.sh``
 applies each row to a copy of the tree under ``build/mutants`` and runs its
-test there, so the product is never changed. A line that has moved is found
-by its text when the text occurs once in the file. A row whose line has gone
-stays in the table as a ``#left`` comment, and a later draw adds a row in
-its place. Draws only add rows.
+test there, so the product is never changed. Lines move as the design
+changes, so a row applies to the occurrence of its old text nearest the
+recorded line, indentation aside. A row is refused, and the run fails, when
+its text is no longer in the file or stands at two lines equally near the
+recorded one. ``dv/mutants/run.sh --check`` applies every row to a scratch
+copy of its file without building, lists the rows whose line has moved and
+fails on a refused row. A row whose line has gone stays in the table as a
+``#left`` comment, and a later draw adds a row in its place. Draws only add
+rows.
 
 Each row ends with one verdict.
 
@@ -1964,7 +1969,7 @@ Each row ends with one verdict.
 * survived: every check passes. A survivor counts as waived only when the
   table holds a ``#waived`` line for it with the reason it is equivalent,
   and the table may hold two such lines at most.
-* not killed for another reason: a build error, a stale line, the
+* not killed for another reason: a build error, a refused row, the
   wall-clock limit (``MUTANT_TIMEOUT``, 600 s) or ``no-baseline``. None of
   these counts as a kill.
 

@@ -10,7 +10,7 @@ results=build/mutants
 base=${MUTANT_BASE:-$results/base}
 
 usage() {
-  echo "usage: $0 ID.. | --all | --units FILE" >&2
+  echo "usage: $0 ID.. | --all | --units FILE | --check [ID..]" >&2
   echo "the test column is unit:NAME (the whole unit testbench) or top:TEST:SEED[:quick]" >&2
   exit 2
 }
@@ -33,6 +33,73 @@ test_key() {
 source_digest() {
   find Makefile rtl dv sw tools -path dv/mutants -prune -o -type f -print0 |
     LC_ALL=C sort -z | xargs -0 sha1sum | sha1sum | cut -c1-16
+}
+
+# LOCATE
+# Line numbers drift as the RTL changes, so the line of a row is the
+# occurrence of its old text nearest the recorded line, compared without the
+# indentation. Prints that line, or why the row is refused: its text is gone,
+# or two occurrences stand equally near on either side. The texts go through
+# the environment because awk -v would read backslashes as escapes.
+locate() {
+  local file=$1 line=$2 old=$3
+  [[ -f $file ]] || { echo "$file does not exist"; return 1; }
+  OLD=$old awk -v want="$line" '
+    function trim(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
+    BEGIN { old = trim(ENVIRON["OLD"]); best = 0 }
+    trim($0) == old {
+      distance = NR > want ? NR - want : want - NR
+      if (!best || distance < nearest) { best = NR; nearest = distance; tie = 0 }
+      else if (distance == nearest) tie = NR
+    }
+    END {
+      if (!best) { print "no longer holds the old text"; exit 1 }
+      if (tie) { printf "holds the old text at lines %d and %d, equally near\n", best, tie; exit 1 }
+      print best
+    }' "$file"
+}
+
+# Writes the file with its line $2 replaced by $3, indentation kept
+mutate() {
+  local file=$1 line=$2 new=$3
+  NEW=$new awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$file" >"$file.mutant" && mv "$file.mutant" "$file"
+}
+
+# DRY RUN
+# Applies each row to a scratch copy of its file, with no build, and checks
+# that exactly its located line changed. Lists the rows whose line has moved
+# and fails on any row that is refused or changes anything else.
+check_rows() {
+  local scratch failed=0 id file line old new test found changed
+  scratch=$(mktemp -d)
+  for id in "$@"; do
+    file=
+    IFS=$'\t' read -r _ file line old new test < <(rows | awk -F '\t' -v id="$id" '$1 == id')
+    if [[ -z $file ]]; then
+      echo "$id  unknown mutant"
+      failed=1
+      continue
+    fi
+    if ! found=$(locate "$file" "$line" "$old"); then
+      echo "$id  refused  $file:$line $found"
+      failed=1
+      continue
+    fi
+    cp "$file" "$scratch/copy"
+    mutate "$scratch/copy" "$found" "$new"
+    changed=$(diff "$file" "$scratch/copy" | grep -c '^[<>]')
+    if [[ $(diff "$file" "$scratch/copy" | head -1) != "${found}c${found}" || $changed -ne 2 ]]; then
+      echo "$id  changes other than exactly $file:$found"
+      failed=1
+    elif ((found != line)); then
+      echo "$id  moved    $file:$line is now line $found"
+    else
+      echo "$id  ok       $file:$line"
+    fi
+  done
+  rm -rf "$scratch"
+  return $failed
 }
 
 # Every build goes through verilate.sh, which keeps the objects that a
@@ -128,7 +195,7 @@ run_baseline() {
 # ONE MUTANT
 # Prints one line and leaves the verdict in build/mutants/ID/verdict. Only a
 # failing test or the cycle watchdog of the testbench kills a mutant. A build
-# error, a stale line, a failing baseline and the wall-clock limit are
+# error, a refused row, a failing baseline and the wall-clock limit are
 # reported apart and never count as a kill.
 run_one() {
   local id=$1 row file line old new test
@@ -145,6 +212,14 @@ run_one() {
     printf '%s  %-12s %s  %s\n' "$id" "$1" "$test" "$2"
   }
 
+  # A refused row fails the run. Its line must be put right in the table.
+  local found
+  if ! found=$(locate "$base/$file" "$line" "$old"); then
+    verdict refused "$file:$line $found"
+    return 0
+  fi
+  line=$found
+
   local baseline
   baseline=$(cat "$base/build/verdicts/$(test_key "$test")" 2>/dev/null || echo "not run")
   if [[ $baseline != pass ]]; then
@@ -160,22 +235,7 @@ run_one() {
     cp -a "$base/$objects" "$work/$objects"
   fi
 
-  # APPLY
-  # Line numbers drift as the RTL changes, so a line that moved is found by
-  # its text, provided that text occurs exactly once.
-  local found
-  found=$(awk -v old="$old" '{ text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
-    text == old { print NR }' "$work/$file")
-  if ! grep -qx "$line" <<<"$found"; then
-    if [[ $(grep -c . <<<"$found") -eq 1 ]]; then
-      line=$found
-    else
-      verdict stale "$file:$line no longer holds the old text"
-      return 0
-    fi
-  fi
-  awk -v n="$line" -v new="$new" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
-    "$work/$file" >"$work/$file.mutant" && mv "$work/$file.mutant" "$work/$file"
+  mutate "$work/$file" "$line" "$new"
 
   # BUILD AND RUN
   local status start=$SECONDS
@@ -221,6 +281,16 @@ case ${1:-} in
   --baseline)
     run_baseline "$2"
     exit 0
+    ;;
+  --check)
+    shift
+    if (($# == 0)); then
+      mapfile -t selected < <(rows | cut -f1)
+    else
+      selected=("$@")
+    fi
+    check_rows "${selected[@]}"
+    exit
     ;;
   "" | -*)
     usage
