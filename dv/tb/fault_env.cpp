@@ -174,8 +174,6 @@ void FaultEnv::configure() {
     bench.apb_write(PMR_WDOG(n), wdog[n]);
 }
 
-// The training checks read the controller log of the boot alone, so
-// tracking starts only after them.
 int FaultEnv::partial_sweep(int count) {
   train.dram.randomize(20, 24, 20, 24);
   int first = int(bench.rng() % 128);
@@ -190,6 +188,8 @@ void FaultEnv::place_eyes(int lane, int first, double write_offset, double read_
   d.rd_center = dram::wrap(first + read_offset);
 }
 
+// The training checks read the controller log of the boot alone, so
+// tracking starts only after them.
 void FaultEnv::boot_to_mission() {
   bench.power_on();
   configure();
