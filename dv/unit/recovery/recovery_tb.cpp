@@ -610,8 +610,8 @@ int retrain_slots(const Bench &b, int lane) {
          ceil_div(refresh_points(lane, false), kSlicePoints);
 }
 
-// Runs until two retrains have passed, allowing the slots of both and
-// eight windows more
+// runs until two retrains have passed, within the slots of both and eight
+// windows more
 void expect_two_retrains(Bench &b, int first, int second) {
   int expect_slots = retrain_slots(b, first) + retrain_slots(b, second);
   b.run_until([&] { return b.retrain_oks == 2; }, (expect_slots + 8) * kInterval);
