@@ -38,28 +38,23 @@ PMR_TEST(drop_sweep) {
   MissionEnv env(args.seed, cfg);
   if (!env.boot_and_track()) return env.finish();
 
-  std::vector<unsigned> delays = drop_delays(args.quick);
+  // one drop in every third window
   unsigned window = 4;
-  for (unsigned delay : delays) {
+  auto plan_drop = [&](DropEvent event, unsigned delay) {
     DropPlan plan;
     plan.window = window;
-    plan.event = DROP_CYCLE;
+    plan.event = event;
     plan.delay = delay;
     env.ctrl.drops.push_back(plan);
     window += 3;
-  }
+  };
+  std::vector<unsigned> delays = drop_delays(args.quick);
+  for (unsigned delay : delays) plan_drop(DROP_CYCLE, delay);
 
   // The saves come at one edge a few cycles after the center check's read
   // has retired, wherever the read latency puts it, so drops are also timed
   // from that retirement.
-  for (unsigned delay = 0; delay < kRetiredEnd; delay++) {
-    DropPlan plan;
-    plan.window = window;
-    plan.event = DROP_RETIRED;
-    plan.delay = delay;
-    env.ctrl.drops.push_back(plan);
-    window += 3;
-  }
+  for (unsigned delay = 0; delay < kRetiredEnd; delay++) plan_drop(DROP_RETIRED, delay);
   env.run(uint64_t(window + 4) * cfg.interval);
 
   // every window outlasts the dense part, so each of its drops must fire
