@@ -609,3 +609,30 @@ void FaultEnv::check_isolation(const char *when) {
   if (unsigned n = codes.moves(dram::kPiCkca, isolation_cycle, now))
     fail("%s: CK/CA moved %u times", when, n);
 }
+
+// STATUS CHECKS
+void expect_watchdogs(FaultEnv &env, uint32_t want, const char *when) {
+  uint32_t status = env.bench.apb_read(PMR_WDOG_STATUS);
+  uint32_t sticky = env.bench.apb_read(PMR_STICKY);
+  if (status != want)
+    env.fail("%s: WDOG_STATUS 0x%02x, expected 0x%02x", when, status, want);
+  if (bool(sticky & PMR_STK_WDOG) != (want != 0))
+    env.fail("%s: STICKY 0x%04x, WDOG expected %d", when, sticky, want != 0);
+}
+
+void expect_sticky_bits(FaultEnv &env, uint32_t set, uint32_t clear,
+                        const char *when) {
+  uint32_t sticky = env.bench.apb_read(PMR_STICKY);
+  if ((sticky & set) != set || (sticky & clear))
+    env.fail("%s: STICKY 0x%04x, expected 0x%04x set and 0x%04x clear", when,
+             sticky, set, clear);
+}
+
+void clear_status(FaultEnv &env) {
+  Bench &b = env.bench;
+  env.clear_sticky(PMR_STK_ALL);
+  b.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
+  b.apb_write(PMR_LANE_FALLBACK, PMR_LANE_FALLBACK_MASK);
+  b.apb_write(PMR_PI_FALLBACK, PMR_PI_FALLBACK_MASK);
+  b.apb_write(PMR_PARITY_PI, PMR_PI_MASK);
+}

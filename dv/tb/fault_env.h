@@ -236,5 +236,13 @@ class FaultEnv {
   unsigned windows_seen = 0;
 };
 
+// STATUS CHECKS
+// WDOG_STATUS equal to want, and STICKY.WDOG set exactly when want is not 0
+void expect_watchdogs(FaultEnv &env, uint32_t want, const char *when);
+void expect_sticky_bits(FaultEnv &env, uint32_t set, uint32_t clear,
+                        const char *when);
+// clears STICKY, WDOG_STATUS, LANE_FALLBACK, PI_FALLBACK and PARITY_PI
+void clear_status(FaultEnv &env);
+
 // interpolator k (0 write DQS, 1 write DQ, 2 read DQS) of lane l
 inline int lane_pi(int l, int k) { return 3 * l + k; }

@@ -98,13 +98,6 @@ void expect_kept(FaultEnv &env, const char *after, const std::vector<unsigned> &
     }
 }
 
-void clear_status(FaultEnv &env) {
-  env.clear_sticky(PMR_STK_ALL);
-  env.bench.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
-  env.bench.apb_write(PMR_LANE_FALLBACK, PMR_LANE_FALLBACK_MASK);
-  env.bench.apb_write(PMR_PI_FALLBACK, PMR_PI_MASK);
-}
-
 // A boot, with RECOV_STATUS read along every STATUS poll and a few more
 // times in DONE
 void boot_with_readings(FaultEnv &env, Readings &readings) {
