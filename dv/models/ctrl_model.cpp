@@ -322,6 +322,14 @@ void CtrlModel::clk_before_edge(Bench &b) {
   }
   if (init_seen && !(cfg.drive_maint ? ack_state == ACK_HIGH : ack))
     gnt = false;
+  int op_seen = cmd_seen & 0xF;
+  bool exit_cmd = op_seen == ctrl::kMprExit || op_seen == ctrl::kWlExit;
+  if (req_seen && exit_cmd && cfg.exit_hold) {
+    if (edge <= cmd_since + cfg.exit_hold)
+      gnt = false;
+    else if (gnt)
+      exits_held++;
+  }
   top->trn_gnt = gnt;
   taken_last = req_seen && gnt;
   if (taken_last) take(cmd_seen, edge);

@@ -38,6 +38,7 @@ struct CtrlConfig {
   bool lat_fixed = false;  // every burst at lat_value, else random
   unsigned lat_value = 32;
   unsigned settle = PMR_SETTLE_RESET;  // must match SETTLE
+  unsigned exit_hold = 0;  // cycles an MPR_EXIT or WL_EXIT waits for its grant
 
   // MAINTENANCE WINDOWS
   // The controller grants the windows. A test that drives maint_ack itself
@@ -176,6 +177,7 @@ class CtrlModel : public Agent {
   unsigned strobe_violations = 0;
   unsigned move_violations = 0;
   uint64_t stalled_requests = 0;      // cycles a request waited in a stall
+  unsigned exits_held = 0;            // exits granted after exit_hold
   std::vector<std::string> messages;  // first errors, kept for the summary
   void clear_log();
 

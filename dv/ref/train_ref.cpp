@@ -175,11 +175,14 @@ Prediction predict_ideal(const TrainConfig &cfg,
 
     // noise-free, so every retry repeats the first widened one
     for (unsigned a = 0; a < tries && cfg.wl_en; a++) {
-      Sweep s = run_settings(cfg, STAGE_WL, a).sweep;
+      RunSettings run = run_settings(cfg, STAGE_WL, a);
+      Sweep s = run.sweep;
       p.votes[l].clear();
+      // with no pulse per point every vote is 0
       for (int i = 0; i < s.count; i++) {
         double phase = phase_at(bank, tables, dram::pi_wdqs(l), s.point(i));
-        p.votes[l].push_back(dram.wl_level(l, phase, ck) ? 1 : 0);
+        bool one = run.per_point > 0 && dram.wl_level(l, phase, ck);
+        p.votes[l].push_back(one ? 1 : 0);
       }
       if (level_lane(cfg, s, p.votes[l], r)) break;
       if (a + 1 == tries) p.fallen[STAGE_WL] |= 1u << l;
