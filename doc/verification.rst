@@ -195,6 +195,9 @@ The hooks are public members that a test sets directly.
        ``app_rate``
      - grant delays, release delay, withheld grants and application traffic
        rate
+   * - ``CtrlConfig::exit_hold``, ``CtrlModel::exits_held``
+     - cycles that every MPR_EXIT and WL_EXIT waits for its grant, and the
+       count of exits granted after that wait
    * - ``CtrlConfig::drive_maint``
      - cleared by a test that drives ``maint_ack`` itself; the grant rule
        then follows ``maint_ack`` as the test drives it
@@ -328,6 +331,21 @@ Top-level tests
      - each reset alone in mid-calibration
    * - ``apb_after_reset``
      - an APB access in the first cycle after each reset ends
+   * - ``cal_wdog_fallback``
+     - a calibration budget of 2,000 to 7,000 cycles that every attempt
+       outlasts, with 0, 1 or 3 retries: ``WDOG_STATUS`` bit 0 alone,
+       ``FALLBACK``, ``RETRY`` only with retries, ATTEMPT up to
+       ``RETRY_MAX`` in CAL, no valid table, ``PI_FALLBACK`` on all 13 and
+       no lane, ``irq``, start codes as raw codes. A recalibration with the
+       reset budget then matches the calibration reference
+   * - ``tone_cut_scan``
+     - recalibrations whose tone budget ends within a few cycles of the
+       end of the short window, found by bisection, with the retry given
+       the reset budget: every recalibration matches the calibration
+       reference with a short count within two of the ideal, an expiry
+       comes with ``RETRY`` except on the edge of the verdict (one budget
+       at most), and the outcome goes once from cut to whole as the budget
+       grows
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
@@ -351,6 +369,22 @@ Top-level tests
    * - ``stuck_dq``
      - a stuck sampler bit: the lane's eyes fail and LANE_FAIL shows exactly
        that bit
+   * - ``boot_skip_rdeye``
+     - a recalibration with ``RDEYE_EN`` clear and read DQS started on the
+       read centers of the boot before: WL and WREYE without RDEYE, no MPR
+       command, the read fields of the boot before kept, read DQS on its
+       start index, leveling and write eye against the references
+   * - ``sweep_no_pulse``
+     - ``WL_VOTES`` 0, so the first leveling sweeps its points without a
+       pulse, and every exit granted five cycles late: ``WL_FAIL`` and
+       ``RETRY``, then either a retry of 9 votes that trains every lane or
+       one of 0 votes that falls back on every lane (``LANE_FALLBACK`` 0xF,
+       write DQS and write DQ in ``PI_FALLBACK``)
+   * - ``lat_max_late``
+     - ``LAT_MAX`` 255 with every burst 255 cycles after its command, then
+       dropped bursts and bursts at 256 cycles away from the eyes and edges:
+       the results of both boots against the references, ``PROTO`` only
+       in the second
    * - ``train_rules``
      - the training reference against cases worked by hand
    * - ``mission_models``
@@ -423,6 +457,15 @@ Top-level tests
    * - ``wdog_step``
      - the START walk of CK/CA cut by the stepper budget; it stays where it
        stopped and training follows it
+   * - ``recheck_wdog_refused``
+     - a recalibration whose tone budget of 8,000 to 30,000 cycles every
+       attempt outlasts, with tracking off and then in mission:
+       ``init_done`` high throughout RECHECK, ``RECAL_REFUSED``, ``irq``,
+       ``WDOG_STATUS`` bit 1 alone, ``RETRY``, ``TONE_SHORT`` at the cut,
+       the time of all attempts, tables, results and recovery registers
+       unchanged (codes too with tracking off), windows during RECHECK. A
+       recalibration with the reset budget then passes with a short count
+       within two of the ideal
    * - ``retry_widened``
      - a leveling edge and a read eye outside a partial sweep, found by the
        full-circle retry; tables that fail their gap check at 32 samples
