@@ -9,7 +9,6 @@
 #include "Vpmr_top.h"
 #include "cal_env.h"
 #include "fault_env.h"
-#include "pmr_fields.h"
 #include "train_env.h"
 
 namespace {
