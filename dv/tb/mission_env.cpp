@@ -330,6 +330,13 @@ void MissionEnv::configure() {
 
 // BOOT
 bool MissionEnv::boot() {
+  begin_boot();
+  bench.apb_write(PMR_CTRL, PMR_CTRL_BOOT | PMR_CTRL_WL_EN |
+                                PMR_CTRL_RDEYE_EN | PMR_CTRL_WREYE_EN);
+  return await_boot();
+}
+
+void MissionEnv::begin_boot() {
   Bench &b = bench;
   check_interval();
   tracking = false;
@@ -338,9 +345,12 @@ bool MissionEnv::boot() {
   cmd_cursor = read_cursor = 0;
   b.apb_write(PMR_STICKY, PMR_STK_ALL);
   sticky_seen = 0;
+  check_due = false;
   probe.clear();
-  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT | PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN |
-                            PMR_CTRL_WREYE_EN);
+}
+
+bool MissionEnv::await_boot() {
+  Bench &b = bench;
   uint64_t limit = b.clk_cycles + kBootTimeout;
   bool running = false;
   while (b.clk_cycles < limit) {

@@ -187,6 +187,9 @@ class MissionEnv {
   // CTRL.BOOT, DONE, tables and trained codes read back and checked, and
   // the reference started on them
   bool boot();
+  // the two halves of boot(), around the CTRL.BOOT write
+  void begin_boot();
+  bool await_boot();
   // TRK_INTERVAL and TRK_CFG with TRACK_EN, and drift paths from this cycle
   void start_tracking();
   // runs with every window checked as it closes; stops early when until()
