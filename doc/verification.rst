@@ -512,6 +512,57 @@ Top-level tests
        only for a retry or a new step, every retrain ends in
        ``RETRAIN_OK`` or a fallback within the recovery bound, and the
        tracking reference checks the other lanes
+   * - ``drop_restore_again``
+     - a lane kept in a retrain on ``CTRL.RETRAIN``. Each of 12 rounds (6
+       in the short form) drops a window just after a strobe, in MPR mode
+       or at a random cycle, and then its restore window 1 to 4 cycles
+       after its grant, with a strobe pending or just after a strobe. The
+       restore window that follows must take exactly one MPR_EXIT when MPR
+       was open at the first drop and no other command, close with the
+       DRAM in neither mode, and leave every lane interpolator on its
+       working code. Chains after a strobe and in MPR mode must both come
+   * - ``drop_at_fall``
+     - the number of edges L from the point at which a window goes quiet
+       (no request, reads retired, no strobe pending, settled) to the fall
+       of ``maint_req`` is learned, for tracking windows and for windows
+       whose read-eye slice has sent its closing MPR_EXIT. Then 16 drops
+       of each kind (8 in the short form) come L and L - 1 edges after the
+       window goes quiet, the edge of the fall and the edge before, and
+       the controller releases with no delay otherwise. Each such drop must
+       be followed by a restore window with ``maint_req`` held high, no
+       command but an exit, and the DRAM in neither mode, and a window
+       that ends first must have none. At least one drop at each of the
+       two edges must come. That a drop at the edge of the fall counts
+       rests on L being the same in every window of a kind
+   * - ``window_saturation``
+     - ``WINDOW_INTERVAL`` at 65,535 with the tracker and port budgets at
+       their largest. Rises 65,535 cycles apart, a grant withheld for
+       70,000 cycles (no rise while it waits, the next rise within the
+       preparation time of the release), then ``trn_gnt`` low for 70,000
+       cycles in a window: ``WIN_LEN_MAX`` reads 65,535 and no watchdog
+       expires
+   * - ``drop_stress_fault``
+     - four rounds (two in the short form) of a lane whose read eye or
+       write eye vanishes or whose sampler bit sticks, flagged by its
+       center checks and retrained with ``RECOVER_EN``. The fault clears
+       as the retrain starts, except in the last round of the long form.
+       Drops in 3 to 10 % of the retrain's windows (drawn per seed), none
+       in the last attempt of a step, at a random cycle, a waiting slice
+       command, a write-eye pause, the start of the slot, in MPR mode or
+       with a strobe pending, restore windows 1 to 8 edges later. Every
+       window closes within 3,000 cycles, every restore window leaves the
+       lane on its working codes, and every retrain ends within the
+       recovery bound, in ``RETRAIN_OK`` with the lane tracked and not
+       faulty, or in a fallback when the fault stays
+   * - ``recal_before_slot``
+     - a recalibration that passes RECHECK while the controller withholds
+       every grant, once with a lane chosen after another lane's retrain
+       and waiting for its first slot, and once with a lane just queued
+       from IDLE. The waiting request must fall at the edge after
+       ``init_done``, no window may be requested up to DONE, and the new
+       boot must leave every lane tracked and none faulty, queued or in a
+       retrain, with ``RECOV_STATE`` IDLE. No window after tracking is
+       enabled again may hold a slot
 
 Fault tests
 -----------

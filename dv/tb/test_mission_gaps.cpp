@@ -142,11 +142,12 @@ PMR_TEST(drop_restore_again) {
     const std::vector<WindowRecord> &w = env.ctrl.windows;
     int last = -1;
     bool came = t.run_polled(200 * uint64_t(t.cfg.interval), [&] {
-      if (chain.armed < 0 || !env.ctrl.drops[size_t(chain.armed)].fired)
-        return chain.armed >= 0 && env.ctrl.drops[size_t(chain.armed)].window == kNever;
+      if (chain.armed < 0) return false;
+      const DropPlan &c = env.ctrl.drops[size_t(chain.armed)];
+      if (!c.fired) return c.window == kNever;
       for (size_t i = 0; i < w.size(); i++)
         if (w[i].restore && !w[i].early && w[i].req_fall &&
-            w[i].ack_rise > env.ctrl.drops[size_t(chain.armed)].cycle)
+            w[i].ack_rise > c.cycle)
           last = int(i);
       return last >= 0;
     });
@@ -156,8 +157,8 @@ PMR_TEST(drop_restore_again) {
     }
     const DropPlan &a = env.ctrl.drops[size_t(chain.first)];
     if (!came || last < 0) {
-      // the first plan never came, or its restore window had no step left
-      // to drop on: withdraw both and try again
+      // The first plan never came, or its restore window ended before the
+      // second. Both are withdrawn and the round is skipped.
       if (!a.fired) env.ctrl.drops[size_t(chain.first)].window = kNever;
       if (chain.armed >= 0) env.ctrl.drops[size_t(chain.armed)].window = kNever;
       chain.first = chain.armed = -1;
@@ -219,9 +220,12 @@ PMR_TEST(drop_restore_again) {
 namespace {
 
 // Drives a plan so that maint_ack falls at a chosen edge after the window
-// went quiet: no command request, every read retired, no strobe pending and
-// the last strobe SETTLE cycles old. The edge from which it has been quiet
-// is kept, and so is the edge of the fall of maint_req after it.
+// went quiet, with no command request, every read retired, no strobe
+// pending and the last strobe SETTLE cycles old. The edge from which it has been quiet
+// is kept, and so is the edge of the fall of maint_req after it. With
+// closing set, only the quiet after the closing MPR_EXIT of a read-eye
+// slice counts, because the tracker's part and the points of a slice have
+// quiet spells of their own.
 class FallTrigger : public Agent {
  public:
   explicit FallTrigger(CtrlModel &ctrl) : ctrl(ctrl) {}
@@ -232,14 +236,28 @@ class FallTrigger : public Agent {
   uint64_t fall_quiet = 0;    // quiet start at that fall
   bool fall_slot = false;     // that window had a slot command
   uint64_t fired_quiet = 0;   // quiet start at the drop of the plan
+  bool closing = false;
+  bool fall_closed = false;   // the window of the last fall had closed its
+                              // slice
 
   void clk_after_edge(Bench &b) override {
     Vpmr_top *top = b.top;
     uint64_t edge = b.clk_cycles;
     bool req = top->maint_req;
     bool ack = top->maint_ack;
-    if (req && ack && !ack_level) quiet_from = 0;
+    if (req && ack && !ack_level) {
+      quiet_from = 0;
+      slot_reads = 0;
+      closed = false;
+      seen_cmds = ctrl.cmds.size();
+    }
     ack_level = ack;
+    for (; seen_cmds < ctrl.cmds.size(); seen_cmds++) {
+      if (ctrl.windows.empty() || !ctrl.windows.back().slot_start) continue;
+      int op = ctrl.cmds[seen_cmds].cmd & 0xF;
+      if (op == ctrl::kMprRead) slot_reads++;
+      if (op == ctrl::kMprExit && slot_reads) closed = true;
+    }
     bool busy = top->trn_req || (top->pi_update & 0x1FFF);
     for (int pi = 0; pi < PiBank::kPiNum; pi++) {
       int code = port_code(b, pi);
@@ -254,13 +272,14 @@ class FallTrigger : public Agent {
       for (int l = 0; l < dram::kLanes; l++)
         if (!ctrl.reads[i].retired[l]) busy = true;
     if (edge < last_strobe + ctrl.cfg.settle) busy = true;
-    if (busy) quiet_from = 0;
+    if (busy || (closing && !closed)) quiet_from = 0;
     else if (!quiet_from) quiet_from = edge + 1;
 
     if (req_level && !req) {
       fall = edge;
       fall_quiet = quiet_before;
       fall_slot = !ctrl.windows.empty() && ctrl.windows.back().slot_start;
+      fall_closed = closed;
       // only the window that the plan is armed for withdraws it
       if (plan >= 0 && armed(ctrl.drops[size_t(plan)])) {
         if (!ctrl.drops[size_t(plan)].fired)
@@ -293,6 +312,9 @@ class FallTrigger : public Agent {
   bool ack_level = false;
   uint64_t quiet_before = 0;
   uint64_t last_strobe = 0;
+  size_t seen_cmds = 0;
+  unsigned slot_reads = 0;
+  bool closed = false;
   int codes[PiBank::kPiNum] = {};
   bool armed(const DropPlan &p) const {
     return p.window < kNever && ctrl.mission_grants >= p.window + 1;
@@ -302,8 +324,9 @@ class FallTrigger : public Agent {
 
 }  // namespace
 
-// Tracking windows without a slot, then windows with the slot of a retrain
-// on CTRL.RETRAIN. Windows are first watched to learn how many edges after
+// Tracking windows without a slot, then windows with a read-eye slice of a
+// retrain on CTRL.RETRAIN, whose closing MPR_EXIT ends the slot. Windows are
+// first watched to learn how many edges after
 // the window went quiet maint_req falls (L). maint_ack is then dropped L
 // edges after the window goes quiet, which is the edge at which maint_req
 // falls, and L - 1 edges after it, the edge before. The controller's
@@ -333,6 +356,7 @@ PMR_TEST(drop_at_fall) {
   int lane = -1;
   for (int phase = 0; phase < 2 && !t.limit.hung; phase++) {
     const char *what = phase ? "slot window" : "tracking window";
+    trigger.closing = phase == 1;
     if (phase) {
       lane = int(env.rng() % dram::kLanes);
       env.follow(lane, false);
@@ -352,7 +376,8 @@ PMR_TEST(drop_at_fall) {
         last_fall = trigger.fall;
         const WindowRecord &w = env.ctrl.windows.back();
         if (bool(trigger.fall_slot) == bool(phase) && !w.restore &&
-            !w.early && trigger.fall_quiet)
+            !w.early && trigger.fall_quiet &&
+            (!phase || trigger.fall_closed))
           seen.push_back(unsigned(trigger.fall - trigger.fall_quiet));
       }
       return seen.size() >= 6;
@@ -389,8 +414,15 @@ PMR_TEST(drop_at_fall) {
                env.ctrl.drops[size_t(index)].window == kNever;
       });
       const DropPlan &d = env.ctrl.drops[size_t(index)];
+      if (!d.fired && d.window != kNever) {
+        // no read-eye slice came to close, the write eye has begun
+        env.ctrl.drops[size_t(index)].window = kNever;
+        trigger.plan = -1;
+        b.info("%s: no slice closed in 10 windows", what);
+        break;
+      }
       if (!d.fired) {
-        // maint_req fell first: an ordinary end of the window
+        // maint_req fell first, an ordinary end
         normal++;
         b.info("%s closed at %llu, %llu edges after it went quiet, before "
                "the drop %u edges after", what,
@@ -505,6 +537,8 @@ bool recalibrate(DropBench &t, FallWatch &falls, const char *what) {
          "request %s", what, (unsigned long long)written,
          (unsigned long long)falls.init_fall,
          falls.req_at_fall ? "waiting for its grant" : "not yet raised");
+  if (!falls.req_at_fall)
+    env.fail("%s: no request waited for its grant when init_done fell", what);
   if (env.ctrl.windows.size() != windows)
     env.fail("%s: a window was granted at %llu while the grant was withheld",
              what, (unsigned long long)env.ctrl.windows.back().ack_rise);
@@ -517,9 +551,11 @@ bool recalibrate(DropBench &t, FallWatch &falls, const char *what) {
   b.apb_write(PMR_TRK_CFG, t.cfg.settings.trk_cfg(false, t.cfg.recover));
 
   // the commands of the new boot only
-  if (!b.run_until([&] {
-        return PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) != PMR_BOOT_RECHECK;
-      }, 100000))
+  uint64_t limit = b.clk_cycles + 100000;
+  while (PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) == PMR_BOOT_RECHECK &&
+         b.clk_cycles < limit)
+    b.run_clk(64);
+  if (b.clk_cycles >= limit)
     env.fail("%s: STATUS still RECHECK after init_done fell", what);
   env.ctrl.clear_log();
   if (!env.await_boot()) return false;
@@ -639,7 +675,7 @@ PMR_TEST(recal_before_slot) {
 }
 
 // RANDOM DROPS IN RETRAINS STARTED BY FAULTS
-// In each round one lane is given a fault that fails its center check: its
+// In each round one lane is given a fault that fails its center check. Its
 // read eye or its write eye vanishes, or a sampler bit sticks. The tracker
 // flags the lane after two failed checks and retrains it (RECOVER_EN). The
 // fault is cleared as the retrain starts, except in the last round of the
