@@ -1351,13 +1351,43 @@ last-good codes that a dropped window cuts, after a failed attempt or for a
 fallback, is made again in the next slot, and ``FALLBACK`` is raised once
 that walk has ended.
 
-The slot starts, and the slice is judged, at edges that the ports do not
-show (design note, section Error supervisor). A window that drops at or
-before the edge at which its slot would start has no slot, and the next
-slot runs the slice that was due. A drop after the slice has been judged
-keeps its outcome, and the next slot goes on from it. A drop close to
-either end of a slot therefore has one of two outcomes at the ports, the
-one above or that of a cut slot, and a test must accept both.
+The slot starts, and the slice is judged, a fixed number of edges after
+edges that the ports show. A window that drops at or before the edge at
+which its slot starts has no slot, and the next slot runs the slice that
+was due. A drop after the slice has been judged keeps its outcome, and the
+next slot goes on from it. With S the value of ``SETTLE``, and as long as
+it is not written while the window is open, the edges are these.
+
+* Start. Let t be the later of the edge that samples the last burst of the
+  tracker's last read in the window (the last edge of its arrival window
+  when the read expires) and the edge S + 1 after the last rise of
+  ``pi_update`` in the window. The slot starts at edge t + 3. When the
+  tracker's last read is followed only by returns that change no code, it
+  starts at t + 7 after a probe read and at t + 9 after the center check,
+  and at t + 6 in a window that tracks no lane.
+* Paused read eye. A drop at edge g + 2 or earlier cuts the slot, where g
+  is the edge at which its closing MPR_EXIT is taken.
+* Paused write eye. A drop at edge d + 5 or earlier cuts the slot, where d
+  is the edge at which the last read of its last point retires, or at the
+  third edge after the write burst of that point leaves or earlier, if
+  that is later.
+* End of a run. A drop at edge u + S + 5 or earlier cuts the slot, where u
+  is the edge at which ``pi_update`` rises for the last step of the final
+  move. A final move that changes no code is judged after the search and
+  the table lookups, which the ports do not show. Its bound then lies
+  n + 33 edges after that of a pause of the same eye, where n is the number
+  of points of the sweep (of a full circle with an eye open at its last
+  point, plus the points up to the end of that eye), and one edge later
+  for each ``TBL_ENTRY`` read that meets a lookup.
+
+A slice that fails has the outcome of a cut slot either way, so for it the
+walk to the last-good codes decides. A drop at edge u + S + 2 or earlier
+cuts the walk, where u is the edge at which ``pi_update`` rises for its
+last step. A walk that changes no code can be cut up to four edges after
+the bound of its slice, or after the start of its own slot. For a point
+whose move changed no code, P (section Eye training, Slices) counts from an
+edge that the ports do not show, so after such a point the ports cannot
+tell whether the slice paused.
 
 The outcome of a retrain is one of these.
 
