@@ -128,6 +128,11 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
     window.slot_commands++;
     if (op == ctrl::kPatWrite) point_strobe = last_strobe;
     point_read = op == ctrl::kPatRead;
+    if (op == ctrl::kMprRead) slot_read = true;
+    if (op == ctrl::kMprExit && slot_read) {
+      exit_taken = edge;
+      slot_read = false;
+    }
   }
 
   // Exits are mode-register writes, taken in any mode, and each one leaves
@@ -469,10 +474,17 @@ bool CtrlModel::drop_due(uint64_t edge) {
         uint64_t end = std::max(std::max(home_since, last_retired),
                                 last_strobe + cfg.settle);
         p.anchor = end;
+        p.settled = std::max(std::max(home_since, last_retired),
+                             last_strobe + cfg.settle + 1);
         due = !w.restore && p.skip && window_taken == p.skip && home_since && !any_pending &&
               open_reads.empty() && writes.empty() && edge >= end + 1 + p.delay;
         break;
       }
+      case DROP_EXIT:
+        p.anchor = exit_taken;
+        due = exit_taken && last_change <= exit_taken &&
+              edge >= exit_taken + 1 + p.delay;
+        break;
     }
     if (due) {
       p.fired = true;
@@ -516,6 +528,8 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         window_changes = window_strobes = window_reads = window_retired = 0;
         window_taken = 0;
         point_read = false;
+        slot_read = false;
+        exit_taken = 0;
         home_since = 0;
         for (int pi = 0; pi < PiBank::kPiNum; pi++) codes_open[pi] = codes[pi];
       }
@@ -533,7 +547,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         static const char *kEvents[] = {"cycle",   "pending", "strobe",
                                         "MPR",     "leveling", "read",
                                         "retired", "waiting", "pause",
-                                        "part end"};
+                                        "part end", "exit"};
         DropPlan &plan = drops[windows.back().drop];
         plan.waiting = req_seen ? cmd_seen : 0;
         // a plan may grant the restore window a set number of edges later

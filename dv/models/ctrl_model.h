@@ -105,9 +105,11 @@ enum DropEvent {
                  // its grant
   DROP_PAUSE,    // delay cycles after a write-eye point of a slot ended, once
                  // T + P as the ports show it has reached skip cycles
-  DROP_PART_END  // delay cycles after the tracker's part ended (skip
-                 // commands taken, reads retired, codes home and settled),
-                 // before the slot has sent a command
+  DROP_PART_END,  // delay cycles after the tracker's part ended (skip
+                  // commands taken, reads retired, codes home and settled),
+                  // before the slot has sent a command
+  DROP_EXIT       // delay cycles after the edge at which a slot's MPR_EXIT
+                  // was taken after its MPR_READs, with no code changed since
 };
 
 struct DropPlan {
@@ -123,6 +125,8 @@ struct DropPlan {
   uint64_t anchor = 0;  // edge of the event that the delay counts from
   uint8_t waiting = 0;  // command withdrawn at the drop, 0 for none
   unsigned slice_time = 0;  // DROP_PAUSE, T + P at the end of the point
+  uint64_t settled = 0;  // DROP_PART_END, first edge with the part ended and
+                         // the last strobe SETTLE + 1 edges back
 };
 
 // One grant. Cycles are clk edges: a rise or fall is the first edge at
@@ -250,6 +254,8 @@ class CtrlModel : public Agent {
   uint64_t cmd_since = 0;  // edge from which the request in view has waited
   uint64_t point_strobe = 0;  // last strobe before the point's first command
   bool point_read = false;    // the last command of the slot was a PAT_READ
+  bool slot_read = false;     // an MPR_READ of the slot since its last exit
+  uint64_t exit_taken = 0;    // MPR_EXIT taken after the slot's MPR_READs
   uint64_t home_since = 0;    // edge from which the tracker's codes are home
   int codes_open[PiBank::kPiNum] = {};   // at the grant
   int codes_first[PiBank::kPiNum] = {};  // at the first command taken
