@@ -112,6 +112,41 @@ struct BoundSettings {
   }
 };
 
+// Edges with a strobe or a code change of any interpolator, as the ports
+// show them, kept for a few windows
+class MoveWatch : public Agent {
+ public:
+  std::vector<uint64_t> strobes, changes;
+
+  // last edge of a list before the given edge, 0 for none
+  static uint64_t before(const std::vector<uint64_t> &edges, uint64_t edge) {
+    auto found = std::lower_bound(edges.begin(), edges.end(), edge);
+    return found == edges.begin() ? 0 : *(found - 1);
+  }
+
+  void clk_after_edge(Bench &b) override {
+    uint64_t now = b.clk_cycles;
+    if (b.top->pi_update) strobes.push_back(now);
+    bool changed = false;
+    for (int word = 0; word < 3; word++) {
+      changed = changed || b.top->pi_code[word] != code[word];
+      code[word] = b.top->pi_code[word];
+    }
+    if (changed && known) changes.push_back(now);
+    known = true;
+    trim(strobes, now);
+    trim(changes, now);
+  }
+
+ private:
+  bool known = false;
+  uint32_t code[3] = {};
+  static void trim(std::vector<uint64_t> &edges, uint64_t now) {
+    if (edges.size() > 4096) edges.erase(edges.begin(), edges.begin() + 2048);
+    (void)now;
+  }
+};
+
 class BoundSweep {
  public:
   BoundSweep(const TestArgs &args)
@@ -132,8 +167,10 @@ class BoundSweep {
   unsigned retry_max;
   int lane = 0;
   std::vector<Tally *> cases;
+  MoveWatch moves;
 
   bool start() {
+    env.bench.add_agent(&moves);
     if (!t.start()) return false;
     Bench &b = env.bench;
     b.apb_write(PMR_RETRY_CFG, (PMR_RETRY_CFG_RESET & ~PMR_RETRY_READS_MASK) |
@@ -274,6 +311,18 @@ class BoundSweep {
     std::string why;
     Outcome o = classify(before, *restored, *walked, *retried, f, why);
     c.seen[offset][o]++;
+    if (p.event == DROP_PAUSE)
+      why += "; T + P " + std::to_string(p.slice_time);
+    uint64_t from = p.event == DROP_PART_END ? p.settled : p.anchor;
+    uint64_t strobe = MoveWatch::before(moves.strobes, p.cycle);
+    uint64_t change = MoveWatch::before(moves.changes, p.cycle);
+    const WindowRecord &dropped = env.ctrl.windows[f.restore - 1];
+    why += "; " + std::to_string(dropped.slot_commands) +
+           " slot commands before the drop, slot from " +
+           std::to_string(int64_t(dropped.slot_start) - int64_t(from));
+    why += "; last strobe " + std::to_string(int64_t(strobe) - int64_t(from)) +
+           ", last code change " +
+           std::to_string(int64_t(change) - int64_t(from));
     b.info("%s drop at cycle %llu, %s+%u: %s (%s)", c.bound->name,
            (unsigned long long)p.cycle, c.bound->reference, offset,
            outcome_name(o), why.c_str());
