@@ -481,6 +481,26 @@ Top-level tests
        command, or the lane has fallen back, or the second one has a slot
        command and, with ``RECOV_STATE`` unchanged, ATTEMPT is one higher
        than before the drop. At least half of the drops must come
+   * - ``drop_bound_read_pause``, ``drop_bound_write_pause``
+     - a retrain on ``CTRL.RETRAIN``, windows and restore windows granted 3
+       to 8 edges after the request. One drop per window is planned at an
+       offset of 1 to 10 edges (each offset once in the short form, twice
+       otherwise) from the edge at which a read-eye slice's closing
+       MPR_EXIT was taken, or at which the last read of a write-eye point
+       retired with T + P at 304 cycles or more. A step's last attempt gets
+       only offsets at which the bound keeps the slice. Each drop is judged
+       from the next two slots (a slice with ATTEMPT kept, or a walk, then
+       the retry one attempt higher) and must have the outcome that the
+       bound gives, and both sides of the bound must be tried. A table of
+       outcomes by offset is printed. The bounds and the settings that a
+       run can change (``SETTLE``, ``READS``, ``RETRY_CFG.READS``,
+       ``TRK_READS``, ``LAT_MIN``, ``LAT_MAX``, grant probability) are
+       given in the test file
+   * - ``drop_bound_start``
+     - as above, with drops 0 to 10 edges after the first edge at which the
+       tracker's commands of the window have been taken, its reads have
+       retired and its last strobe lies ``SETTLE + 1`` edges back, in
+       windows whose slot is due to run a slice
    * - ``drop_withdrawn``
      - a retrain with commands granted at 0.3. Up to 12 drops (6 in the
        short form) come while an MPR_READ, PAT_WRITE or PAT_READ of a slot
