@@ -311,8 +311,19 @@ class BoundSweep {
     std::string why;
     Outcome o = classify(before, *restored, *walked, *retried, f, why);
     c.seen[offset][o]++;
-    if (p.event == DROP_PAUSE)
+    if (p.event == DROP_PAUSE) {
       why += "; T + P " + std::to_string(p.slice_time);
+      // a point whose interpolators kept the codes of the one before
+      uint64_t last = 0, previous = 0;
+      for (const CmdRecord &r : env.ctrl.cmds)
+        if ((r.cmd & 0xF) == ctrl::kPatWrite && r.cycle < p.anchor) {
+          previous = last;
+          last = r.cycle;
+        }
+      previous = std::max(previous, env.ctrl.windows[f.restore - 1].slot_start);
+      uint64_t strobe = MoveWatch::before(moves.strobes, last);
+      why += strobe > previous ? "; last point strobed" : "; last point not strobed";
+    }
     uint64_t from = p.event == DROP_PART_END ? p.settled : p.anchor;
     uint64_t strobe = MoveWatch::before(moves.strobes, p.cycle);
     uint64_t change = MoveWatch::before(moves.changes, p.cycle);
@@ -405,9 +416,12 @@ class BoundSweep {
       if ((s[late] || (c.closed[k] && d.early_cut)) && first_late < 0)
         first_late = int(k);
     }
-    b.info("%s turn: %s last at %s+%d, %s first at %s+%d, %u drops in "
-           "between", d.name, outcome_name(early), d.reference, last_early,
-           outcome_name(late), d.reference, first_late, c.either);
+    auto edge = [&](int k) {
+      return k < 0 ? std::string("none") : d.reference + ("+" + std::to_string(k));
+    };
+    b.info("%s turn: %s last at %s, %s first at %s, %u drops in between",
+           d.name, outcome_name(early), edge(last_early).c_str(),
+           outcome_name(late), edge(first_late).c_str(), c.either);
     unsigned below = 0, above = 0;
     for (unsigned k = d.first; k <= kOffsetLast + 1; k++) {
       unsigned judged = c.seen[k][OUT_SLICE] + c.seen[k][OUT_CUT];
