@@ -56,7 +56,8 @@ struct Tally {
     // nearest the turn first, because a step has few attempts to cut
     std::stable_sort(pending.begin(), pending.end(), [&](unsigned x, unsigned y) {
       auto distance = [&](unsigned k) {
-        return k <= b.early_last ? b.early_last - k : k - b.late_first;
+        if (k <= b.early_last) return b.early_last - k;
+        return k >= b.late_first ? k - b.late_first : 0u;
       };
       return distance(x) < distance(y);
     });
@@ -141,15 +142,18 @@ class MoveWatch : public Agent {
  private:
   bool known = false;
   uint32_t code[3] = {};
+  // edges of the last 16,384 cycles, enough for a drop and the windows
+  // that judge it
   static void trim(std::vector<uint64_t> &edges, uint64_t now) {
-    if (edges.size() > 4096) edges.erase(edges.begin(), edges.begin() + 2048);
-    (void)now;
+    if (edges.size() < 8192 || now < 16384) return;
+    auto old = std::lower_bound(edges.begin(), edges.end(), now - 16384);
+    edges.erase(edges.begin(), old);
   }
 };
 
 class BoundSweep {
  public:
-  BoundSweep(const TestArgs &args)
+  explicit BoundSweep(const TestArgs &args)
       : settings(args), t(args.seed, settings.mission()), env(t.env) {
     env.train.reads = settings.reads;
     env.train.reads_wide = settings.retry_reads;
@@ -413,7 +417,7 @@ class BoundSweep {
       b.info("  %s+%-2u %-6s %3u %3u %3u %3u", d.reference, k, rule,
              s[OUT_SLICE], s[OUT_CUT], s[OUT_OTHER], c.closed[k]);
       if (s[early]) last_early = int(k);
-      if ((s[late] || (c.closed[k] && d.early_cut)) && first_late < 0)
+      if (s[late] && first_late < 0)
         first_late = int(k);
     }
     auto edge = [&](int k) {
