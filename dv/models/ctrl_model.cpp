@@ -126,7 +126,11 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
     for (int pi = 0; pi < PiBank::kPiNum; pi++) codes_first[pi] = codes[pi];
   if (window.slot_start) {
     window.slot_commands++;
-    if (op == ctrl::kPatWrite) point_strobe = last_strobe;
+    if (op == ctrl::kPatWrite) {
+      point_strobe = last_strobe;
+      point_previous = std::max(point_write, window.slot_start);
+      point_write = edge;
+    }
     point_read = op == ctrl::kPatRead;
     if (op == ctrl::kMprRead) slot_read = true;
     if (op == ctrl::kMprExit && slot_read) {
@@ -467,6 +471,7 @@ bool CtrlModel::drop_due(uint64_t edge) {
         p.slice_time =
             ended ? unsigned(2 * last_retired - w.slot_start - settled) : 0;
         p.anchor = last_retired;
+        if (p.strobed && point_strobe <= point_previous) ended = false;
         due = ended && p.slice_time >= p.skip && edge >= last_retired + 1 + p.delay;
         break;
       }

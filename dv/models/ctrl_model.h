@@ -125,6 +125,8 @@ struct DropPlan {
   uint64_t anchor = 0;  // edge of the event that the delay counts from
   uint8_t waiting = 0;  // command withdrawn at the drop, 0 for none
   unsigned slice_time = 0;  // DROP_PAUSE, T + P at the end of the point
+  bool strobed = false;     // DROP_PAUSE, only after a point whose move
+                            // raised pi_update
   uint64_t settled = 0;  // DROP_PART_END, first edge with the part ended and
                          // the last strobe SETTLE + 1 edges back
 };
@@ -253,6 +255,8 @@ class CtrlModel : public Agent {
   unsigned window_taken = 0;
   uint64_t cmd_since = 0;  // edge from which the request in view has waited
   uint64_t point_strobe = 0;  // last strobe before the point's first command
+  uint64_t point_write = 0;     // PAT_WRITE of the point
+  uint64_t point_previous = 0;  // PAT_WRITE of the point before, or slot start
   bool point_read = false;    // the last command of the slot was a PAT_READ
   bool slot_read = false;     // an MPR_READ of the slot since its last exit
   uint64_t exit_taken = 0;    // MPR_EXIT taken after the slot's MPR_READs

@@ -25,19 +25,36 @@ struct DropBound {
   bool early_cut;  // early outcome is a cut slot, late a slice kept
 };
 
-// reference d: the last read of the slice's last point retired
+// reference d: the last read of the slice's last point retired, or three
+// edges after the point's write burst left when that is later
 const DropBound kWritePause = {"write-eye pause", "d", 1, 5, 6, true};
-// reference x: the slice's closing MPR_EXIT taken
-const DropBound kReadPause = {"read-eye pause", "x", 1, 5, 6, true};
-// reference t: the tracker's part taken, retired and settled (last strobe
-// plus SETTLE + 1)
-const DropBound kSlotStart = {"slot start", "t", 0, 2, 4, false};
+// reference g: the slice's closing MPR_EXIT taken
+const DropBound kReadPause = {"read-eye pause", "g", 1, 2, 3, true};
+// reference t: the last burst of the tracker's last read sampled, or SETTLE
+// + 1 edges after the last rise of pi_update, whichever is later. The slot
+// starts at t + 3 and later in the windows of start_delay(), and offsets
+// are counted as if it started at t + 3.
+const DropBound kSlotStart = {"slot start", "t", 0, 3, 4, false};
+
+const unsigned kMinDecided = 4;   // decidable drops that a run must judge
+const unsigned kSlicePoints = 8;  // s, points of a mission slice
 
 const unsigned kOffsetLast = 10;
 const unsigned kNever = 1u << 30;
 const unsigned kTries = 4;  // windows in which a planned drop may not come
+const unsigned kRedo = 4;   // plans again of an offset whose drops were not decided
 
 enum Outcome { OUT_SLICE, OUT_CUT, OUT_OTHER, kOutcomes };
+
+// What the ports tell of the slice at a drop. Only a decided drop is held
+// to the bounds.
+enum Kind { KIND_DECIDED, KIND_RUN_END, KIND_UNDECIDED, KIND_RUNNING, kKinds };
+
+const char *kind_name(Kind k) {
+  static const char *names[] = {"decidable", "run end", "undecidable",
+                                "running"};
+  return names[k];
+}
 
 // drops of one case, by offset
 struct Tally {
@@ -48,6 +65,10 @@ struct Tally {
   unsigned seen[kOffsetLast + 2][kOutcomes] = {};
   unsigned closed[kOffsetLast + 2] = {};  // window closed before the drop
   unsigned either = 0;  // drops between the bounds
+  unsigned kinds[kKinds] = {};
+  unsigned redone[kOffsetLast + 2] = {};  // planned again after a drop not decided
+  unsigned starts[10] = {};  // slot start drops by edges from t to the start
+  unsigned anchor_late[4] = {};  // planned anchor after t by 0, 1, 2, more
 
   void init(const DropBound &b, unsigned rounds) {
     bound = &b;
@@ -113,41 +134,71 @@ struct BoundSettings {
   }
 };
 
-// Edges with a strobe or a code change of any interpolator, as the ports
-// show them, kept for a few windows
+// Port edges kept for a few windows: rises of pi_update, code changes of
+// each interpolator and edges with trn_req high
 class MoveWatch : public Agent {
  public:
-  std::vector<uint64_t> strobes, changes;
+  struct Change {
+    uint64_t edge;
+    uint32_t mask;  // interpolators whose code changed
+  };
+  struct Request {
+    uint64_t edge;
+    uint8_t cmd;
+  };
+  std::vector<uint64_t> rises;
+  std::vector<Change> changes;
+  std::vector<Request> requests;
 
   // last edge of a list before the given edge, 0 for none
   static uint64_t before(const std::vector<uint64_t> &edges, uint64_t edge) {
     auto found = std::lower_bound(edges.begin(), edges.end(), edge);
     return found == edges.begin() ? 0 : *(found - 1);
   }
+  // code changes of the interpolators in mask at edges first to last
+  bool changed(uint32_t mask, uint64_t first, uint64_t last) const {
+    for (const Change &c : changes)
+      if (c.edge >= first && c.edge <= last && (c.mask & mask)) return true;
+    return false;
+  }
+  uint64_t last_change(uint64_t edge) const {
+    uint64_t last = 0;
+    for (const Change &c : changes)
+      if (c.edge < edge) last = c.edge;
+    return last;
+  }
 
   void clk_after_edge(Bench &b) override {
     uint64_t now = b.clk_cycles;
-    if (b.top->pi_update) strobes.push_back(now);
-    bool changed = false;
-    for (int word = 0; word < 3; word++) {
-      changed = changed || b.top->pi_code[word] != code[word];
-      code[word] = b.top->pi_code[word];
+    uint32_t update = b.top->pi_update;
+    if (update & ~strobe) rises.push_back(now);
+    strobe = update;
+    uint32_t mask = 0;
+    for (int pi = 0; pi < PiBank::kPiNum; pi++) {
+      int value = port_code(b, pi);
+      if (known && value != code[pi]) mask |= 1u << pi;
+      code[pi] = value;
     }
-    if (changed && known) changes.push_back(now);
+    if (mask) changes.push_back({now, mask});
+    if (b.top->trn_req) requests.push_back({now, uint8_t(b.top->trn_cmd)});
     known = true;
-    trim(strobes, now);
-    trim(changes, now);
+    trim(rises, now, [](uint64_t e) { return e; });
+    trim(changes, now, [](const Change &c) { return c.edge; });
+    trim(requests, now, [](const Request &r) { return r.edge; });
   }
 
  private:
   bool known = false;
-  uint32_t code[3] = {};
+  uint32_t strobe = 0;
+  int code[PiBank::kPiNum] = {};
   // edges of the last 16,384 cycles, enough for a drop and the windows
   // that judge it
-  static void trim(std::vector<uint64_t> &edges, uint64_t now) {
-    if (edges.size() < 8192 || now < 16384) return;
-    auto old = std::lower_bound(edges.begin(), edges.end(), now - 16384);
-    edges.erase(edges.begin(), old);
+  template <typename T, typename Edge>
+  static void trim(std::vector<T> &list, uint64_t now, Edge edge) {
+    if (list.size() < 8192 || now < 16384) return;
+    auto old = std::find_if(list.begin(), list.end(),
+                            [&](const T &x) { return edge(x) >= now - 16384; });
+    list.erase(list.begin(), old);
   }
 };
 
@@ -244,6 +295,7 @@ class BoundSweep {
     if (c.bound == &kWritePause) {
       plan.event = DROP_PAUSE;
       plan.skip = kSliceBudget + 4;
+      plan.strobed = true;
       plan.delay = offset - 1;
     } else if (c.bound == &kReadPause) {
       plan.event = DROP_EXIT;
@@ -259,9 +311,168 @@ class BoundSweep {
     return plan;
   }
 
-  unsigned offset_of(const DropPlan &p) const {
-    uint64_t from = p.event == DROP_PART_END ? p.settled : p.anchor;
-    return p.cycle > from ? unsigned(p.cycle - from) : 0;
+  // EXACT REFERENCE EDGES
+  // edge that samples the last burst of a read, or the last edge of its
+  // arrival window when it expired
+  static uint64_t sampled(const ReadRecord &r) {
+    uint64_t last = 0;
+    for (int l = 0; l < dram::kLanes; l++) last = std::max(last, r.retired_at[l]);
+    return last;
+  }
+
+  uint64_t last_sample(uint64_t from, uint64_t to) const {
+    uint64_t last = 0;
+    for (const ReadRecord &r : env.ctrl.reads)
+      if (r.taken >= from && r.taken < to) last = std::max(last, sampled(r));
+    return last;
+  }
+
+  // the last PAT_WRITE of the slot before the drop, 0 for none
+  uint64_t last_write(const WindowRecord &w, uint64_t drop) const {
+    uint64_t last = 0;
+    for (const CmdRecord &r : env.ctrl.cmds)
+      if ((r.cmd & 0xF) == ctrl::kPatWrite && r.cycle >= w.slot_start &&
+          r.cycle < drop)
+        last = r.cycle;
+    return last;
+  }
+
+  uint64_t exact_anchor(const Tally &c, const DropPlan &p,
+                        const WindowRecord &w) const {
+    if (c.bound == &kReadPause) return p.anchor;
+    if (c.bound == &kWritePause) {
+      uint64_t write = last_write(w, p.cycle);
+      uint64_t out = write ? write + env.ctrl.cfg.wr_lat + 3 : 0;
+      return std::max(last_sample(write, p.cycle), out);
+    }
+    uint64_t rise = MoveWatch::before(moves.rises, p.cycle);
+    uint64_t settled = rise >= w.ack_rise ? rise + settings.settle + 1 : 0;
+    return std::max(last_sample(w.ack_rise, p.cycle), settled);
+  }
+
+  // Edges from t to the slot start. A window whose t is set by its last
+  // read starts later after probe reads (returns that change no code) and
+  // after a lone center check, and a window that tracks no lane later too.
+  unsigned start_delay(const WindowRecord &w, uint64_t drop,
+                       const StatusPoll &before, std::string &why) const {
+    bool tracked = false;
+    for (int l = 0; l < dram::kLanes; l++)
+      tracked = tracked || PMR_LANE_TRACKED(before.lane_state, l);
+    if (!tracked) {
+      why = "no lane tracked";
+      return 6;
+    }
+    uint64_t rise = MoveWatch::before(moves.rises, drop);
+    bool by_read = rise < w.ack_rise || last_sample(w.ack_rise, drop) >=
+                                             rise + settings.settle + 1;
+    unsigned pattern_reads = 0, others = 0;
+    for (const CmdRecord &r : env.ctrl.cmds) {
+      if (r.cycle < w.ack_rise || r.cycle >= drop) continue;
+      int op = r.cmd & 0xF;
+      if (op == ctrl::kPatRead)
+        pattern_reads++;
+      else if (op != ctrl::kPatWrite)
+        others++;
+    }
+    if (by_read && pattern_reads > 1 && !others) {
+      why = "probe reads, returns with no code change";
+      return 7;
+    }
+    if (by_read && pattern_reads == 1 && !others) {
+      why = "center check, no edge probed";
+      return 9;
+    }
+    why = by_read ? "read-back last" : "settle after the last strobe";
+    return 3;
+  }
+
+  // PAUSE CLASSIFICATION
+  // running: a further slice command was offered after the reference edge;
+  // run end: the slice had measured the sweep's last point, as a move of
+  // the lane up to the late-step edges of the drop, a changed step or
+  // last-good code, or an ended retrain shows; undecidable: in the write
+  // eye, the last point made no strobe of its own, so its P is unknown
+  Kind pause_kind(const Tally &c, const DropPlan &p, uint64_t anchor,
+                  const StatusPoll &before, const StatusPoll &restored,
+                  const StatusPoll &walked, const StatusPoll &retried,
+                  const WindowRecord &w, std::string &why) const {
+    for (const MoveWatch::Request &r : moves.requests) {
+      if (r.edge < anchor || r.edge >= p.cycle) continue;
+      bool closing = c.bound == &kReadPause && r.edge == anchor &&
+                     (r.cmd & 0xF) == ctrl::kMprExit;
+      if (!closing) {
+        why = "command 0x" + std::to_string(r.cmd) + " offered at +" +
+              std::to_string(r.edge - anchor);
+        return KIND_RUNNING;
+      }
+    }
+
+    uint32_t mask = 7u << (3 * lane);
+    if (moves.changed(mask, anchor + 1, p.cycle + 3)) {
+      why = "lane moved after the reference edge";
+      return KIND_RUN_END;
+    }
+    unsigned state = PMR_RECOV_STATE(before.recov);
+    unsigned attempt = PMR_RECOV_ATTEMPT(before.recov);
+    for (const StatusPoll *q : {&restored, &walked, &retried}) {
+      bool on = PMR_LANE_RETRAINING(q->lane_state, lane) != 0;
+      bool fell = q->lane_fallback >> lane & 1u;
+      if (!on && !fell) {
+        why = "retrain ended";
+        return KIND_RUN_END;
+      }
+      if (!on) break;
+      if (PMR_RECOV_STATE(q->recov) != state) {
+        why = "step changed";
+        return KIND_RUN_END;
+      }
+      if (attempt && !PMR_RECOV_ATTEMPT(q->recov)) {
+        why = "attempt back to 0";
+        return KIND_RUN_END;
+      }
+    }
+    for (int k = 0; k < 3; k++) {
+      int pi = 3 * lane + k;
+      if (before.good[pi] >= 0 && restored.good[pi] >= 0 &&
+          before.good[pi] != restored.good[pi]) {
+        why = "last-good code changed";
+        return KIND_RUN_END;
+      }
+    }
+
+    // A read-eye slice pauses after s points or once T + P has reached the
+    // bound. T counts from just ahead of the slot's first MPR_EXIT and P
+    // is at most T, so an exit before either was the end of the run.
+    if (c.bound == &kReadPause) {
+      unsigned reads = 0;
+      for (const CmdRecord &r : env.ctrl.cmds)
+        if ((r.cmd & 0xF) == ctrl::kMprRead && r.cycle >= w.slot_start &&
+            r.cycle < anchor)
+          reads++;
+      unsigned per_point = std::max(1u, attempt ? settings.retry_reads : settings.reads);
+      uint64_t most = 2 * (anchor - w.slot_start + 2);
+      if (reads < kSlicePoints * per_point && most < kSliceBudget) {
+        why = std::to_string(reads) + " reads in " +
+              std::to_string(anchor - w.slot_start) +
+              " edges, too few and too soon for a pause";
+        return KIND_RUN_END;
+      }
+    }
+
+    if (c.bound == &kWritePause) {
+      uint64_t write = last_write(w, p.cycle);
+      uint64_t previous = w.slot_start;
+      for (const CmdRecord &r : env.ctrl.cmds)
+        if ((r.cmd & 0xF) == ctrl::kPatWrite && r.cycle >= w.slot_start &&
+            r.cycle < write)
+          previous = r.cycle;
+      if (MoveWatch::before(moves.rises, write) <= previous) {
+        why = "last point not strobed";
+        return KIND_UNDECIDED;
+      }
+      why = "last point strobed";
+    }
+    return KIND_DECIDED;
   }
 
   void drop(Tally &c, unsigned target) {
@@ -291,12 +502,27 @@ class BoundSweep {
       }
       return;
     }
-    unsigned offset = std::min(offset_of(p), kOffsetLast + 1);
-    c.take(offset);
-    if (offset != target) {
-      if (offset > target) c.early[target]++;
+
+    const WindowRecord dropped = env.ctrl.windows[window_of(p)];
+    uint64_t anchor = exact_anchor(c, p, dropped);
+    unsigned planned = p.cycle > p.anchor ? unsigned(p.cycle - p.anchor) : 0;
+    if (p.event == DROP_PART_END)
+      planned = p.cycle > p.settled ? unsigned(p.cycle - p.settled) : 0;
+    unsigned offset = std::min(
+        p.cycle > anchor ? unsigned(p.cycle - anchor) : 0u, kOffsetLast + 1);
+    c.take(std::min(planned, kOffsetLast + 1));
+    if (planned != target) {
+      if (planned > target) c.early[target]++;
       if (++c.tries[target] >= kTries) c.take(target);
     }
+    if (p.event == DROP_PART_END) {
+      uint64_t model = p.settled;
+      unsigned late = model > anchor ? unsigned(std::min<uint64_t>(model - anchor, 3)) : 0;
+      if (model < anchor) b.info("slot start: planned anchor %llu edges before t",
+                                 (unsigned long long)(anchor - model));
+      c.anchor_late[late]++;
+    }
+
     DropBench::Follow f;
     t.run_polled((kFollowWindows + 2) * uint64_t(t.cfg.interval), [&] {
       f = t.follow_of(p);
@@ -314,49 +540,67 @@ class BoundSweep {
     }
     std::string why;
     Outcome o = classify(before, *restored, *walked, *retried, f, why);
-    c.seen[offset][o]++;
-    if (p.event == DROP_PAUSE) {
-      why += "; T + P " + std::to_string(p.slice_time);
-      // a point whose interpolators kept the codes of the one before
-      uint64_t last = 0, previous = 0;
-      for (const CmdRecord &r : env.ctrl.cmds)
-        if ((r.cmd & 0xF) == ctrl::kPatWrite && r.cycle < p.anchor) {
-          previous = last;
-          last = r.cycle;
-        }
-      previous = std::max(previous, env.ctrl.windows[f.restore - 1].slot_start);
-      uint64_t strobe = MoveWatch::before(moves.strobes, last);
-      why += strobe > previous ? "; last point strobed" : "; last point not strobed";
-    }
-    uint64_t from = p.event == DROP_PART_END ? p.settled : p.anchor;
-    uint64_t strobe = MoveWatch::before(moves.strobes, p.cycle);
-    uint64_t change = MoveWatch::before(moves.changes, p.cycle);
-    const WindowRecord &dropped = env.ctrl.windows[f.restore - 1];
-    why += "; " + std::to_string(dropped.slot_commands) +
-           " slot commands before the drop, slot from " +
-           std::to_string(int64_t(dropped.slot_start) - int64_t(from));
-    why += "; last strobe " + std::to_string(int64_t(strobe) - int64_t(from)) +
-           ", last code change " +
-           std::to_string(int64_t(change) - int64_t(from));
-    b.info("%s drop at cycle %llu, %s+%u: %s (%s)", c.bound->name,
-           (unsigned long long)p.cycle, c.bound->reference, offset,
-           outcome_name(o), why.c_str());
 
-    // the rule
+    // kind of drop and the offset the bounds apply to
+    std::string reason;
+    Kind kind = KIND_DECIDED;
+    unsigned judged = offset;
+    if (p.event == DROP_PART_END) {
+      unsigned delay = start_delay(dropped, p.cycle, before, reason);
+      c.starts[delay]++;
+      judged = std::min(offset + 3 >= delay ? offset + 3 - delay : 0u,
+                        kOffsetLast + 1);
+      reason = "starts at t+" + std::to_string(delay) + ", " + reason;
+    } else {
+      kind = pause_kind(c, p, anchor, before, *restored, *walked, *retried,
+                        dropped, reason);
+      if (p.event == DROP_PAUSE) reason += "; T + P " + std::to_string(p.slice_time);
+    }
+    c.kinds[kind]++;
+    if (kind == KIND_DECIDED) c.seen[judged][o]++;
+    // an offset whose drop could not be decided is planned again
+    unsigned slot = std::min(planned, kOffsetLast + 1);
+    if (kind != KIND_DECIDED && slot <= kOffsetLast && c.redone[slot]++ < kRedo)
+      c.pending.insert(c.pending.begin(), slot);
+
+    uint64_t strobe = MoveWatch::before(moves.rises, p.cycle);
+    uint64_t change = moves.last_change(p.cycle);
+    why += "; " + reason + "; " + std::to_string(dropped.slot_commands) +
+           " slot commands before the drop, slot from " +
+           std::to_string(int64_t(dropped.slot_start) - int64_t(anchor));
+    why += "; last strobe " + std::to_string(int64_t(strobe) - int64_t(anchor)) +
+           ", last code change " +
+           std::to_string(int64_t(change) - int64_t(anchor));
+    b.info("%s drop at cycle %llu, %s+%u (judged as +%u): %s, %s (%s)",
+           c.bound->name, (unsigned long long)p.cycle, c.bound->reference,
+           offset, judged, kind_name(kind), outcome_name(o), why.c_str());
+
+    // the rule, for decidable drops. A run end may leave the retrain or
+    // the step, so only the other kinds must show a slice or a cut.
+    if (kind == KIND_RUN_END) return;
     Outcome early = c.bound->early_cut ? OUT_CUT : OUT_SLICE;
     Outcome late = c.bound->early_cut ? OUT_SLICE : OUT_CUT;
-    bool sure_early = offset <= c.bound->early_last;
-    bool sure_late = offset >= c.bound->late_first;
-    if (!sure_early && !sure_late) c.either++;
+    bool sure_early = kind == KIND_DECIDED && judged <= c.bound->early_last;
+    bool sure_late = kind == KIND_DECIDED && judged >= c.bound->late_first;
+    if (kind == KIND_DECIDED && !sure_early && !sure_late) c.either++;
     if (o == OUT_OTHER || (sure_early && o != early) || (sure_late && o != late))
-      env.fail("%s drop at cycle %llu, %s+%u (restore granted %u edges "
-               "later): %s, where the rule gives %s (%s)",
+      env.fail("%s drop at cycle %llu, %s+%u (judged as +%u, %s, restore "
+               "granted %u edges later): %s, where the rule gives %s (%s)",
                c.bound->name, (unsigned long long)p.cycle,
-               c.bound->reference, offset, p.restore_delay, outcome_name(o),
+               c.bound->reference, offset, judged, kind_name(kind),
+               p.restore_delay, outcome_name(o),
                sure_early ? outcome_name(early)
                : sure_late ? outcome_name(late)
                            : "either",
                why.c_str());
+  }
+
+  // the window in which a plan fired
+  size_t window_of(const DropPlan &p) const {
+    const std::vector<WindowRecord> &w = env.ctrl.windows;
+    for (size_t i = w.size(); i-- > 0;)
+      if (w[i].ack_rise < p.cycle && w[i].early && w[i].ack_fall == p.cycle) return i;
+    return w.size() - 1;
   }
 
   // OUTCOME OF ONE DROP
@@ -432,9 +676,27 @@ class BoundSweep {
       if (k <= d.early_last) below += judged;
       if (k >= d.late_first) above += judged + c.closed[k];
     }
-    if (!t.limit.hung && (!below || !above))
-      env.fail("%s: %u drops judged at or before %s+%u and %u at or after "
-               "%s+%u, so the rule was not tried on both sides",
+    unsigned decided = 0;
+    for (unsigned k = 0; k <= kOffsetLast + 1; k++)
+      decided += c.seen[k][OUT_SLICE] + c.seen[k][OUT_CUT] + c.seen[k][OUT_OTHER];
+    b.info("%s drops: %u decidable, %u run end, %u undecidable, %u running",
+           d.name, c.kinds[KIND_DECIDED], c.kinds[KIND_RUN_END],
+           c.kinds[KIND_UNDECIDED], c.kinds[KIND_RUNNING]);
+    if (&d == &kSlotStart) {
+      b.info("slot start drops by start edge: t+3 %u, t+6 %u, t+7 %u, t+9 %u",
+             c.starts[3], c.starts[6], c.starts[7], c.starts[9]);
+      b.info("slot start planned anchor after t: 0 edges %u, 1 edge %u, 2 "
+             "edges %u, more %u",
+             c.anchor_late[0], c.anchor_late[1], c.anchor_late[2],
+             c.anchor_late[3]);
+    }
+    if (t.limit.hung) return;
+    if (decided < kMinDecided)
+      env.fail("%s: %u decidable drops judged, fewer than %u", d.name,
+               decided, kMinDecided);
+    if (!below || !above)
+      env.fail("%s: %u decidable drops judged at or before %s+%u and %u at "
+               "or after %s+%u, so the rule was not tried on both sides",
                d.name, below, d.reference, d.early_last, above, d.reference,
                d.late_first);
   }
