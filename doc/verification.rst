@@ -483,24 +483,44 @@ Top-level tests
        than before the drop. At least half of the drops must come
    * - ``drop_bound_read_pause``, ``drop_bound_write_pause``
      - a retrain on ``CTRL.RETRAIN``, windows and restore windows granted 3
-       to 8 edges after the request. One drop per window is planned at an
-       offset of 1 to 10 edges (each offset once in the short form, twice
-       otherwise) from the edge at which a read-eye slice's closing
-       MPR_EXIT was taken, or at which the last read of a write-eye point
-       retired with T + P at 304 cycles or more. A step's last attempt gets
+       to 8 edges after the request. One drop per window is planned 1 to 10
+       edges (each offset once in the short form, twice otherwise) after
+       the reference edge of a slice pause. In the read eye this is the
+       edge g at which the closing MPR_EXIT was taken. In the write eye it
+       is the edge d at which the last read of the point retired, or three
+       edges after its write burst left if that is later, and only points
+       whose move raised ``pi_update`` and whose T + P, as the ports show
+       it, is 304 cycles or more are planned. A step's last attempt gets
        only offsets at which the bound keeps the slice. Each drop is judged
        from the next two slots (a slice with ATTEMPT kept, or a walk, then
-       the retry one attempt higher) and must have the outcome that the
-       bound gives, and both sides of the bound must be tried. A table of
-       outcomes by offset is printed. The bounds and the settings that a
-       run can change (``SETTLE``, ``READS``, ``RETRY_CFG.READS``,
-       ``TRK_READS``, ``LAT_MIN``, ``LAT_MAX``, grant probability) are
-       given in the test file
+       the retry one attempt higher). A decidable drop must cut the slot up
+       to g + 2 or d + 5 and keep the slice from g + 3 or d + 6. Three kinds
+       of drop are accepted with either outcome and counted apart, and
+       their offsets are planned again, up to four times. A drop after a
+       further slice command was offered is running. A slice that had
+       measured the sweep's last point is a run end, shown by a move of
+       the lane up to the third edge after the drop, a new step, a new
+       last-good code, an ended retrain, or a read-eye exit before s
+       points and before T + P can have reached 300 cycles. A write-eye
+       point with no strobe of its own is undecidable, because its P is
+       not seen at the ports. Each run must judge at least 4 decidable
+       drops, on both sides of the bound, and prints the outcomes by
+       offset and the count of each kind. The settings that a run can
+       change (``SETTLE``, ``READS``, ``RETRY_CFG.READS``, ``TRK_READS``,
+       ``LAT_MIN``, ``LAT_MAX``, grant probability) are given in the test
+       file
    * - ``drop_bound_start``
-     - as above, with drops 0 to 10 edges after the first edge at which the
-       tracker's commands of the window have been taken, its reads have
-       retired and its last strobe lies ``SETTLE + 1`` edges back, in
-       windows whose slot is due to run a slice
+     - as above, with drops 0 to 10 edges after the edge t, in windows
+       whose slot is due to run a slice. We take t from the ports as the
+       later of the edge that sampled the last burst of the tracker's last
+       read (the last edge of its arrival window when it expired) and the
+       edge ``SETTLE + 1`` after the last rise of ``pi_update`` in the
+       window. The slot starts at t + 3, at t + 7 when t is set by a probe
+       read, at t + 9 when it is set by a lone center check and at t + 6 in
+       a window that tracks no lane. A drop at the start edge or earlier
+       must leave the window with no slot, so that the next slot runs the
+       slice that was due, and a later drop must cut the slot. Every drop
+       is decidable, and at least 4 must be judged
    * - ``drop_withdrawn``
      - a retrain with commands granted at 0.3. Up to 12 drops (6 in the
        short form) come while an MPR_READ, PAT_WRITE or PAT_READ of a slot
