@@ -726,9 +726,10 @@ int pause_sweep(const TestArgs &args, const DropBound &bound, unsigned state) {
 // One lane is retrained on CTRL.RETRAIN. In its read eye maint_ack falls 1
 // to 10 edges after a slice's closing MPR_EXIT was taken, and in its write
 // eye 1 to 10 edges after the last read of a point retired, once T + P has
-// passed the slice budget at a point whose move raised pi_update. Windows and the restore window are granted 3 to
-// 8 edges after the request. Every drop is judged from the next two slots,
-// a slice kept or a cut slot, against the bounds above. When maint_req
+// passed the slice budget at a point whose move raised pi_update. Windows
+// and the restore window are granted 3 to 8 edges after the request. Every
+// drop is judged from the next two slots, a slice kept or a cut slot,
+// against the bounds above. When maint_req
 // falls before a planned drop, its offset is counted as closed first.
 // Settings (--set): settle, reads, retry_reads, track_reads, lat_min,
 // lat_max, grant.
