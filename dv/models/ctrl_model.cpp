@@ -126,8 +126,17 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
     for (int pi = 0; pi < PiBank::kPiNum; pi++) codes_first[pi] = codes[pi];
   if (window.slot_start) {
     window.slot_commands++;
-    if (op == ctrl::kPatWrite) point_strobe = last_strobe;
+    if (op == ctrl::kPatWrite) {
+      point_strobe = last_strobe;
+      point_previous = std::max(point_write, window.slot_start);
+      point_write = edge;
+    }
     point_read = op == ctrl::kPatRead;
+    if (op == ctrl::kMprRead) slot_read = true;
+    if (op == ctrl::kMprExit && slot_read) {
+      exit_taken = edge;
+      slot_read = false;
+    }
   }
 
   // Exits are mode-register writes, taken in any mode, and each one leaves
@@ -470,6 +479,7 @@ bool CtrlModel::drop_due(uint64_t edge) {
         p.slice_time =
             ended ? unsigned(2 * last_retired - w.slot_start - settled) : 0;
         p.anchor = last_retired;
+        if (p.strobed && point_strobe <= point_previous) ended = false;
         due = ended && p.slice_time >= p.skip && edge >= last_retired + 1 + p.delay;
         break;
       }
@@ -477,10 +487,17 @@ bool CtrlModel::drop_due(uint64_t edge) {
         uint64_t end = std::max(std::max(home_since, last_retired),
                                 last_strobe + cfg.settle);
         p.anchor = end;
+        p.settled = std::max(std::max(home_since, last_retired),
+                             last_strobe + cfg.settle + 1);
         due = !w.restore && p.skip && window_taken == p.skip && home_since && !any_pending &&
               open_reads.empty() && writes.empty() && edge >= end + 1 + p.delay;
         break;
       }
+      case DROP_EXIT:
+        p.anchor = exit_taken;
+        due = exit_taken && last_change <= exit_taken &&
+              edge >= exit_taken + 1 + p.delay;
+        break;
     }
     if (due) {
       p.fired = true;
@@ -524,6 +541,8 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         window_changes = window_strobes = window_reads = window_retired = 0;
         window_taken = 0;
         point_read = false;
+        slot_read = false;
+        exit_taken = 0;
         home_since = 0;
         for (int pi = 0; pi < PiBank::kPiNum; pi++) codes_open[pi] = codes[pi];
       }
@@ -541,7 +560,7 @@ void CtrlModel::drive_ack(Vpmr_top *top, uint64_t edge) {
         static const char *kEvents[] = {"cycle",   "pending", "strobe",
                                         "MPR",     "leveling", "read",
                                         "retired", "waiting", "pause",
-                                        "part end"};
+                                        "part end", "exit"};
         DropPlan &plan = drops[windows.back().drop];
         plan.waiting = req_seen ? cmd_seen : 0;
         // a plan may grant the restore window a set number of edges later

@@ -65,8 +65,9 @@ inline int port_code(const Bench &b, int pi) {
   return gray_to_binary(pi_code_field(b.top->pi_code, pi));
 }
 
-// Common mission of the tests: reset settings, tracking and recovery on,
-// grants of windows and commands as the test sets them.
+// Common mission of the drop tests: tracking and recovery on, reset settings
+// unless the test passes others, grants of windows and commands as the test
+// sets them.
 struct DropBench {
   MissionConfig cfg;
   MissionEnv env;
@@ -74,7 +75,9 @@ struct DropBench {
   std::vector<StatusPoll> polls;
   std::function<void()> on_poll;  // after each new poll
 
-  explicit DropBench(uint64_t seed) : env(seed, cfg) {
+  explicit DropBench(uint64_t seed) : DropBench(seed, MissionConfig()) {}
+  DropBench(uint64_t seed, const MissionConfig &config)
+      : cfg(config), env(seed, cfg) {
     env.bench.add_agent(&limit);
     env.sticky_allowed = PMR_STK_RETRY | PMR_STK_RETRAIN_OK | PMR_STK_EYE_FAIL |
                          PMR_STK_LANE_FAULT | PMR_STK_FALLBACK;

@@ -5,9 +5,8 @@
 #include <string>
 #include <vector>
 
-#include "../models/ctrl_model.h"
-#include "pmr_fields.h"
 #include "../../sw/pmr_regs.h"
+#include "../models/ctrl_model.h"
 #include "Vpmr_top.h"
 #include "bench.h"
 #include "drop_bench.h"
