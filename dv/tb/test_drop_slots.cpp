@@ -130,7 +130,8 @@ PMR_TEST(drop_slice_pause) {
 // is open, so the restore window must take no command. Then either the slot
 // had not started, and the next slot runs a slice, or it had, and the next
 // slot only walks the lane, RECOV_STATUS.ATTEMPT rises and the slot after
-// it runs the retry.
+// it runs the retry. In the last attempt that walk is the fallback, ATTEMPT
+// stays at RETRY_MAX and the lane is queued again once it has been checked.
 PMR_TEST(drop_slot_start) {
   DropBench t(args.seed);
   MissionEnv &env = t.env;
@@ -163,6 +164,7 @@ PMR_TEST(drop_slot_start) {
 
   const unsigned kDrops = args.quick ? 6 : 12;
   const uint64_t kDropWindows = 12;
+  const unsigned retry_max = PMR_RETRY_CFG_RESET & PMR_RETRY_MAX_MASK;
   unsigned fired = 0;
   for (unsigned i = 0; i < kDrops; i++) {
     uint32_t before = env.bench.apb_read(PMR_RECOV_STATUS);
@@ -180,8 +182,10 @@ PMR_TEST(drop_slot_start) {
       t.report_hang("a window after a drop at the start of a slot never ended");
       break;
     }
-    t.requeue(lane);
-    if (!came) continue;
+    if (!came) {
+      t.requeue(lane);
+      continue;
+    }
     fired++;
     const DropPlan &p = env.ctrl.drops[armed];
     env.bench.info("drop %u at cycle %llu, %llu edges after the tracker's part "
@@ -197,9 +201,18 @@ PMR_TEST(drop_slot_start) {
     const WindowRecord &w1 = env.ctrl.windows[f.first];
     const WindowRecord &w2 = env.ctrl.windows[f.second];
     bool same_step = PMR_RECOV_STATE(after) == PMR_RECOV_STATE(before);
-    // a drop in the last attempt ends the retrain with the fallback walk
+
+    // A drop in the last attempt ends the retrain with the fallback walk.
+    // The lane is queued again only after these reads, because a retrain
+    // that has started again hides the fallback and shows ATTEMPT 0.
     bool fell = !PMR_LANE_RETRAINING(t.lane_state(), lane) &&
                 (env.bench.apb_read(PMR_LANE_FALLBACK) >> lane & 1u);
+    if (fell && PMR_RECOV_ATTEMPT(after) != retry_max)
+      env.fail("drop at cycle %llu: lane %d fell back with RECOV_STATUS.ATTEMPT "
+               "%u (RECOV_STATUS 0x%08x, then 0x%08x)",
+               (unsigned long long)p.cycle, lane, PMR_RECOV_ATTEMPT(after),
+               before, after);
+    t.requeue(lane);
     if (w1.slot_commands || fell) continue;
     // the slot had started: a walk, then the retry with a higher attempt
     if (!w2.slot_commands)
