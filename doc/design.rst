@@ -1330,7 +1330,11 @@ registered drop pulse would reach the steppers a cycle later, and a
 stepper could launch one more step in between, which lands in a restore
 window granted at the edge after the drop. The port tracks MPR and leveling
 mode from the commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``),
-which tells the restore window which exit to send.
+which tells the restore window which exit to send. The same flags decide
+whether a slot is followed by exits (``ST_SEXIT``) before the window
+closes. An eye run aborted by a watchdog sends no closing MPR_EXIT, and
+a window closed in MPR mode would hand the controller a rank whose reads
+return the MPR pattern and whose writes miss the array.
 
 The withdrawal is a level and not a pulse of the drop edge. The eye
 trainer of a retrain slot learns of the drop only through the registered
@@ -1359,9 +1363,9 @@ A watchdog abort (``rc_trk_abort``) and the fall of ``init_done`` in a
 granted window take the abort path: no more commands, the reads drain, the
 tracker's interpolators return to their working codes and the window
 closes. A watchdog abort is ignored from the cycle of ``win_slot_go`` until
-the slot has ended (``ST_SLOT``), past the tracker's steps with no slot
-given (``ST_CLOSE``) and in a restore window, and that window closes
-normally. A watchdog abort in the cycle in which the slot would be given
+the slot and its exits have ended (``ST_SLOT``, ``ST_SEXIT``), past the
+tracker's steps with no slot given (``ST_CLOSE``) and in a restore window,
+and that window closes normally. A watchdog abort in the cycle in which the slot would be given
 gives no slot. The stepper owners and the command port stay with the
 tracker while ``maint_req`` is high, so that return can finish after
 ``init_done`` falls. With ``init_done`` low a window that is not granted loses

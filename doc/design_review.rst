@@ -443,3 +443,59 @@ Review of the retrain slices and refreshes
      - The note refers to the walk rate of section Code stepper instead
        of quoting a figure.
      - none needed
+
+Review of the mode exit after a slot
+------------------------------------
+
+A read-eye slice aborted by a watchdog after its MPR_ENTER sent no closing
+MPR_EXIT, and the window then closed with the rank in MPR mode. The change
+lets the tracker send the exit after the slot. One reader worked it
+through with the requirements and the changed plan alone. The first row is
+the fault that led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A read-eye slice in mission is aborted by watchdog 3, 5 or 6 after
+       its MPR_ENTER was taken. The supervisor walks the lane back and
+       hands the slot back, and ``maint_req`` falls with the DRAM in MPR
+       mode, so the reads of the controller return the MPR pattern and its
+       writes miss the array.
+     - high
+     - The tracker sends MPR_EXIT (and WL_EXIT for an open leveling mode)
+       after the slot and closes the window once the exit is taken.
+     - ``abort_exit_wdog``, ``abort_exit_grant``; cover point
+       ``c_slot_exit``
+   * - The exit waits past watchdog 5. The expiry is charged to the
+       tracker, which owns the port again, and by the rule of the tracking
+       step it fails every lane tracked in the window, although their
+       steps had passed.
+     - medium
+     - Not changed. The tracker ignores the abort in the exit step, sends
+       the exit once granted and closes the window normally, as it does
+       for the exits of a restore window. The tracking steps fail as after
+       any tracker abort before a window is judged, and the README lists
+       it as a weakness.
+     - ``abort_exit_grant``
+   * - An early drop withdraws the waiting exit, the port goes idle with
+       MPR mode still open, and an exit step that ends on an idle port
+       would close the window in MPR mode.
+     - low
+     - The exit step ends only once the exit has been taken. A drop takes
+       the sequence to the restore window, which sends the exit.
+     - ``abort_exit_drop``
+   * - A boot with the write eye disabled whose read eye's last attempt is
+       aborted after MPR_ENTER raises ``init_done`` in MPR mode. So does a
+       leveling run aborted in its last attempt with both eyes disabled, and
+       a recalibration with no training enabled that passes RECHECK during
+       a read-eye slice.
+     - high
+     - Not fixed. The fix is an aborted run that sends the exit of the
+       mode it left open once its reads have drained. The README lists it
+       as a known issue.
+     - none

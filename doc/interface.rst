@@ -527,7 +527,8 @@ move abort, and its walk ends once the steps it has launched have landed.
 The run ends when every read in flight has retired, no write burst is left
 to send and the steppers of its lanes are idle. An aborted run sends no
 closing exit, so the DRAM can stay in leveling or MPR mode until the next
-run clears it. It changes no result field, raises neither ``WL_FAIL`` nor
+run clears it. In mission the tracker sends that exit after the slot,
+before the window ends (section Errors and recovery, Retrain in mission). It changes no result field, raises neither ``WL_FAIL`` nor
 ``EYE_FAIL``, and leaves each interpolator at the code its walk reached. An
 abort that comes once the final moves of a run have ended has no effect,
 and the run ends normally.
@@ -654,7 +655,8 @@ Window protocol
   block does not raise ``maint_req`` again before it has seen ``maint_ack``
   low.
 * The block drops ``maint_req`` only when every stepper is settled, no
-  strobe is pending, the command port is idle and no read is in flight.
+  strobe is pending, the command port is idle, no read is in flight and
+  the DRAM is in neither MPR nor leveling mode.
   The two exceptions are an early drop of ``maint_ack`` and the fall of
   ``init_done``, below.
 * Mission pattern commands use the reserved training location, and write
@@ -1114,7 +1116,7 @@ effect.
 On a tracker abort the tracker issues no further probe, lets its reads
 drain, returns its lanes to their working codes and ends the window with
 no slot. An abort that comes once a retrain slot has started lets the slot
-run to its end, and the window then closes. Apart from the withdrawal on an early drop of a window (section
+and the exit after it run to their end, and the window then closes. Apart from the withdrawal on an early drop of a window (section
 Mission), a command that waits for its grant is not withdrawn, because
 ``trn_req`` must stay up until it is taken. After an expiry on a missing
 grant the retry therefore starts once the grant has come and the reads have
@@ -1310,7 +1312,10 @@ A retrain needs windows, which the tracker opens only when
 ``TRK_CFG.TRACK_EN`` is set. The retrain asks for a slot in every window.
 Within a window the tracker first does its own work on the tracked lanes,
 then gives the rest of the window to the retrain as a slot, and closes the
-window once the slot has ended. During a slot the lane's three
+window once the slot has ended. A slice aborted by a watchdog can leave MPR
+mode open. The tracker then sends MPR_EXIT after the slot, as the restore
+window does, and closes the window once it has been taken. It sends
+nothing else then and moves no interpolator. During a slot the lane's three
 interpolators and the command port belong to the eye trainer. Between the
 slots of an eye run the interpolator that the run sweeps stays on the last
 point measured, and the other two stay on their last-good codes. A restore

@@ -12,7 +12,8 @@ module pmr_track_seq_cover (
     in_write_probe,
     in_return,
     in_read_back,
-    in_slot
+    in_slot,
+    slot_exit
 );
 
   input clk;
@@ -27,6 +28,7 @@ module pmr_track_seq_cover (
   input in_return;  // step 6
   input in_read_back;  // step 7
   input in_slot;
+  input slot_exit;  // mode exit taken after a slot
 
   // EARLY DROP OF MAINT_ACK BY STEP
   c_drop_move :
@@ -56,6 +58,10 @@ module pmr_track_seq_cover (
   c_drop_slot :
   cover property (@(posedge clk) disable iff (!rst_n) win_drop && in_slot);
 
+  // MODE LEFT OPEN BY AN ABORTED SLICE
+  c_slot_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_exit);
+
 endmodule
 
 // The steps are named by the sequencer's own state encoding.
@@ -73,5 +79,6 @@ bind pmr_track_seq pmr_track_seq_cover u_track_seq_cover (
                     (state_q == ST_WSTEP)),
     .in_return(state_q == ST_WRET),
     .in_read_back((state_q == ST_BCMD) || (state_q == ST_BDRAIN)),
-    .in_slot(state_q == ST_SLOT)
+    .in_slot(state_q == ST_SLOT),
+    .slot_exit((state_q == ST_SEXIT) && cmd_fire)
 );

@@ -202,6 +202,7 @@ module pmr_track_seq (
   localparam ST_REXIT = 5'd26;  // restore, mode exits
   localparam ST_RWORK = 5'd27;  // back to working codes
   localparam ST_ABORT = 5'd28;  // watchdog abort, drain
+  localparam ST_SEXIT = 5'd29;  // mode exits after a slot
 
   // MOVE BATCHES
   localparam BATCH_W = 3;
@@ -288,6 +289,7 @@ module pmr_track_seq (
   reg [TRN_OP_W-1:0] cmd_op;
   reg [TRN_PAT_W-1:0] cmd_sel;
   wire cmd_exit_left;
+  wire exit_state;
   wire cmd_valid;
   wire cmd_fire;
   wire burst_last;
@@ -296,8 +298,9 @@ module pmr_track_seq (
   wire [TRN_PAT_W-1:0] center_sel;
   wire [TRN_PAT_W-1:0] word_sel;
 
+  assign exit_state = (state_q == ST_REXIT) || (state_q == ST_SEXIT);
   assign cmd_state = (state_q == ST_CENTER) || (state_q == ST_RCMD) || (state_q == ST_WCMD) ||
-      (state_q == ST_BCMD) || (state_q == ST_REXIT);
+      (state_q == ST_BCMD) || exit_state;
   assign reads_issue = {{(ISSUE_W - TRK_READS_W) {1'b0}}, reads_q};
   assign words_issue = (reads_q > 3'd2) ? 5'd2 : reads_issue;
   assign words_total = (words_issue == 5'd2) ? {wr_count_max, 1'b0} : {1'b0, wr_count_max};
@@ -326,7 +329,7 @@ module pmr_track_seq (
         cmd_op = OP_PRB_READ;
         cmd_sel = word_sel;
       end
-      ST_REXIT: begin
+      ST_REXIT, ST_SEXIT: begin
         cmd_op  = want_mpr_q ? OP_MPR_EXIT : OP_WL_EXIT;
         cmd_sel = {TRN_PAT_W{1'b0}};
       end
@@ -336,7 +339,7 @@ module pmr_track_seq (
   end
 
   assign cmd_valid = cmd_state && win_live &&
-      ((state_q == ST_REXIT) ? cmd_exit_left : (issued_q < cmd_total));
+      (exit_state ? cmd_exit_left : (issued_q < cmd_total));
   assign cmd_fire = cmd_valid && tp_cmd_ready;
   assign burst_last = cmd_fire && (issued_q + 1'b1 == cmd_total);
 
@@ -517,8 +520,16 @@ module pmr_track_seq (
           state_d = win_slot_req ? ST_SLOT : ST_CLOSE;
         end
       end
+      // A slice aborted by a watchdog sends no closing exit, so a mode
+      // that it left open is closed here, before the controller gets the
+      // channel back.
       ST_SLOT: begin
         if (win_slot_done) begin
+          state_d = (tp_mpr_open || tp_wl_open) ? ST_SEXIT : ST_CLOSE;
+        end
+      end
+      ST_SEXIT: begin
+        if (!cmd_exit_left && tp_idle) begin
           state_d = ST_CLOSE;
         end
       end
@@ -634,13 +645,14 @@ module pmr_track_seq (
       end
       if (clear_pulse) begin
         issued_q <= {ISSUE_W{1'b0}};
-      end else if (cmd_fire && state_q != ST_REXIT) begin
+      end else if (cmd_fire && !exit_state) begin
         issued_q <= issued_q + 1'b1;
       end
-      if (state_d == ST_REXIT && state_q != ST_REXIT) begin
+      if ((state_d == ST_REXIT && state_q != ST_REXIT) ||
+          (state_d == ST_SEXIT && state_q != ST_SEXIT)) begin
         want_mpr_q <= tp_mpr_open;
         want_wl_q  <= tp_wl_open;
-      end else if (cmd_fire && state_q == ST_REXIT) begin
+      end else if (cmd_fire && exit_state) begin
         if (want_mpr_q) begin
           want_mpr_q <= 1'b0;
         end else begin
