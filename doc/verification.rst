@@ -606,6 +606,35 @@ Top-level tests
        boot must leave every lane tracked and none faulty, queued or in a
        retrain, with ``RECOV_STATE`` IDLE. No window after tracking is
        enabled again may hold a slot
+   * - ``abort_exit_wdog``
+     - a lane retrained on ``CTRL.RETRAIN`` with an eye budget of 150
+       cycles and its sweep starting one to three indices below read DQS,
+       so every slice expires in MPR mode, at least one with an MPR_READ in
+       flight or waiting. Each attempt must raise ``WDOG`` bit 3 and ``RETRY`` (and
+       ``FALLBACK`` after the last), change no ``LANE_RD`` field, leave the
+       lane on its last-good codes and end its window with the slice's
+       MPR_READs and one MPR_EXIT taken after that walk and before
+       ``maint_req`` falls. Seed 3 restores the budget after the first
+       abort and must reach ``RETRAIN_OK``. No window may end with a mode
+       open and no application command may meet one
+   * - ``abort_exit_grant``
+     - a port budget of 200 cycles and every grant withheld from the first,
+       second or third MPR_READ of the first slot until 60 cycles past it.
+       At the MPR_EXIT that follows, ``WDOG`` bit 5, ``RETRY`` and ATTEMPT 1
+       must show with the lane on its last-good codes, and the window must
+       end with that exit taken. With seed 3 the exit's grant is also held
+       past the budget, a tracker abort: ``WDOG`` bit 5 again, every lane
+       interpolator on its working code, and the next tracking window
+       probes at ``RETRY_CFG.SPAN`` with ``RETRY`` raised, the one after at
+       ``SPAN``
+   * - ``abort_exit_drop``
+     - as ``abort_exit_wdog``, with ``maint_ack`` dropped while the
+       MPR_EXIT after the slot of each of the first two attempts waits for
+       its grant (1 to 4 edges), restore windows 1 to 4 edges later. The
+       exit must be withdrawn, the restore window must take exactly one
+       MPR_EXIT and leave every lane interpolator on its working code, the
+       attempt stays failed and the next tracking window runs the retry.
+       The lane falls back after the fourth attempt
 
 Fault tests
 -----------
