@@ -43,7 +43,10 @@ unsigned tracker_commands(const track_ref::Settings &s, bool write, bool widened
 // request while that MPR mode is open. Grants can be held from a hook.
 class SlotFollow : public Agent {
  public:
-  SlotFollow(CtrlModel &ctrl, DramModel &dram) : ctrl(ctrl), dram(dram) {}
+  SlotFollow(CtrlModel &ctrl, DramModel &dram)
+      : ctrl(ctrl), dram(dram), seen_windows(ctrl.windows.size()), cursor(ctrl.cmds.size()) {
+    if (seen_windows) window = seen_windows - 1;
+  }
 
   std::function<void(Bench &, unsigned)> on_read;  // number of the read in the window
   std::function<void(Bench &)> on_exit;
