@@ -700,6 +700,8 @@ static void run_window(Bench &b, Rng &rng, Table &t, LaneModel lanes[kLanes], in
 }
 
 // WINDOW PROTOCOL AND STEP SEQUENCE
+static const int kOpWlExit = 3;
+static const int kOpMprExit = 6;
 static const int kOpPatWrite = 7;
 static const int kPiPerLane = 3;
 static const int kOfsWdq = 1;
@@ -776,6 +778,27 @@ struct Protocol {
   bool aborted = false;    // a tracker abort came in this window
   int cut_slots = 0;       // windows that closed with a slot in progress
 
+  // command port and the modes that a slice leaves open
+  bool port_on = false;    // readiness and busy cycles played in the exit phases
+  int slot_modes = 0;      // open at the end of each slot, bit 0 MPR, bit 1 leveling
+  int first_hold = 0;      // readiness withheld from the first exit after a slot
+  int hold_left = 0;
+  int busy_left = 0;
+  bool mpr_open = false;
+  bool wl_open = false;
+  int exit_phase = 0;      // 1 from win_slot_done, 2 from a drop, 0 once maint_req falls
+  int drop_wait = -1;      // cycles an exit waits before the grant drops, -1 for none
+  size_t drop_after = 0;   // exits taken after the slot before that drop
+  int waited = 0;
+  int withdrawn = 0;       // modes open at the drop
+  int slots_done = 0;
+  std::vector<int> slot_cmds;     // commands taken from win_slot_done to the drop or close
+  std::vector<int> restore_cmds;  // commands taken in the restore window
+  uint64_t last_taken = 0;
+  uint64_t closed_at = 0;
+  int slot_moves = 0;      // move batches after the slot, before any drop
+  bool open_at_close = false;
+
   Protocol(Bench &bench, Rng &r) : b(bench), rng(r) {}
 
   void edge() {
@@ -815,8 +838,19 @@ struct Protocol {
       b.check(ack_at_edge && !dropped, "win_slot_go for a dropped window", -1, slot_offset);
       b.check(!aborted || b.cycle < abort_edge, "win_slot_go at or after a tracker abort", -1, slot_offset);
       slot_left = 12;
+      mpr_open = mpr_open || (slot_modes & 1);
+      wl_open = wl_open || (slot_modes & 2);
     }
-    if (slot_left > 0 && --slot_left == 0 && !dropped) top->seq_slot_done = 1;
+    if (slot_left > 0 && --slot_left == 0 && !dropped) {
+      top->seq_slot_done = 1;
+      slots_done++;
+      exit_phase = 1;
+      slot_cmds.clear();
+      restore_cmds.clear();
+      slot_moves = 0;
+      waited = 0;
+      hold_left = first_hold;
+    }
     if (!top->seq_maint_req) {
       if (slot_left > 0 && !dropped) cut_slots++;
       slot_left = 0;
@@ -893,6 +927,57 @@ struct Protocol {
     if (top->seq_move_fail) fails.push_back({b.cycle, int(top->seq_move_fail_lanes), open});
     if (top->seq_acc_start) acc_slots.push_back(top->seq_acc_slot);
     if (top->seq_save_work) saves.push_back(top->seq_save_work);
+
+    port();
+  }
+
+  // The port takes a command only inside a granted window with no
+  // withdrawal. Its mode flags follow the commands taken, and in the exit
+  // phases it may hold its readiness back and stays busy after each command.
+  void port() {
+    Vtracker_tb_top *top = b.top;
+    if (exit_phase && !top->seq_maint_req) {
+      closed_at = b.cycle;
+      open_at_close = mpr_open || wl_open;
+      exit_phase = 0;
+      drop_wait = -1;
+    }
+    if (exit_phase == 1 && dropped) {
+      exit_phase = 2;
+      withdrawn = (mpr_open ? 1 : 0) | (wl_open ? 2 : 0);
+      hold_left = rng.range(0, 3);
+    }
+    top->seq_tp_mpr_open = mpr_open;
+    top->seq_tp_wl_open = wl_open;
+    top->seq_tp_idle = !port_on || busy_left == 0;
+    if (busy_left > 0) busy_left--;
+    top->eval();
+    if (exit_phase == 1 && top->seq_batch_start) slot_moves++;
+
+    bool granted = top->seq_maint_req && top->seq_maint_ack && !top->seq_withdraw;
+    bool offered = top->seq_cmd_valid;
+    bool held = port_on && exit_phase && hold_left > 0;
+    if (exit_phase == 1 && drop_wait >= 0 && slot_cmds.size() == drop_after) {
+      held = true;
+      if (offered && waited++ == drop_wait) drop_at = int(b.cycle + 2 - granted_at);
+    }
+    bool ready = port_on ? granted && !held : true;
+    top->seq_tp_cmd_ready = ready;
+    if (!offered || !ready) {
+      if (offered && held && hold_left > 0) hold_left--;
+      return;
+    }
+
+    int op = top->seq_cmd_op;
+    if (op == kOpMprExit) mpr_open = false;
+    if (op == kOpWlExit) wl_open = false;
+    if (exit_phase == 1) slot_cmds.push_back(op);
+    if (exit_phase == 2) restore_cmds.push_back(op);
+    if (exit_phase) last_taken = b.cycle;
+    if (port_on) {
+      busy_left = rng.range(1, 4);
+      hold_left = rng.range(0, 4);
+    }
   }
 
   bool run_windows(size_t count) {
@@ -1144,6 +1229,83 @@ static void check_boot_at_drop(Bench &b, Protocol &p) {
   }
 }
 
+static std::vector<int> exits_of(int modes) {
+  std::vector<int> ops;
+  if (modes & 1) ops.push_back(kOpMprExit);
+  if (modes & 2) ops.push_back(kOpWlExit);
+  return ops;
+}
+
+static int ops_word(const std::vector<int> &ops) {
+  int word = 0;
+  for (int op : ops) word = word * 16 + op;
+  return word;
+}
+
+// A slot that ends with MPR or leveling mode open is followed by MPR_EXIT
+// and then WL_EXIT, for the open modes only, with no move, and the window
+// closes once the last exit has been taken, however long the port holds
+// its readiness back. With no mode open the window closes with no command.
+// A drop while an exit waits withdraws it, and the restore window sends
+// the exits still owed. The expected command lists are printed as hex
+// digits of the operations, first command first.
+static void check_slot_exits(Bench &b, Protocol &p) {
+  Vtracker_tb_top *top = b.top;
+  top->seq_interval = 300;
+  p.slot_req = true;
+  p.port_on = true;
+  b.check(p.run_windows(1), "window before the slot exits");
+
+  // slot ends with each set of open modes
+  for (int round = 0; round < 20; round++) {
+    int modes = round % 4;
+    p.slot_modes = modes;
+    p.first_hold = round / 4;
+    int slots = p.slots_done;
+    b.check(p.run_windows(1), "window with a slot", round);
+    b.check(p.slots_done == slots + 1, "one slot in the window", round, p.slots_done - slots, 1);
+    std::vector<int> expect = exits_of(modes);
+    b.check(p.slot_cmds == expect, "commands after the slot", modes, ops_word(p.slot_cmds), ops_word(expect));
+    b.check(p.slot_moves == 0, "moves after the slot", modes, p.slot_moves, 0);
+    b.check(!p.open_at_close, "window closed with a mode open", modes);
+    if (!p.slot_cmds.empty())
+      b.check(p.closed_at >= p.last_taken + 2, "window closed before the last exit was taken", modes,
+              int(p.closed_at - p.last_taken), 2);
+  }
+
+  // drops while an exit waits, before any exit or after MPR_EXIT
+  const int cases[4][2] = {{1, 0}, {2, 0}, {3, 0}, {3, 1}};  // modes, exits taken before the drop
+  for (int round = 0; round < 16; round++) {
+    int modes = cases[round % 4][0];
+    size_t taken = size_t(cases[round % 4][1]);
+    p.slot_modes = modes;
+    p.first_hold = round / 4 % 2 * 3;
+    p.drop_after = taken;
+    p.drop_wait = round / 8 * 3;
+    p.restore_wait = round / 4 % 2 * 2;
+    p.withdrawn = 0;
+    b.check(p.run_windows(1), "window dropped with an exit waiting", round);
+    std::vector<int> expect = exits_of(modes);
+    std::vector<int> before(expect.begin(), expect.begin() + taken);
+    std::vector<int> after(expect.begin() + taken, expect.end());
+    int owed = modes & ~(taken ? 1 : 0);
+    b.check(p.withdrawn == owed, "modes open at the drop", round, p.withdrawn, owed);
+    b.check(p.slot_cmds == before, "exits taken before the drop", round, ops_word(p.slot_cmds),
+            ops_word(before));
+    b.check(p.slot_moves == 0, "moves after the slot", round, p.slot_moves, 0);
+    b.check(p.restore_cmds == after, "exits of the restore window", round, ops_word(p.restore_cmds),
+            ops_word(after));
+    b.check(!p.open_at_close, "restore window closed with a mode open", round);
+    b.check(p.run_windows(1), "window after the restore window", round);
+  }
+
+  p.drop_wait = -1;
+  p.slot_modes = 0;
+  p.port_on = false;
+  p.slot_req = false;
+  b.check(p.run_windows(1), "window without a slot");
+}
+
 static void run_protocol(Bench &b, Rng &rng) {
   Vtracker_tb_top *top = b.top;
   Protocol p(b, rng);
@@ -1156,6 +1318,7 @@ static void run_protocol(Bench &b, Rng &rng) {
   check_failed_move(b, p);
   check_drop_at_slot(b, p);
   check_boot_at_drop(b, p);
+  check_slot_exits(b, p);
   top->seq_track_en = 0;
   b.agent = nullptr;
   printf("window protocol: %zu windows, %zu failed steps reported\n", p.windows.size(), p.fails.size());
@@ -1200,6 +1363,10 @@ int main(int argc, char **argv) {
   top->seq_point_pass = 0;
   top->seq_slot_req = 0;
   top->seq_slot_done = 0;
+  top->seq_tp_idle = 1;
+  top->seq_tp_cmd_ready = 1;
+  top->seq_tp_mpr_open = 0;
+  top->seq_tp_wl_open = 0;
   top->seq_own_sel = own_sel_with(-1, kOwnTrk);
   for (int n = 0; n < 3; n++) b.step();
   top->rst_n = 1;

@@ -83,6 +83,10 @@ module tracker_tb_top (
     seq_point_pass,
     seq_acc_start,
     seq_acc_slot,
+    seq_tp_idle,
+    seq_tp_cmd_ready,
+    seq_tp_mpr_open,
+    seq_tp_wl_open,
     seq_cmd_valid,
     seq_cmd_op,
     seq_cmd_pat,
@@ -187,6 +191,10 @@ module tracker_tb_top (
   input [LANE_NUM-1:0] seq_point_pass;
   output seq_acc_start;
   output [HIST_W-1:0] seq_acc_slot;
+  input seq_tp_idle;
+  input seq_tp_cmd_ready;
+  input seq_tp_mpr_open;
+  input seq_tp_wl_open;
   output seq_cmd_valid;
   output [TRN_OP_W-1:0] seq_cmd_op;
   output [TRN_PAT_W-1:0] seq_cmd_pat;
@@ -306,8 +314,8 @@ module tracker_tb_top (
   endgenerate
 
   // WINDOW PROTOCOL AND STEP SEQUENCE
-  // The command port is played as always ready and idle and no edge is
-  // probed, so a window is its moves, center check and saves.
+  // No edge is probed, so a window is its moves, center check, saves and
+  // the slot with the mode exits that follow it.
   wire seq_track_on;
   wire seq_win_open;
   wire seq_win_live;
@@ -428,14 +436,14 @@ module tracker_tb_top (
       .done_mask       (seq_done_mask),
       .err_mask        (seq_err_mask),
       .all_settled     (seq_settled),
-      .tp_idle         (1'b1),
+      .tp_idle         (seq_tp_idle),
       .tp_cmd_valid    (seq_cmd_valid),
       .tp_cmd_op       (seq_cmd_op),
       .tp_cmd_pat      (seq_cmd_pat),
-      .tp_cmd_ready    (1'b1),
+      .tp_cmd_ready    (seq_tp_cmd_ready),
       .tp_abort        (seq_tp_abort),
-      .tp_mpr_open     (1'b0),
-      .tp_wl_open      (1'b0),
+      .tp_mpr_open     (seq_tp_mpr_open),
+      .tp_wl_open      (seq_tp_wl_open),
       .save_work       (seq_save_work),
       .save_good       (seq_save_good),
       .trk_center_valid(seq_center_valid),
