@@ -1485,8 +1485,8 @@ random. It checks every lookup and its order, the decisions, targets and
 probe points, the seeding of a freshly armed lane, the window estimates
 with expired reads left out, the history, the estimates and the
 ``TRK_EDGE`` fields. The same testbench runs the window controller and the
-step sequencer with the command port and steppers played as always ready.
-It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
+step sequencer with the steppers played as always ready and the command
+port as always ready, except after a slot. It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
 ``TRACK_EN`` is cleared at four different points and set again, the report
 of a failed preparation in step 1 of its window and its loss on an abort,
 and that a lane with a failed move saves nothing. With slots asked for, it
@@ -1503,6 +1503,17 @@ handed back, and the return must then take the lane along. Windows whose
 ``init_done`` falls in the cycle of the drop pulse, or falls in the granted
 window one to three cycles before a drop, must end their request with no
 restore window, and windows must follow again once ``init_done`` is back.
+
+Slots then end with MPR mode, leveling mode or both left open, or with
+neither, in a port whose mode flags follow the exits it takes. The port
+holds its readiness back for 0 to 4 cycles before each exit and is busy
+for 1 to 4 cycles after it. The commands taken after the slot must be
+exactly MPR_EXIT and then WL_EXIT, for the open modes only, with no move,
+and ``maint_req`` must fall at an edge after the one at which the last
+exit was taken, with no mode left open. A slot with no mode open must be
+followed by no command. The grant is also dropped while an exit waits,
+before any exit or after MPR_EXIT of a pair, and the restore window must
+then send exactly the exits still owed.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
