@@ -646,6 +646,35 @@ Top-level tests
        boot must leave every lane tracked and none faulty, queued or in a
        retrain, with ``RECOV_STATE`` IDLE. No window after tracking is
        enabled again may hold a slot
+   * - ``abort_exit_wdog``
+     - a lane retrained on ``CTRL.RETRAIN`` with an eye budget of 150
+       cycles and its sweep starting one to three indices below read DQS,
+       so every slice expires in MPR mode, at least one with an MPR_READ in
+       flight or waiting. Each attempt must raise ``WDOG`` bit 3 and ``RETRY`` (and
+       ``FALLBACK`` after the last), change no ``LANE_RD`` field, leave the
+       lane on its last-good codes and end its window with the slice's
+       MPR_READs and one MPR_EXIT taken after that walk and before
+       ``maint_req`` falls. Seed 3 restores the budget after the first
+       abort and must reach ``RETRAIN_OK``. No window may end with a mode
+       open and no application command may meet one
+   * - ``abort_exit_grant``
+     - a port budget of 200 cycles and every grant withheld from the first,
+       second or third MPR_READ of the first slot until 60 cycles past it.
+       At the MPR_EXIT that follows, ``WDOG`` bit 5, ``RETRY`` and ATTEMPT 1
+       must show with the lane on its last-good codes, and the window must
+       end with that exit taken. With seed 3 the exit's grant is also held
+       past the budget, a tracker abort: ``WDOG`` bit 5 again, every lane
+       interpolator on its working code, and the next tracking window
+       probes at ``RETRY_CFG.SPAN`` with ``RETRY`` raised, the one after at
+       ``SPAN``
+   * - ``abort_exit_drop``
+     - as ``abort_exit_wdog``, with ``maint_ack`` dropped while the
+       MPR_EXIT after the slot of each of the first two attempts waits for
+       its grant (1 to 4 edges), restore windows 1 to 4 edges later. The
+       exit must be withdrawn, the restore window must take exactly one
+       MPR_EXIT and leave every lane interpolator on its working code, the
+       attempt stays failed and the next tracking window runs the retry.
+       The lane falls back after the fourth attempt
 
 Fault tests
 -----------
@@ -1496,8 +1525,8 @@ random. It checks every lookup and its order, the decisions, targets and
 probe points, the seeding of a freshly armed lane, the window estimates
 with expired reads left out, the history, the estimates and the
 ``TRK_EDGE`` fields. The same testbench runs the window controller and the
-step sequencer with the command port and steppers played as always ready.
-It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
+step sequencer with the steppers played as always ready and the command
+port as always ready, except after a slot. It checks the ``TRK_INTERVAL`` sample at each rise, the window count after
 ``TRACK_EN`` is cleared at four different points and set again, the report
 of a failed preparation in step 1 of its window and its loss on an abort,
 and that a lane with a failed move saves nothing. With slots asked for, it
@@ -1514,6 +1543,17 @@ handed back, and the return must then take the lane along. Windows whose
 ``init_done`` falls in the cycle of the drop pulse, or falls in the granted
 window one to three cycles before a drop, must end their request with no
 restore window, and windows must follow again once ``init_done`` is back.
+
+Slots then end with MPR mode, leveling mode or both left open, or with
+neither, in a port whose mode flags follow the exits it takes. The port
+holds its readiness back for 0 to 4 cycles before each exit and is busy
+for 1 to 4 cycles after it. The commands taken after the slot must be
+exactly MPR_EXIT and then WL_EXIT, for the open modes only, with no move,
+and ``maint_req`` must fall at an edge after the one at which the last
+exit was taken, with no mode left open. A slot with no mode open must be
+followed by no command. The grant is also dropped while an exit waits,
+before any exit or after MPR_EXIT of a pair, and the restore window must
+then send exactly the exits still owed.
 
 ``unit:builder`` builds about 2,600 tables per run (smooth, dense and sparse,
 backward codes, wrap cases, edge cases one count either side of each limit,
