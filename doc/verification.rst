@@ -1633,10 +1633,11 @@ Not yet covered
   sweep at the widened sample count. After two or more retries those
   others are not checked, because the probe keeps only the first and the
   last sweep.
-* No check looks at the lane in retrain during and after a restore window.
-  A move of the eye trainer or the supervisor taken in a restore window,
-  and a restore window that ends with that lane off its working codes, pass
-  every test.
+* A move of the eye trainer or the supervisor taken in a restore window
+  passes every test, as long as the lane ends on its working codes.
+  ``drop_stress_fault``, ``drop_restore_again`` and ``abort_exit_drop``
+  check that the lane in retrain is on its working codes once the restore
+  window has closed.
 * Only ``fault_isolation`` runs the tracking reference among the fault
   tests. The others hold the moves of the other lanes to one step a
   window, to no move of a working code with still eyes and to three steps
