@@ -223,26 +223,29 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | `recovery` | `pmr_recovery` | c0276f1 | 1,525 | 31,912 | 3.803 | 5.220 | 0.344 | 0.198 | equivalent |
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3054f4f | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 72488c7 | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
-| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | c0276f1 | 40,360 | 651,087 | 4.423 | 5.473 | 0.287 | 0.195 | equivalent |
-| `top` | the whole block | c0276f1 | 106,133 | 1,924,933 | 3.852 | 5.545 | 0.269 | 0.163 | equivalent |
+| `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 236cf03 | 40,213 | 649,582 | 4.360 | 5.442 | 0.311 | 0.196 | equivalent |
+| `top` | the whole block | 236cf03 | 106,306 | 1,919,513 | 3.820 | 5.680 | 0.267 | 0.171 | equivalent |
 
 Areas are those of the placed standard cells and the macro. Every unit was
 routed with no unrouted net, no router DRC violation and no slew,
 capacitance or fanout violation in the final metrics. Without `top`, the
-units hold 106,273 synthesized cells, counting the stepper and its output
+units hold 106,126 synthesized cells, counting the stepper and its output
 stage 13 times. The proofs compare the macro at its pins and, with two
 clocks in a unit, leave glitches and crossings unchecked.
 
 The RTL column gives the commit each unit was laid out from. The release
-RTL is that of commit c0276f1. On 3054f4f and 72488c7 the modules of the
+RTL is that of commit f57c6a8, and 236cf03 has the same RTL, include files,
+SDC and layout scripts. On 3054f4f, 72488c7 and c0276f1 the modules of the
 units laid out there, the include files, the SDC and the layout scripts are
-the same as on c0276f1. Only `pmr_recovery` and the drift tracker changed
-after them, and both were laid out again on c0276f1 with the whole block.
-The paths from the `maint_ack` pin to the command-port withdrawal
-and to the tracker's move abort are timed in the `drift_tracker` and `top`
-layouts (worst +4.42 ns and +5.06 ns at the slow corner). The two bundled
-crossings have +8.94 ns (command) and +10.12 ns (count) at the slow corner
-of the whole block.
+the same as on f57c6a8. Only the step sequencer of the tracker
+(`pmr_track_seq`) changed after c0276f1, and the two units that hold it,
+`drift_tracker` and `top`, were laid out again on 236cf03. The paths from
+the `maint_ack` pin to the command-port withdrawal and to the tracker's
+move abort are timed in the `drift_tracker` and `top` layouts (worst
++4.36 ns and +5.18 ns at the slow corner). The two bundled crossings have
++9.22 ns (command) and +10.22 ns (count) at the slow corner of the whole
+block. These four figures come from a timing report on the routed
+databases of `make pnr`, run by hand and not part of the target.
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
@@ -260,9 +263,10 @@ The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported
 apart only when the run ends on the test's own failure line and every ERROR
 line it prints matches the pattern of its row. A hang, a crash, an
-assertion or any other error fails the target as usual. None of the entries
-below is a known corruption of data or a hang of the block. Two are rules
-that software must keep, and they are listed apart.
+assertion or any other error fails the target as usual. One entry below is
+a known corruption of data, after a boot with an eye disabled, and none is
+a hang of the block. Two are rules that software must keep, and they are
+listed apart.
 
 Targets missed:
 
@@ -324,6 +328,21 @@ Targets missed:
   changed in this release, and the routed block meets setup by 3.852 ns at
   the slow corner.
 
+Data corruption:
+
+- A boot with `CTRL.RDEYE_EN` set and `CTRL.WREYE_EN` clear whose read eye
+  is aborted by a watchdog in its last attempt after its MPR_ENTER raises
+  `init_done` with the DRAM in MPR mode. An aborted run sends no closing
+  exit, and no later run of that boot clears the mode. A leveling run
+  aborted in its last attempt with both eyes disabled leaves leveling mode
+  open the same way, and so does a recalibration with no training enabled
+  that passes RECHECK during a read-eye slice. In mission the tracker
+  closes a mode that an aborted slice left open before the window ends
+  (`abort_exit_wdog`, `abort_exit_grant`, `abort_exit_drop`). The fix is an
+  aborted run that sends the exit of the mode it left open once its reads
+  have drained (design review, Review of the mode exit after a slot). No
+  test runs these boot cases.
+
 Rules for software:
 
 - A lane carries no application traffic while it is retrained, because
@@ -346,10 +365,22 @@ Weaknesses:
   the requirements.
 - The recovery bound of the interface note is 2,050 windows at reset
   settings, with the time-bounded slices and the two refreshes.
-- Early drops near the ends of a slot have one of two outcomes at the
-  ports, because the slot starts and the slice is judged at edges that the
-  ports do not show. The drop tests accept either, so they cannot tell
-  which of the two the block took.
+- The interface note (Errors and recovery, Retrain in mission) gives the
+  edges at which an early drop near either end of a retrain slot turns
+  from one outcome to the other. `drop_bound_start`,
+  `drop_bound_read_pause` and `drop_bound_write_pause` check them for a
+  slot that starts after a walk or a read-back and for paused slices. The
+  starts after returns that change no code (t + 6, t + 7, t + 9), the end
+  of a run, a final move that changes no code and the walks to the
+  last-good codes were derived from the RTL, and no test checks them. All
+  but t + 7 and the final move that changes no code were also seen in
+  runs with a temporary probe. After a write-eye point whose move changed no code
+  the ports cannot tell whether the slice paused, so those drops are
+  accepted either way.
+- A watchdog 5 expiry on the grant of the exit that follows an aborted
+  slice is charged to the tracker and fails the tracking step of every lane
+  tracked in the window, although their steps had passed, as after any
+  tracker abort before a window is judged (`abort_exit_grant` 3).
 - An eye-trainer move offered in the cycle of its abort can be taken in a
   restore window granted one edge after the drop. The abort reaches the
   stepper in the next cycle, before any step, so no code changes, but the
