@@ -353,6 +353,22 @@ module pmr_lin_merge (
   wire signed [DIFF_W-1:0] pick_last_phase = last_phase_all[pick_pi*DIFF_W+:DIFF_W];
   wire signed [DIFF_W-1:0] pick_high_phase = high_phase_all[pick_pi*DIFF_W+:DIFF_W];
 
+  // PAIR SUM BY INTERPOLATOR
+  // Each interpolator's sum is formed ahead of the pick and only the sum is
+  // selected, to keep the adder off the path from the pending counts.
+  wire [PI_SLOTS*(DIFF_W+1)-1:0] pair_sum_all;
+
+  generate
+    for (gi = 0; gi < PI_SLOTS; gi = gi + 1) begin : g_pair_sum
+      wire signed [DIFF_W-1:0] pi_last_phase = last_phase_all[gi*DIFF_W+:DIFF_W];
+      wire signed [DIFF_W-1:0] pi_high_phase = high_phase_all[gi*DIFF_W+:DIFF_W];
+      assign pair_sum_all[gi*(DIFF_W+1)+:DIFF_W+1] = {pi_last_phase[DIFF_W-1], pi_last_phase}
+          + {pi_high_phase[DIFF_W-1], pi_high_phase};
+    end
+  endgenerate
+
+  wire signed [DIFF_W:0] pick_pair_sum = pair_sum_all[pick_pi*(DIFF_W+1)+:DIFF_W+1];
+
   // ENTERING GRID POINT
   // The grid point that takes over the slot lies above every code before
   // the last one, so only the highest of those and the last code compete.
@@ -422,8 +438,7 @@ module pmr_lin_merge (
       p7_enter_index_q <= pick_base + 8'd8;
       p7_last_phase_q <= pick_last_phase;
       p7_high_phase_q <= pick_high_phase;
-      p7_pair_sum_q <= {pick_last_phase[DIFF_W-1], pick_last_phase} +
-          {pick_high_phase[DIFF_W-1], pick_high_phase};
+      p7_pair_sum_q <= pick_pair_sum;
     end
   end
 
