@@ -58,6 +58,7 @@ module pmr_tone_mon (
   localparam SQ_W = 2 * QMAX_W + SHIFT_MAX;  // q*q shifted
   localparam RHS_W = SQ_W + 1;
   localparam PROD_W = QMAX_W + FRAC_W;
+  localparam ORD_SPLIT = 4;  // order bits in the low partial product
   localparam LIMIT_SHIFT = 8;
 
   // DECLARATIONS
@@ -77,6 +78,7 @@ module pmr_tone_mon (
   wire [FRAC_W-1:0] distance;
   wire [RHS_W-1:0] limit_term;
   wire issue_last;
+  wire [PROD_W-1:0] p2_prod;
 
   reg gate_short_q;
   reg gate_long_q;
@@ -103,9 +105,11 @@ module pmr_tone_mon (
   reg p1_valid_q;
   reg [QMAX_W-1:0] p1_ord_q;
   reg [FRAC_W-1:0] p1_distance_q;
-  reg [RHS_W-1:0] p1_rhs_q;
+  reg [SQ_W-1:0] p1_sq_q;
+  reg [LIMIT_W-1:0] p1_limit_q;
   reg p2_valid_q;
-  reg [PROD_W-1:0] p2_prod_q;
+  reg [ORD_SPLIT+FRAC_W-1:0] p2_prod_lo_q;  // q[3:0] * distance
+  reg [PROD_W-ORD_SPLIT-1:0] p2_prod_hi_q;  // q[8:4] * distance
   reg [RHS_W-1:0] p2_rhs_q;
   reg chk_fail_q;
   reg tm_short_done;
@@ -267,42 +271,50 @@ module pmr_tone_mon (
 
   // DISTANCE AND LIMIT
   assign distance   = acc_a_q[FRAC_W-1] ? (~acc_a_q + 1'b1) : acc_a_q;
-  assign limit_term = {{(RHS_W - LIMIT_W - LIMIT_SHIFT) {1'b0}}, cfg_limit, {LIMIT_SHIFT{1'b0}}};
+  assign limit_term = {{(RHS_W - LIMIT_W - LIMIT_SHIFT) {1'b0}}, p1_limit_q, {LIMIT_SHIFT{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
       p1_ord_q <= {QMAX_W{1'b0}};
       p1_distance_q <= {FRAC_W{1'b0}};
-      p1_rhs_q <= {RHS_W{1'b0}};
+      p1_sq_q <= {SQ_W{1'b0}};
+      p1_limit_q <= {LIMIT_W{1'b0}};
     end else begin
       p1_valid_q <= chk_run_q;
       p1_ord_q <= ord_q;
       p1_distance_q <= distance;
-      p1_rhs_q <= limit_term + {1'b0, acc_sq_q};
+      p1_sq_q <= acc_sq_q;
+      p1_limit_q <= cfg_limit;
     end
   end
 
   // PRODUCT
+  // The order is split into two partial products, which the compare stage
+  // adds, because the whole 9 by 24 bit multiply does not fit one cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid_q <= 1'b0;
-      p2_prod_q  <= {PROD_W{1'b0}};
-      p2_rhs_q   <= {RHS_W{1'b0}};
+      p2_valid_q   <= 1'b0;
+      p2_prod_lo_q <= {(ORD_SPLIT + FRAC_W) {1'b0}};
+      p2_prod_hi_q <= {(PROD_W - ORD_SPLIT) {1'b0}};
+      p2_rhs_q     <= {RHS_W{1'b0}};
     end else begin
-      p2_valid_q <= p1_valid_q;
-      p2_prod_q  <= p1_ord_q * p1_distance_q;
-      p2_rhs_q   <= p1_rhs_q;
+      p2_valid_q   <= p1_valid_q;
+      p2_prod_lo_q <= p1_ord_q[ORD_SPLIT-1:0] * p1_distance_q;
+      p2_prod_hi_q <= p1_ord_q[QMAX_W-1:ORD_SPLIT] * p1_distance_q;
+      p2_rhs_q     <= limit_term + {1'b0, p1_sq_q};
     end
   end
 
   // COMPARE
+  assign p2_prod = {p2_prod_hi_q, {ORD_SPLIT{1'b0}}} + {{(QMAX_W - ORD_SPLIT) {1'b0}}, p2_prod_lo_q};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_fail_q <= 1'b0;
     end else if (chk_start) begin
       chk_fail_q <= 1'b0;
-    end else if (p2_valid_q && ({{(RHS_W - PROD_W) {1'b0}}, p2_prod_q} < p2_rhs_q)) begin
+    end else if (p2_valid_q && ({{(RHS_W - PROD_W) {1'b0}}, p2_prod} < p2_rhs_q)) begin
       chk_fail_q <= 1'b1;
     end
   end
