@@ -211,8 +211,10 @@ Tone monitor
 short gate, runs the band and ratio checks and pulses ``tm_short_done`` with
 ``tm_band_ok`` and ``tm_ratio_ok``. At the fall of the long gate it runs the
 ratio check with ``QMAX`` and K = L + 7 and pulses ``tm_long_done``
-(``tm_band_ok`` is then 1). The ratio check tests one order per cycle with
-a registered multiplier, so a check of 256 orders takes under 300 cycles.
+(``tm_band_ok`` is then 1). The ratio check tests one order per cycle, so a
+check of 256 orders takes under 300 cycles. The product of the order and the
+distance is registered as two partial products, split at order bit 4, and
+the compare stage adds them.
 ``tm_lost`` is high while the activity toggle has not changed for more than
 ``cfg_lost_limit`` cycles or while the tone domain is in reset.
 
