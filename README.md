@@ -10,11 +10,11 @@ in parallel. In mission it tracks drift in maintenance windows and recovers
 lanes from faults. The RTL is Verilog-2005.
 
 This tree is the candidate for release 1.0. It has every feature of the
-requirements and has been laid out unit by unit and as a whole block at
-both corners, with every routed netlist proven equal to its RTL. One
-sign-off check is still open, the synthesis slack of the table merge. It
-and the targets the block misses are listed with their best figures under
-Known issues.
+requirements, meets 80 MHz in synthesis of the whole block, and has been
+laid out unit by unit and as a whole block at both corners, with every
+routed netlist proven equal to its RTL. The targets the block misses are
+listed with their best figures under Known issues, with one known
+corruption of data after a boot that leaves an eye disabled.
 
 ```
             tone_clk domain             clk domain (80 MHz)
@@ -155,9 +155,9 @@ unless the row says otherwise.
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
 | other lanes during a recovery | read DQS within one step of the eye center | up to about 1.9 steps on drifting eyes | `make test`, `fault_isolation` (known issue) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | not met: worst setup slack −0.163 ns (`p7_pair_sum_q[25]` of the table merge), total −0.284 ns over two endpoints; 106,133 cells, 18,021 flops, 1.83 mm² with the SRAM macro | `make synth` |
-| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.163 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
-| equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them (RTL to synthesized netlist in 62 s, synthesized to routed in 3 s) | `make pnr`, `make eqcheck` |
+| synthesis, slow corner, 80 MHz | no negative slack | met: worst setup slack +0.894 ns (`visit_q[1]` of the tracker's step sequencer), no negative slack; 107,321 cells, 18,045 flops, 1.85 mm² with the SRAM macro (commit 0fbb9e3) | `make synth` |
+| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.135 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
+| equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.3 % (3,277 of 3,301), branches 98.7 % (1,592 of 1,613), 41 of 41 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
@@ -210,8 +210,8 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `cal_counter` | `pmr_cal_counter` (tone domain) | 72488c7 | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
 | `cal_ctrl` | `pmr_cal_ctrl` | 3054f4f | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
-| `tone_mon` | `pmr_tone_mon` | 72488c7 | 2,447 | 42,147 | 3.305 | 7.145 | 0.294 | 0.200 | equivalent |
-| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 72488c7 | 26,071 | 459,239 | 4.779 | 5.690 | 0.351 | 0.197 | equivalent |
+| `tone_mon` | `pmr_tone_mon` | 0fbb9e3 | 2,536 | 44,643 | 4.401 | 7.929 | 0.436 | 0.197 | equivalent |
+| `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 0fbb9e3 | 26,968 | 469,801 | 5.370 | 5.888 | 0.315 | 0.194 | equivalent |
 | `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 3054f4f | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
 | `move_mux` | `pmr_move_mux` | 72488c7 | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
 | `stepper` | `pmr_stepper`, one of 13 | 72488c7 | 533 | 12,015 | 3.630 | 5.165 | 0.375 | 0.201 | equivalent |
@@ -224,28 +224,28 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3054f4f | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 72488c7 | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
 | `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 236cf03 | 40,213 | 649,582 | 4.360 | 5.442 | 0.311 | 0.196 | equivalent |
-| `top` | the whole block | 236cf03 | 106,306 | 1,919,513 | 3.820 | 5.680 | 0.267 | 0.171 | equivalent |
+| `top` | the whole block | 0fbb9e3 | 107,321 | 1,940,903 | 3.798 | 5.812 | 0.296 | 0.135 | equivalent |
 
 Areas are those of the placed standard cells and the macro. Every unit was
 routed with no unrouted net, no router DRC violation and no slew,
 capacitance or fanout violation in the final metrics. Without `top`, the
-units hold 106,126 synthesized cells, counting the stepper and its output
+units hold 107,112 synthesized cells, counting the stepper and its output
 stage 13 times. The proofs compare the macro at its pins and, with two
 clocks in a unit, leave glitches and crossings unchecked.
 
 The RTL column gives the commit each unit was laid out from. The release
-RTL is that of commit f57c6a8, and 236cf03 has the same RTL, include files,
-SDC and layout scripts. On 3054f4f, 72488c7 and c0276f1 the modules of the
-units laid out there, the include files, the SDC and the layout scripts are
-the same as on f57c6a8. Only the step sequencer of the tracker
-(`pmr_track_seq`) changed after c0276f1, and the two units that hold it,
-`drift_tracker` and `top`, were laid out again on 236cf03. The paths from
-the `maint_ack` pin to the command-port withdrawal and to the tracker's
-move abort are timed in the `drift_tracker` and `top` layouts (worst
-+4.36 ns and +5.18 ns at the slow corner). The two bundled crossings have
-+9.22 ns (command) and +10.22 ns (count) at the slow corner of the whole
-block. These four figures come from a timing report on the routed
-databases of `make pnr`, run by hand and not part of the target.
+RTL is that of commit 0fbb9e3. On 3054f4f, 72488c7, c0276f1 and 236cf03
+the modules of the units laid out there, the include files, the SDC and
+the layout scripts are the same as on 0fbb9e3. After c0276f1 the step
+sequencer of the tracker (`pmr_track_seq`), the table merge and the tone
+monitor changed, and the units that hold them were laid out again:
+`drift_tracker` on 236cf03, `lin_builder`, `tone_mon` and `top` on 0fbb9e3.
+The paths from the `maint_ack` pin to the command-port withdrawal and to
+the tracker's move abort are timed in the `drift_tracker` and `top`
+layouts (worst +4.36 ns and +5.05 ns at the slow corner). The two bundled
+crossings have +9.33 ns (command) and +9.97 ns (count) at the slow corner
+of the whole block. These four figures come from a timing report on the
+routed databases of `make pnr`, run by hand and not part of the target.
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
@@ -300,8 +300,10 @@ Targets missed:
   and probe walks of 20 codes out and 21 back, and the runs exceed both. No
   fixed window content can bound the window under an unbounded grant wait,
   and the RTL was left as it is. A retry window at `RETRY_CFG.SPAN` 4 takes
-  about 610 cycles, and the last slice of a retrain's eye run lasts over
-  600 cycles about three times a retrain, which delays the next request.
+  about 610 cycles. In the fault tests 8 or 9 of 268 to 298 windows with a
+  slot last more than 600 cycles, mostly the last slice of an eye run, and
+  each delays the next request by up to about 390 cycles (design note,
+  Training path, Retrain cost and drift).
 - The drift target is met on near-ideal interpolators but not on every
   random model with up to 4 steps of INL, where read DQS reached 1.20 step.
   Every run stays within its model's half-gap floor plus the budget of the
@@ -316,17 +318,6 @@ Targets missed:
   count uncertainty. A rejected tone leaves the tables invalid, so that
   boot runs unlinearized. Short calibrations (below 16,384 samples a code)
   resolve fewer orders and need a lower `QMAX` for valid tables.
-
-- Synthesis of the whole block misses 80 MHz (`make synth`, commit
-  c0276f1). Its timing uses ideal clocks and wires estimated from fan-out,
-  before any repair. Two bits of the pair sum of the table merge
-  (`p7_pair_sum_q[25:24]`) fail by 0.163 and 0.121 ns, on the path from the
-  pending counts (`st_count_q`) through the pick and the phase select to
-  the adder. The figure moves with unrelated changes, because the
-  estimate depends on the whole netlist. On commit 72488c7, whose RTL of
-  the table merge is the same, it was +0.153 ns. The table merge was not
-  changed in this release, and the routed block meets setup by 3.852 ns at
-  the slow corner.
 
 Data corruption:
 
