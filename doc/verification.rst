@@ -1709,8 +1709,9 @@ must match a point, and a point that it excludes must never run.
 Results
 ~~~~~~~
 
-The run of ``.ci/run`` on a clean clone of commit c0276f1 (8 cores, a
-layout running beside it) gave the figures below for ``make coverage``.
+The run of ``.ci/run`` on a clean clone of commit 0fbb9e3 (8 cores, with
+layouts and another run of ``.ci/run`` beside it) gave the figures below
+for ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1720,17 +1721,17 @@ layout running beside it) gave the figures below for ``make coverage``.
      - measured
    * - lines of ``rtl/``
      - at least 90 %
-     - 3,277 of 3,301, 99.3 %
+     - 3,298 of 3,308, 99.7 %
    * - branches of ``rtl/``
      - at least 90 %
-     - 1,592 of 1,613, 98.7 %
+     - 1,606 of 1,618, 99.3 %
    * - cover points hit
      - all
-     - 41 of 41, 6 points excluded by 6 entries, 253 coverage files
+     - 42 of 42, 6 points excluded by 6 entries, 270 coverage files
    * - run time
      - none given
      - 30 minutes on commit 8182846 at four jobs, 21 of them for the
-       instrumented builds; not timed apart in the run on c0276f1
+       instrumented builds; not timed apart in the run on 0fbb9e3
 
 Cover points
 ~~~~~~~~~~~~
@@ -1750,31 +1751,34 @@ cycle.
      - counts
    * - ``c_wrap_up``, ``c_wrap_down``
      - an output stage walks from raw code 127 to 0 and from 0 to 127
-     - 5,634, 3,176
+     - 6,713, 3,658
    * - ``c_abort_in_walk``, ``c_abort_in_lookup``
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
-     - 791, 48
+     - 814, 50
    * - ``c_drop_move``, ``c_drop_center``, ``c_drop_save``, ``c_drop_out``,
        ``c_drop_read_probe``, ``c_drop_write_probe``, ``c_drop_return``,
        ``c_drop_read_back``
      - an early drop of ``maint_ack`` in window steps 1 to 7 (step 2 with
        its drain, step 5 of a read and of a write window with its commands,
        drains and steps, step 7 with its commands and drain)
-     - 27, 58, 9, 90, 20, 6, 15, 1
+     - 27, 60, 9, 101, 21, 6, 19, 3
    * - ``c_drop_slot``
      - an early drop in the slot of a retrain
-     - 56
+     - 83
+   * - ``c_slot_exit``
+     - an exit taken after a slot that an aborted slice left in MPR mode
+     - 57
    * - ``c_retrain_lane0`` to ``c_retrain_lane3``
      - the read eye of a retrain of each lane
-     - 559,538, 546,386, 644,340, 564,113
+     - 663,607, 546,386, 801,353, 735,297
    * - ``c_retrain_write_eye``, ``c_retrain_fallback``
      - the write eye of a retrain, and the walk of a lane that falls back
-     - 1,277,604, 212
+     - 1,530,967, 236
    * - ``c_cal_attempt1`` to ``3``, ``c_wl_attempt1`` to ``3``,
        ``c_eye_attempt1`` to ``3``
      - each widened retry of the calibration sweep, of write leveling and of
        an eye run in a boot
-     - 6, 1, 1, 14, 2, 2, 12, 3, 3
+     - 6, 1, 1, 15, 2, 2, 12, 3, 3
    * - ``c_parity_stepper``, ``c_parity_engine``, ``c_parity_tracker``
      - a parity error on a lookup of a stepper, of the training engines and
        of the tracker
@@ -1783,7 +1787,7 @@ cycle.
        ``c_tone_ratio_long``
      - a tone rejected below and above the band and by the ratio check on
        the short and on the long count
-     - 2, 6, 8, 17
+     - 6, 6, 8, 17
    * - ``c_w1c_sticky``, ``c_w1c_parity_pi``, ``c_w1c_lane_fail``,
        ``c_w1c_wdog_status``, ``c_w1c_lane_fallback``, ``c_w1c_pi_fallback``
      - a clearing write of a bit in the cycle its event sets it, for every
@@ -1796,18 +1800,19 @@ test also times eight drops from the retirement of that read, one cycle
 apart.
 
 The window steps are named by the state encoding of ``pmr_track_seq``
-(``ST_MOVE`` to ``ST_BDRAIN`` and ``ST_SLOT``), which the bind of
+(``ST_MOVE`` to ``ST_BDRAIN``, ``ST_SLOT`` and ``ST_SEXIT``), which the bind of
 ``dv/sva/pmr_track_seq_cover.sv`` maps to steps 1 to 7 of the interface
 note, section Mission. A change of that encoding must be followed there.
 
 Gaps
 ~~~~
 
-These lines and branches ran in no test, and no test has been written for
-them yet. The rows of ``pmr_boot_seq``, ``pmr_recovery``,
-``pmr_track_seq`` and ``pmr_window_ctrl`` are those that ``make coverage``
-reported on commit c0276f1. The reading of why the tests miss them is ours and has
-not been checked by a run.
+These lines and branches ran in no test of the run on commit 0fbb9e3. The
+reading of why the tests miss them is ours and has not been checked by a
+run. The tests written for the earlier list of gaps reach the rest of it:
+``cal_wdog_fallback``, ``recheck_wdog_refused``, ``boot_skip_rdeye``,
+``sweep_no_pulse``, ``lat_max_late``, ``recal_before_slot``,
+``window_saturation`` and the slot-exit case of ``unit:tracker``.
 
 .. list-table::
    :header-rows: 1
@@ -1817,27 +1822,16 @@ not been checked by a run.
      - not reached because
    * - ``pmr_cal_counter``: the request withdrawn in ``ST_COUNT``,
        ``ST_SHORT`` and ``ST_TAIL``
-     - no test aborts a count or a short window while the tone domain is
-       still counting it
-   * - ``pmr_boot_seq``: RECHECK refused by an expiry of the tone watchdog
-       (watchdog 1) in its last attempt
-     - no test lets the short window of a recalibration outlast its budget
-   * - ``pmr_boot_seq``: a calibration watchdog expiry with no retry left,
-       which leads to the fallback
-     - ``cal_retry_attempt`` and ``wdog_tone`` expire with retries left
+     - the interface note has no cancel of a calibration. ``tone_cut_scan``
+       and ``recheck_wdog_refused`` withdraw requests by watchdog expiries,
+       which reach the counter only once it has reported
    * - ``pmr_boot_seq``: the waiting arms of ``hand_ok`` and ``settle_ok``
      - the engines always finish with the steppers settled and the port
        idle, so the sequencer never waits; not proved unreachable
-   * - ``pmr_boot_train``: leveling followed by the write eye with the read
-       eye disabled
-     - no test disables the read eye alone
    * - ``pmr_recovery``: a slot handed back at once because a boot started
        between the slot request and the slot
-     - no test starts a boot in that interval
-   * - ``pmr_recovery``: a cancel in ``RSEQ_WAIT``, before the eye run has
-       started
-     - no test cancels a retrain between the choice of its lane and its
-       first slot
+     - ``recal_before_slot`` withholds the grants, so no slot comes; RECHECK
+       would have to pass within a few cycles of a slot
    * - ``pmr_recovery``: ``refresh_count`` saturated at 128
      - no refresh sweep is long enough, with the margin of its attempt,
        to reach 256 points
@@ -1845,17 +1839,10 @@ not been checked by a run.
        against indices past the last interpolator and slot
      - no build presents such an index, which may be impossible; not
        proved
-   * - ``pmr_track_seq``: a restore window that exits leveling mode
-     - no tracking window is dropped in leveling mode
-   * - ``pmr_window_ctrl``: the interval counter and the window length
-       saturated at 65,535 cycles
-     - no test waits 65,535 cycles
-   * - ``pmr_sweep_seq``: a point with no commands, and mode exits not
-       taken in their first cycle
-     - every sweep point sends commands, and the port took every exit at
-       once
-   * - ``pmr_train_port``: the age of a read at its saturation value
-     - no read waits that long
+   * - ``pmr_sweep_seq``: mode exits not taken in their first cycle
+     - the port is idle when a run or slice offers its first exits, so it
+       takes them at once; a held grant (``sweep_no_pulse``) delays
+       ``trn_gnt`` but not the hand-over to the port
 
 Formal proofs
 -------------
@@ -2245,10 +2232,10 @@ change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
 of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
 lines, one below its share, until a later draw adds one.
 
-M76 to M86 were not drawn. They came with the design changes that added
+M76 to M88 were not drawn. They came with the design changes that added
 their conditions to the error supervisor (M76 to M79 and M83), the window
 controller (M80) and the step sequencer of the tracker (M81, M82 and M84 to
-M86). M36, M57, M59 and M67 left the table when their lines changed.
+M88). M36, M57, M59 and M67 left the table when their lines changed.
 
 Results
 ~~~~~~~
@@ -2292,6 +2279,9 @@ table below gives the verdict of every live row.
    * - M73
      - ``top:regs_irq_wdog:1``
      - killed
+   * - M87
+     - ``top:abort_exit_wdog:1``
+     - killed
    * - M75
      - ``top:regs_reset:1``
      - killed
@@ -2332,16 +2322,18 @@ table below gives the verdict of every live row.
      - ``unit:stepper``
      - killed
    * - M40, M41, M42, M55, M65, M69, M70, M74, M80, M81, M82, M84, M85,
-       M86
+       M86, M88
      - ``unit:tracker``
      - killed
    * - M52
      - ``unit:tracker``
      - survived, waived
 
-The error supervisor and the step sequencer of the tracker
-(``pmr_recovery.v`` and ``pmr_track_seq.v``) changed after commit 8182846.
-Every row still finds its old text on the line it names.
+Rows are applied at the occurrence of their old text nearest the line they
+name, and ``dv/mutants/run.sh --check`` applies every row to a scratch copy
+of its file without building, so a row whose line has moved is found and
+its line number updated. On commit 0fbb9e3 every live row resolves to the
+line it names.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
