@@ -2240,13 +2240,10 @@ M88). M36, M57, M59 and M67 left the table when their lines changed.
 Results
 ~~~~~~~
 
-The table holds 86 rows: 73 live rows and 13 ``#left`` rows. ``make
-mutants-ci`` on commit 8182846 ran the 69 rows that the table held then
-and gave 68 killed, 1 waived and 0 not killed of 69. M52 is the waived row
-(section Equivalent rows). M83 to M86 were added after that commit and were
-run by id with ``dv/mutants/run.sh``, M83 to M85 on commit 12456b0 and M86
-on commit 66ba582. Each baseline passed and the four rows were killed. The
-table below gives the verdict of every live row.
+The table holds 88 rows: 75 live rows and 13 ``#left`` rows. ``make
+mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 0fbb9e3
+gave 74 killed, 1 waived and 0 not killed of 75. M52 is the waived row
+(section Equivalent rows). The table below gives the verdict of every live row.
 
 .. list-table::
    :header-rows: 1
