@@ -111,7 +111,8 @@ Ports
    * - ``init_done``
      - out
      - 1
-     - the block has finished its boot and the DRAM is free for traffic
+     - the block has finished its boot and the DRAM is free for traffic,
+       in neither MPR nor leveling mode
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1
@@ -342,7 +343,8 @@ shown in ``STATUS.STATE``.
      - write eye, when ``CTRL.WREYE_EN``
    * - FINISH
      - 8
-     - wait until every interpolator is settled
+     - exits of any mode that may be open, and a wait until every
+       interpolator is settled
    * - DONE
      - 9
      - ``init_done`` high
@@ -367,6 +369,18 @@ tables and raises the sticky bit of the cause (``TONE_BAND``,
 trained codes, become the working and last-good codes of the
 interpolators. DONE raises ``init_done`` and the sticky bit ``BOOT_DONE``. The result fields of a
 state that a boot skips keep the values of the last boot that ran it.
+
+The DRAM may be left in MPR or leveling mode when ``init_done`` falls or
+a run of that mode is aborted or cut. FINISH therefore closes every mode
+that may be open before ``init_done`` rises. It sends MPR_EXIT when MPR
+mode may be open and then WL_EXIT when leveling mode may be, each held
+until it is granted. MPR mode may be open when an MPR_ENTER has been taken
+with no MPR_EXIT taken after it, and leveling mode likewise for WL_ENTER
+and WL_EXIT. After a reset of ``rst_n`` (or ``por_n``) both count as open,
+because a run cut by the reset can have left either. Every training run
+starts with both exits, so a boot whose training runs all end normally
+sends nothing in FINISH. The first boot after a reset that runs no
+training state sends MPR_EXIT and WL_EXIT there.
 
 The long window is 128 times the sample count, so at a sample count below
 16,384 it resolves fewer orders. The widened limit then rejects most tones
@@ -526,9 +540,10 @@ until ``trn_gnt`` takes it. Each interpolator with a move in progress gets a
 move abort, and its walk ends once the steps it has launched have landed.
 The run ends when every read in flight has retired, no write burst is left
 to send and the steppers of its lanes are idle. An aborted run sends no
-closing exit, so the DRAM can stay in leveling or MPR mode until the next
-run clears it. In mission the tracker sends that exit after the slot,
-before the window ends (section Errors and recovery, Retrain in mission). It changes no result field, raises neither ``WL_FAIL`` nor
+closing exit. The mode it leaves open is closed by the next run, by FINISH
+before ``init_done`` rises (section Boot), or in mission by the tracker
+after the slot (section Errors and recovery, Retrain in mission). The run
+changes no result field, raises neither ``WL_FAIL`` nor
 ``EYE_FAIL``, and leaves each interpolator at the code its walk reached. An
 abort that comes once the final moves of a run have ended has no effect,
 and the run ends normally.
@@ -1104,7 +1119,9 @@ effect.
    * - 5
      - while a command waits for its grant or a read is unretired; it
        restarts at every grant and every retired read
-     - the owner of the command port is aborted as on its own watchdog
+     - the owner of the command port is aborted as on its own watchdog.
+       In FINISH no engine runs, so the expiry is only reported and the
+       exit keeps waiting for its grant
    * - 6
      - per interpolator, while a move is in progress (``CODE.BUSY``); it
        restarts at every new move
@@ -1345,7 +1362,8 @@ the next slot.
 
 A dropped window (``WIN_DROP``) during a slot ends the slot. Until the slice
 has been judged (below) the drop also stops the slice and fails the attempt,
-even when the slice has already paused. A step of the slice that was
+even when the slice has already paused. A run cut once its eye has been
+searched keeps the edge, center and OK fields that the search wrote. A step of the slice that was
 launched but not strobed completes in the restore window. The error
 supervisor then walks the lane to its last-good codes in its next slot,
 which does nothing else, and the retry starts in the slot after that. The
