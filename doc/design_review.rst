@@ -495,7 +495,76 @@ the fault that led to the change.
        a recalibration with no training enabled that passes RECHECK during
        a read-eye slice.
      - high
-     - Not fixed. The fix is an aborted run that sends the exit of the
-       mode it left open once its reads have drained. The README lists it
-       as a known issue.
+     - Fixed by the mode close before ``init_done`` (next section).
+     - see the next section
+
+Review of the mode close before init_done
+-----------------------------------------
+
+A boot or recalibration could raise ``init_done`` with the DRAM in MPR or
+leveling mode after a run of that mode was aborted, cut by the fall of
+``init_done`` or cut by ``rst_n``. The change lets FINISH send the exit of
+every mode that may be open, from the port's mode flags, which now also
+count as open after a reset. One reader worked it through with the
+requirements and the changed plan alone. The first row is the fault that
+led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The read eye is aborted by watchdog 3 after its MPR_ENTER in every
+       attempt, with the write eye disabled, and FINISH raises
+       ``init_done`` in MPR mode. So does leveling aborted in every
+       attempt with both eyes disabled (leveling mode), a boot with no
+       training after ``rst_n`` cut a read eye, and a recalibration with
+       no training that passes RECHECK during a read-eye slice.
+     - high
+     - FINISH sends MPR_EXIT and then WL_EXIT for the modes that may be
+       open and raises ``init_done`` once both are closed. The flags count
+       both modes as open after a reset.
+     - ``boot_exit_rdeye``, ``boot_exit_wl_rdeye``, ``boot_exit_wl``,
+       ``boot_exit_reset``, ``recal_exit_slice``; cover point
+       ``c_finish_exit``
+   * - The close waits for the owner's abort level and the withdrawal to
+       be low. After an aborted run the owner can still hold its abort in
+       FINISH, the close never loads, the port stays idle so watchdog 5
+       does not count, and the boot stops in FINISH with nothing reported.
+     - medium
+     - The close ignores the owner's abort and offer. The withdrawal can
+       not be high in FINISH, because the window has ended before the
+       sweep, and a bound checker asserts it. The only wait left is the
+       grant, which watchdog 5 reports.
+     - ``boot_exit_rdeye``, ``boot_exit_wdog5``; bound checker of the
+       command port
+   * - A close that reloads the command register in the cycle of a grant
+       still sees the flag of the exit being granted and sends that exit
+       twice.
+     - low
+     - The close loads only when the register is empty in the current
+       cycle, after the grant has cleared the flag. A bound checker
+       asserts that no exit is loaded for a closed mode.
+     - ``unit:engines``; bound checker of the command port
+   * - A boot with no training enabled after a reset sent no command
+       before and now sends two exits, which need grants.
+     - low
+     - Stated in the interface note, section Boot. Tests that assumed an
+       empty command stream follow the note.
+     - ``boot_exit_first``
+   * - MPR mode stays open through the whole calibration of a
+       recalibration that cut a read-eye slice, and the DRAM cannot be
+       refreshed in MPR mode.
+     - low
+     - Not changed. The calibration sweep moves the CK/CA interpolator,
+       so the controller cannot command the DRAM during CAL in any case.
      - none
+   * - After ``rst_n`` cut a leveling run, FINISH sends MPR_EXIT to a DRAM
+       in leveling mode before WL_EXIT.
+     - low
+     - Not changed. Every training run opens with the same two exits in
+       the same order.
+     - ``boot_exit_reset`` 3
