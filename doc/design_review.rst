@@ -535,8 +535,8 @@ led to the change.
        FINISH, the close never loads, the port stays idle so watchdog 5
        does not count, and the boot stops in FINISH with nothing reported.
      - medium
-     - The close ignores the owner's abort and offer. The withdrawal can
-       not be high in FINISH, because the window has ended before the
+     - The close ignores the owner's abort and offer. The withdrawal
+       cannot be high in FINISH, because the window has ended before the
        sweep, and a bound checker asserts it. The only wait left is the
        grant, which watchdog 5 reports.
      - ``boot_exit_rdeye``, ``boot_exit_wdog5``; bound checker of the
