@@ -77,6 +77,9 @@ module pmr_boot_seq (
     rd_ok,
     wr_ok,
     tp_idle,
+    tp_mpr_open,
+    tp_wl_open,
+    tp_close,
     bs_wd_run,
     wd_expire,
     wd_step_expire
@@ -169,6 +172,9 @@ module pmr_boot_seq (
   input [LANE_NUM-1:0] rd_ok;
   input [LANE_NUM-1:0] wr_ok;
   input tp_idle;
+  input tp_mpr_open;
+  input tp_wl_open;
+  output tp_close;  // level, the port sends the exits of open modes
   // WATCHDOGS
   output [WDOG_WIN-1:0] bs_wd_run;  // watchdogs 0 to 3
   input [WDOG_STEP-1:0] wd_expire;  // pulses
@@ -231,6 +237,7 @@ module pmr_boot_seq (
   wire quiet;
   wire hand_ok;
   wire settle_ok;
+  wire modes_closed;
   wire in_cal;
   wire in_train;
   wire lost_abort;
@@ -253,6 +260,7 @@ module pmr_boot_seq (
   assign all_settled = &st_settled;
   assign hand_ok = all_settled & ~cal_busy & ~cal_abort & (~mission_q | mission_idle);
   assign settle_ok = all_settled & tp_idle;
+  assign modes_closed = ~tp_mpr_open & ~tp_wl_open;
   assign in_cal = (state_q == BOOT_TONE) | (state_q == BOOT_CAL) | (state_q == BOOT_FINE);
   assign in_train = (state_q == BOOT_WL) | (state_q == BOOT_RDEYE) | (state_q == BOOT_WREYE);
   assign lost_abort = in_cal & tm_lost;
@@ -546,8 +554,10 @@ module pmr_boot_seq (
             endcase
           end
 
+          // The port sends an exit for each mode that may be open, and tp_idle
+          // stays low while one waits for its grant.
           BOOT_FINISH: begin
-            if (settle_ok) begin
+            if (settle_ok && modes_closed) begin
               init_done_q    <= 1'b1;
               mission_q      <= 1'b1;
               ev_boot_done_q <= 1'b1;
@@ -678,6 +688,7 @@ module pmr_boot_seq (
   assign bs_eye_lanes = lanes_q;
   assign bs_eye_wide = (attempt_q != {RETRY_W{1'b0}});
   assign bs_eye_abort = eye_abort_q;
+  assign tp_close = (state_q == BOOT_FINISH);
   assign bs_wd_run = {
     in_train & (seq_q == SEQ_RUN) & (state_q != BOOT_WL),
     (state_q == BOOT_WL) & (seq_q == SEQ_RUN),

@@ -386,6 +386,7 @@ module pmr_top (
   wire [LANE_NUM-1:0] tp_res_expired;
   wire tp_mpr_open;
   wire tp_wl_open;
+  wire tp_close;
   wire wl_tp_cmd_ready;
   wire eye_tp_cmd_ready;
   wire trk_tp_cmd_valid;
@@ -747,6 +748,7 @@ module pmr_top (
       .tp_cmd_ready  (tp_cmd_ready),
       .tp_abort      (tp_abort),
       .tp_withdraw   (tp_withdraw),
+      .tp_close      (tp_close),
       .tp_res_valid  (tp_res_valid),
       .tp_res_pass   (tp_res_pass),
       .tp_res_fbk    (tp_res_fbk),
@@ -930,6 +932,9 @@ module pmr_top (
       .rd_ok              (rd_ok),
       .wr_ok              (wr_ok),
       .tp_idle            (tp_idle),
+      .tp_mpr_open        (tp_mpr_open),
+      .tp_wl_open         (tp_wl_open),
+      .tp_close           (tp_close),
       .bs_wd_run          (bs_wd_run),
       .wd_expire          (wd_expire),
       .wd_step_expire     (wd_step_expire)

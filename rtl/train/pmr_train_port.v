@@ -18,6 +18,7 @@ module pmr_train_port (
     tp_cmd_ready,
     tp_abort,
     tp_withdraw,
+    tp_close,
     tp_res_valid,
     tp_res_pass,
     tp_res_fbk,
@@ -53,6 +54,7 @@ module pmr_train_port (
   output tp_cmd_ready;
   input tp_abort;  // level, stop issuing and drain
   input tp_withdraw;  // drop a command still waiting for its grant
+  input tp_close;  // level, send the exits of the modes that may be open
   output [LANE_NUM-1:0] tp_res_valid;  // pulse per lane, in command order
   output [LANE_NUM-1:0] tp_res_pass;
   output [LANE_NUM-1:0] tp_res_fbk;  // leveling feedback
@@ -60,8 +62,8 @@ module pmr_train_port (
   output [LANE_NUM*MATCH_W-1:0] tp_res_match;  // DQ bits equal to the pattern
   output [LANE_NUM-1:0] tp_res_expired;  // the read retired with no burst
   output tp_idle;
-  output tp_mpr_open;  // MPR_ENTER taken, MPR_EXIT not yet
-  output tp_wl_open;  // WL_ENTER taken, WL_EXIT not yet
+  output tp_mpr_open;  // MPR mode may be open
+  output tp_wl_open;  // leveling mode may be open
   output tp_proto;  // pulse
 
   // QUEUE LAYOUT
@@ -111,6 +113,40 @@ module pmr_train_port (
   assign push = cmd_taken && cmd_is_read;
   assign slot_done_next = slot_done_q | slot_done_set;
 
+  // MODES THAT MAY BE OPEN
+  // Both modes count as open after a reset, because a run cut by the reset
+  // can have left the DRAM in either.
+  reg mpr_open_q;
+  reg wl_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpr_open_q <= 1'b1;
+      wl_open_q  <= 1'b1;
+    end else if (cmd_taken) begin
+      if (cmd_op == OP_MPR_ENTER) begin
+        mpr_open_q <= 1'b1;
+      end else if (cmd_op == OP_MPR_EXIT) begin
+        mpr_open_q <= 1'b0;
+      end
+      if (cmd_op == OP_WL_ENTER) begin
+        wl_open_q <= 1'b1;
+      end else if (cmd_op == OP_WL_EXIT) begin
+        wl_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // CLOSING EXITS
+  // An exit is loaded only into an empty register, never in the cycle of a
+  // grant, so it sees the flag that grant clears and goes out once. The
+  // close ignores tp_abort, which every idle owner holds high.
+  wire close_load;
+  wire [TRN_OP_W-1:0] close_op;
+
+  assign close_load = tp_close && !cmd_req_q && !tp_withdraw && (mpr_open_q || wl_open_q);
+  assign close_op = mpr_open_q ? OP_MPR_EXIT : OP_WL_EXIT;
+
   // ENGINE HANDSHAKE
   assign cmd_accept = tp_cmd_valid && tp_cmd_ready;
   assign tp_cmd_ready = !tp_abort && !tp_withdraw && (!cmd_req_q || trn_gnt) && (fill < RD_FLIGHT);
@@ -123,32 +159,13 @@ module pmr_train_port (
       if (cmd_accept) begin
         cmd_req_q <= 1'b1;
         cmd_q <= {tp_cmd_pat, tp_cmd_op};
+      end else if (close_load) begin
+        cmd_req_q <= 1'b1;
+        cmd_q <= {{TRN_PAT_W{1'b0}}, close_op};
       end else if (cmd_taken) begin
         cmd_req_q <= 1'b0;
       end else if (tp_withdraw) begin
         cmd_req_q <= 1'b0;
-      end
-    end
-  end
-
-  // MODES LEFT ENTERED
-  reg mpr_open_q;
-  reg wl_open_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mpr_open_q <= 1'b0;
-      wl_open_q  <= 1'b0;
-    end else if (cmd_taken) begin
-      if (cmd_op == OP_MPR_ENTER) begin
-        mpr_open_q <= 1'b1;
-      end else if (cmd_op == OP_MPR_EXIT) begin
-        mpr_open_q <= 1'b0;
-      end
-      if (cmd_op == OP_WL_ENTER) begin
-        wl_open_q <= 1'b1;
-      end else if (cmd_op == OP_WL_EXIT) begin
-        wl_open_q <= 1'b0;
       end
     end
   end
