@@ -32,6 +32,8 @@ module pmr_formal_boot_fine (
     rd_ok,
     wr_ok,
     tp_idle,
+    tp_mpr_open,
+    tp_wl_open,
     wd_expire,
     wd_step_expire
 );
@@ -72,6 +74,8 @@ module pmr_formal_boot_fine (
   input [LANE_NUM-1:0] rd_ok;
   input [LANE_NUM-1:0] wr_ok;
   input tp_idle;
+  input tp_mpr_open;
+  input tp_wl_open;
   input [WDOG_STEP-1:0] wd_expire;
   input [PI_NUM-1:0] wd_step_expire;
 
@@ -120,6 +124,7 @@ module pmr_formal_boot_fine (
   wire [LANE_NUM-1:0] bs_eye_lanes;
   wire bs_eye_wide;
   wire bs_eye_abort;
+  wire tp_close;
   wire [WDOG_WIN-1:0] bs_wd_run;
 
   pmr_boot_seq u_seq (
@@ -199,6 +204,9 @@ module pmr_formal_boot_fine (
       .rd_ok              (rd_ok),
       .wr_ok              (wr_ok),
       .tp_idle            (tp_idle),
+      .tp_mpr_open        (tp_mpr_open),
+      .tp_wl_open         (tp_wl_open),
+      .tp_close           (tp_close),
       .bs_wd_run          (bs_wd_run),
       .wd_expire          (wd_expire),
       .wd_step_expire     (wd_step_expire)

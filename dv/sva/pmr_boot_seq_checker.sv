@@ -11,6 +11,8 @@ module pmr_boot_seq_checker (
     mission_idle,
     bs_own_sel,
     tp_idle,
+    tp_mpr_open,
+    tp_wl_open,
     st_settled,
     bs_mv_valid,
     sup_mv_ready,
@@ -42,6 +44,8 @@ module pmr_boot_seq_checker (
   input mission_idle;
   input [PI_NUM*OWN_W-1:0] bs_own_sel;
   input tp_idle;
+  input tp_mpr_open;
+  input tp_wl_open;
   input [PI_NUM-1:0] st_settled;
   input [PI_NUM-1:0] bs_mv_valid;
   input [PI_NUM-1:0] sup_mv_ready;
@@ -65,6 +69,13 @@ module pmr_boot_seq_checker (
       init_done
   ) |-> $past(
       (&st_settled) && tp_idle
+  ));
+
+  a_done_modes_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      init_done
+  ) |-> $past(
+      !tp_mpr_open && !tp_wl_open
   ));
 
   a_done_state :
@@ -173,6 +184,8 @@ bind pmr_boot_seq pmr_boot_seq_checker u_boot_seq_checker (
     .mission_idle(mission_idle),
     .bs_own_sel(bs_own_sel),
     .tp_idle(tp_idle),
+    .tp_mpr_open(tp_mpr_open),
+    .tp_wl_open(tp_wl_open),
     .st_settled(st_settled),
     .bs_mv_valid(bs_mv_valid),
     .sup_mv_ready(sup_mv_ready),

@@ -3,6 +3,7 @@
 module pmr_top_train_checker (
     input logic clk,
     input logic rst_n,
+    input logic por_n,
     input logic tp_idle,
     input logic [12:0] pi_update,
     input logic init_done,
@@ -19,8 +20,9 @@ module pmr_top_train_checker (
   localparam logic [3:0] OP_MPR_EXIT = 4'd6;
 
   // MODES AND RESTORE WINDOWS
-  // Modes follow the commands taken. A restore is pending or open from an
-  // early drop until maint_req falls.
+  // Modes follow the commands taken, and both count as open after a reset
+  // of rst_n or por_n. A restore is pending or open from an early drop
+  // until maint_req falls.
   logic taken;
   logic [3:0] op;
   logic ack_q;
@@ -35,8 +37,8 @@ module pmr_top_train_checker (
     if (!rst_n) begin
       ack_q <= 1'b0;
       restoring_q <= 1'b0;
-      mpr_open_q <= 1'b0;
-      wl_open_q <= 1'b0;
+      mpr_open_q <= 1'b1;
+      wl_open_q <= 1'b1;
     end else begin
       ack_q <= maint_ack;
       if (!maint_req) begin
@@ -44,18 +46,29 @@ module pmr_top_train_checker (
       end else if (init_done && ack_q && !maint_ack) begin
         restoring_q <= 1'b1;
       end
-      if (taken && op == OP_MPR_ENTER) begin
+      if (!por_n) begin
+        mpr_open_q <= 1'b1;
+      end else if (taken && op == OP_MPR_ENTER) begin
         mpr_open_q <= 1'b1;
       end else if (taken && op == OP_MPR_EXIT) begin
         mpr_open_q <= 1'b0;
       end
-      if (taken && op == OP_WL_ENTER) begin
+      if (!por_n) begin
+        wl_open_q <= 1'b1;
+      end else if (taken && op == OP_WL_ENTER) begin
         wl_open_q <= 1'b1;
       end else if (taken && op == OP_WL_EXIT) begin
         wl_open_q <= 1'b0;
       end
     end
   end
+
+  // MODES CLOSED FOR TRAFFIC
+  a_done_modes_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      init_done
+  ) |-> !mpr_open_q && !wl_open_q)
+  else $error("init_done rose with MPR mode %0d, leveling mode %0d", mpr_open_q, wl_open_q);
 
   // STROBE RULE
   a_no_strobe_in_flight :
@@ -84,6 +97,7 @@ endmodule
 bind pmr_top pmr_top_train_checker u_top_train_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .por_n(por_n),
     .tp_idle(tp_idle),
     .pi_update(pi_update),
     .init_done(init_done),

@@ -12,11 +12,16 @@ module pmr_train_checker (
     input logic tp_cmd_ready,
     input logic tp_abort,
     input logic tp_withdraw,
+    input logic tp_close,
     input logic [3:0] tp_res_valid,
-    input logic tp_idle
+    input logic tp_idle,
+    input logic tp_mpr_open,
+    input logic tp_wl_open
 );
 
   localparam int LANES = 4;
+  localparam logic [7:0] CMD_WL_EXIT = 8'h03;
+  localparam logic [7:0] CMD_MPR_EXIT = 8'h06;
   localparam logic [7:0] FLIGHT = 8'd4;
   localparam int COUNT_W = 8;
 
@@ -95,6 +100,32 @@ module pmr_train_checker (
   assert property (@(posedge clk) disable iff (!rst_n) tp_idle |-> !trn_req)
   else $error("tp_idle with a command waiting");
 
+  // CLOSING EXITS
+  // While tp_close is high the port alone loads commands, MPR_EXIT first,
+  // and only for a mode that may still be open.
+  a_close_no_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_close |-> !tp_withdraw)
+  else $error("tp_withdraw high with tp_close");
+
+  a_close_no_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_close |-> !tp_cmd_valid)
+  else $error("owner command %0d offered with tp_close", tp_cmd_op);
+
+  a_close_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_close && !trn_req |=> !trn_req || (trn_cmd == CMD_MPR_EXIT && $past(
+      tp_mpr_open
+  )) || (trn_cmd == CMD_WL_EXIT && $past(
+      tp_wl_open && !tp_mpr_open
+  )))
+  else $error("command 0x%02x loaded by the close", trn_cmd);
+
+  a_close_taken_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_close && trn_req && trn_gnt |-> (trn_cmd == CMD_MPR_EXIT && tp_mpr_open) ||
+      (trn_cmd == CMD_WL_EXIT && tp_wl_open))
+  else $error("command 0x%02x taken with tp_close, its mode already closed", trn_cmd);
+
 endmodule
 
 bind pmr_train_port pmr_train_checker u_train_port_checker (
@@ -109,8 +140,11 @@ bind pmr_train_port pmr_train_checker u_train_port_checker (
     .tp_cmd_ready(tp_cmd_ready),
     .tp_abort(tp_abort),
     .tp_withdraw(tp_withdraw),
+    .tp_close(tp_close),
     .tp_res_valid(tp_res_valid),
-    .tp_idle(tp_idle)
+    .tp_idle(tp_idle),
+    .tp_mpr_open(tp_mpr_open),
+    .tp_wl_open(tp_wl_open)
 );
 
 // Lane set, abort and pause rules of a training engine.

@@ -162,6 +162,7 @@ struct RunSpec {
   int slice_cycles = 0;     // 1 ends every slice on time after one point
   bool narrow = false;      // sweep from the eye_sweep inputs, widened or not
   int abort_at = -1;        // cycles after the start pulse, -1 for none
+  int abort_after_op = -1;  // abort once a command of this op is taken, -1 for none
   int resume_delay_max = 30;
 };
 
@@ -280,6 +281,7 @@ struct Inputs {
   int eye_slice_cycles = 0;
   bool eye_resume = false;
   bool eye_abort = false;
+  bool tp_close = false;
 };
 
 // OUTPUTS OF ONE CYCLE, sampled before the rising edge
@@ -300,6 +302,8 @@ struct Sample {
   int trn_cmd = 0;
   bool tp_take = false;
   bool tp_idle = false;
+  bool mpr_open = false;
+  bool wl_open = false;
 };
 
 // RESULTS AS THE OUTPUTS SHOW THEM
@@ -385,6 +389,10 @@ class Bench {
   LaneDram lane[kLanes];
   std::vector<TakenCmd> taken;
   Mode mode = MODE_NONE;
+  bool may_mpr = true;  // the port's flags as the interface note defines them
+  bool may_wl = true;
+  bool req_waiting = false;  // a request seen at the last edge without its grant
+  int req_cmd = 0;
   bool stored_ok[kLanes] = {};
   int stored_select = 0;
   std::vector<Burst> bursts[kLanes];
@@ -519,6 +527,7 @@ class Bench {
     t->eye_slice_cycles = in.eye_slice_cycles;
     t->eye_resume = in.eye_resume;
     t->eye_abort = in.eye_abort;
+    t->tp_close = in.tp_close;
 
     int ready = 0, done = 0, err = 0, settled = 0;
     for (int pi = 0; pi < kPiNum; pi++) {
@@ -576,12 +585,27 @@ class Bench {
     s.trn_cmd = t->trn_cmd;
     s.tp_take = t->tp_take;
     s.tp_idle = t->tp_idle;
+    s.mpr_open = t->tp_mpr_open;
+    s.wl_open = t->tp_wl_open;
     return s;
   }
 
   // MODELS AT THE EDGE
   void observe(const Sample &s) {
-    if (!in.rst_n) return;
+    if (!in.rst_n) {
+      may_mpr = true;
+      may_wl = true;
+      req_waiting = false;
+      if (!s.mpr_open || !s.wl_open) report.error("mode flags %d %d in reset, expected 1 1", s.mpr_open, s.wl_open);
+      return;
+    }
+    if (s.mpr_open != may_mpr || s.wl_open != may_wl)
+      report.error("mode flags MPR %d WL %d, expected %d %d", s.mpr_open, s.wl_open, may_mpr, may_wl);
+    if (req_waiting && (!s.trn_req || s.trn_cmd != req_cmd))
+      report.error("request 0x%02x changed before its grant (trn_req %d, trn_cmd 0x%02x)", req_cmd, s.trn_req,
+                   s.trn_cmd);
+    req_waiting = s.trn_req && !top_->trn_gnt;
+    req_cmd = s.trn_cmd;
     if (s.tp_take) last_take_cycle = cycles;
     if (s.mv_valid != 0) last_move_cycle = cycles;
     if (s.mv_abort != 0) abort_mask_seen |= s.mv_abort;
@@ -703,6 +727,10 @@ class Bench {
     c.op = cmd & 15;
     c.pat = cmd >> 4;
     for (int pi = 0; pi < kPiNum; pi++) c.index[pi] = stepper[pi].index;
+    if (c.op == kOpMprEnter) may_mpr = true;
+    if (c.op == kOpMprExit) may_mpr = false;
+    if (c.op == kOpWlEnter) may_wl = true;
+    if (c.op == kOpWlExit) may_wl = false;
     switch (c.op) {
       case kOpWlEnter:
         if (mode == MODE_MPR) report.error("WL_ENTER in MPR mode");
@@ -826,7 +854,11 @@ class Runner {
     bool paused = false;
     int resume_wait = 0;
     for (int k = 0; k < kRunLimit && bench.ok(); k++) {
-      if (spec.abort_at >= 0 && bench.cycles == start + static_cast<uint64_t>(spec.abort_at)) {
+      bool op_seen = false;
+      if (spec.abort_after_op >= 0 && abort_cycle == 0) {
+        for (const TakenCmd &c : bench.taken) op_seen = op_seen || c.op == spec.abort_after_op;
+      }
+      if (op_seen || (spec.abort_at >= 0 && bench.cycles == start + static_cast<uint64_t>(spec.abort_at))) {
         abort_cycle = bench.cycles;
         if (eye) {
           bench.in.eye_abort = true;
@@ -1222,6 +1254,94 @@ int test_wl_abort(uint64_t seed) { return abort_sweep(seed, RUN_WL, false); }
 int test_read_abort(uint64_t seed) { return abort_sweep(seed, RUN_READ, true); }
 int test_write_abort(uint64_t seed) { return abort_sweep(seed, RUN_WRITE, true); }
 
+// CLOSING EXITS
+// With tp_close high the port sends MPR_EXIT when MPR mode may be open and
+// then WL_EXIT when leveling mode may be, each once, pattern field 0, and
+// each held until granted. Grants are held off for the first stall cycles.
+void drive_close(Bench &b, bool mpr, bool wl, int stall, double gnt_prob) {
+  std::vector<int> want;
+  if (mpr) want.push_back(kOpMprExit);
+  if (wl) want.push_back(kOpWlExit);
+  if (b.may_mpr != mpr || b.may_wl != wl)
+    b.report.error("close starts with modes MPR %d WL %d, expected %d %d", b.may_mpr, b.may_wl, mpr, wl);
+
+  b.taken.clear();
+  double saved = b.gnt_prob;
+  b.gnt_prob = 0.0;
+  b.in.tp_close = true;
+  int length = stall + 60;
+  for (int k = 0; k < length && b.ok(); k++) {
+    if (k == stall) b.gnt_prob = gnt_prob;
+    b.tick();
+    const Sample &s = b.last;
+    if (k >= 1 && k < stall) {
+      bool want_req = !want.empty();
+      int want_cmd = want_req ? want[0] : 0;
+      if (s.trn_req != want_req || (want_req && s.trn_cmd != want_cmd))
+        b.report.error("close waiting for a grant: trn_req %d trn_cmd 0x%02x, expected %d 0x%02x", s.trn_req,
+                       s.trn_cmd, want_req, want_cmd);
+    }
+    if (s.tp_take) b.report.error("owner command taken with tp_close high");
+  }
+  b.in.tp_close = false;
+  b.gnt_prob = saved;
+  b.run(2);
+
+  const std::vector<TakenCmd> &got = b.taken;
+  bool same = got.size() == want.size();
+  for (size_t i = 0; same && i < want.size(); i++) same = got[i].op == want[i] && got[i].pat == 0;
+  if (!same) {
+    std::string text;
+    for (const TakenCmd &c : got) text += std::string(" ") + op_name(c.op) + "/" + std::to_string(c.pat);
+    b.report.error("close with modes MPR %d WL %d sent%s", mpr, wl, text.empty() ? " nothing" : text.c_str());
+  }
+  if (b.last.mpr_open || b.last.wl_open)
+    b.report.error("mode flags %d %d after the close", b.last.mpr_open, b.last.wl_open);
+  if (b.last.trn_req || !b.last.tp_idle) b.report.error("port busy after the close");
+}
+
+// A run aborted once the opening command of its mode has been taken
+void open_by_abort(Bench &b, RunKind kind) {
+  RunSpec spec;
+  spec.kind = kind;
+  spec.first = b.random(kCodeNum);
+  spec.count = 6;
+  spec.votes = 3;
+  spec.reads = 2;
+  spec.abort_after_op = kind == RUN_WL ? kOpWlEnter : kOpMprEnter;
+  RunOutcome out = Runner(b).run(spec);
+  if (!out.aborted) b.report.error("run meant to leave its mode open was not aborted");
+}
+
+// Each set of open modes in turn: both after a reset, MPR mode after an
+// aborted read eye, leveling mode after an aborted leveling run, and none
+// after a complete run.
+int test_close_exits(uint64_t seed) {
+  Bench b(seed);
+  b.power_on();
+  if (!b.last.mpr_open || !b.last.wl_open)
+    b.report.error("mode flags %d %d after reset, expected 1 1", b.last.mpr_open, b.last.wl_open);
+  if (!b.taken.empty()) b.report.error("command taken after reset");
+  random_dram(b, false);
+  random_codes(b);
+  const double probs[] = {1.0, 0.5, 0.3};
+  for (int round = 0; round < 24 && b.ok(); round++) {
+    int combo = round % 4;
+    if (combo == 0) b.power_on();
+    if (combo == 1) open_by_abort(b, RUN_READ);
+    if (combo == 2) open_by_abort(b, RUN_WL);
+    if (combo == 3) {
+      RunSpec spec = random_spec(b, static_cast<RunKind>(b.random(3)));
+      spec.count = 1 + b.random(8);
+      spec.wide = false;
+      Runner(b).run(spec);
+    }
+    int stall = round % 3 == 0 ? 0 : 2 + b.random(10);
+    drive_close(b, combo <= 1, combo == 0 || combo == 2, stall, probs[(round / 4) % 3]);
+  }
+  return b.result();
+}
+
 struct TestCase {
   const char *name;
   int (*run)(uint64_t);
@@ -1231,6 +1351,7 @@ const TestCase kTests[] = {
     {"wl_runs", test_wl_runs},       {"eye_runs", test_eye_runs},       {"eye_slices", test_eye_slices},
     {"eye_slice_time", test_eye_slice_time}, {"eye_narrow", test_eye_narrow},
     {"wl_abort", test_wl_abort},     {"read_abort", test_read_abort},   {"write_abort", test_write_abort},
+    {"close_exits", test_close_exits},
 };
 
 }  // namespace

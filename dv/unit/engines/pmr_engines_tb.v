@@ -63,8 +63,11 @@ module pmr_engines_tb (
     dq_smp,
     dqs_smp,
     smp_valid,
+    tp_close,
     tp_take,
-    tp_idle
+    tp_idle,
+    tp_mpr_open,
+    tp_wl_open
 );
 
   `include "pmr_defs.vh"
@@ -138,8 +141,11 @@ module pmr_engines_tb (
   input [LANE_NUM*BURST_W-1:0] dq_smp;
   input [LANE_NUM*DQS_W-1:0] dqs_smp;
   input [LANE_NUM-1:0] smp_valid;
+  input tp_close;
   output tp_take;
   output tp_idle;
+  output tp_mpr_open;
+  output tp_wl_open;
 
   // LEVELING ENGINE
   wire [PI_NUM-1:0] wl_mv_valid;
@@ -274,8 +280,6 @@ module pmr_engines_tb (
   wire [LANE_NUM*DQ_W-1:0] tp_res_bits;
   wire tp_proto;
   wire [LANE_NUM*MATCH_W-1:0] tp_res_match;
-  wire tp_mpr_open;
-  wire tp_wl_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pmr_train_port u_train_port (
@@ -296,6 +300,7 @@ module pmr_engines_tb (
       .tp_cmd_ready(tp_cmd_ready),
       .tp_abort    (tp_abort),
       .tp_withdraw (1'b0),
+      .tp_close    (tp_close),
       .tp_res_valid(tp_res_valid),
       .tp_res_match(tp_res_match),
       .tp_mpr_open (tp_mpr_open),
