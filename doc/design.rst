@@ -730,10 +730,10 @@ The top-level tests reach only boot runs. The engine unit testbench
 (``dv/unit/engines``) runs both engines on the real command port with
 models of the steppers, the table port and the DRAM, and checks lane sets,
 widened runs, slices, narrow runs (``eye_narrow``, with ``SWEEP`` values
-that the run must ignore) and an abort at every cycle offset of a short run
-against its own model of the command streams and decision rules. At every
-pause it checks that the swept interpolators sit on the last point
-measured.
+that the run must ignore), an abort at every cycle offset of a short run
+and the exits sent on ``tp_close`` for each set of open modes against its
+own model of the command streams and decision rules. At every pause it
+checks that the swept interpolators sit on the last point measured.
 
 Supervisor
 ----------
@@ -812,6 +812,17 @@ drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
 ``mission_idle`` (no retrain in progress, ``maint_req`` and ``win_open``
 low) and every stepper is settled. Only then does ``bs_mission`` fall and
 ownership return to the boot.
+
+FINISH raises ``tp_close``, and the port sends the exit of each mode that
+may be open. The sequencer raises ``init_done`` once every stepper is
+settled, the port is idle and both ``tp_mpr_open`` and ``tp_wl_open`` are
+clear. An exit waiting for its grant keeps ``tp_idle`` low, so watchdog 5
+counts in FINISH. Its expiry is only reported there, because the sequencer
+aborts on it only during the run of a training state and the supervisor
+only during a retrain run. In a recalibration whose tone was lost in CAL
+before the sweep, ``bs_mission`` is still high in FINISH and the expiry
+reaches the tracker as ``rc_trk_abort``, which the tracker ignores while
+``init_done`` is low.
 
 Error supervisor
 ~~~~~~~~~~~~~~~~
@@ -1162,8 +1173,17 @@ wide. Lane vectors carry lane L in bit L.
      - with ``tp_res_valid``, per lane, the read retired with no burst
    * - ``tp_mpr_open``, ``tp_wl_open``
      - command port
-     - tracker
-     - level, an MPR_ENTER (WL_ENTER) was taken with no exit taken after it
+     - tracker, boot sequencer
+     - level, MPR (leveling) mode may be open; set by a reset and by a taken
+       MPR_ENTER (WL_ENTER), cleared by a taken MPR_EXIT (WL_EXIT)
+   * - ``tp_close``
+     - boot sequencer
+     - command port
+     - level, high in FINISH; whenever its command register is empty the
+       port loads MPR_EXIT if ``tp_mpr_open`` is set, else WL_EXIT if
+       ``tp_wl_open`` is set, with pattern field 0, held until granted; it
+       does this whatever ``tp_abort`` and the owner's valid are, and no
+       owner offers a command and ``tp_withdraw`` is low while it is high
    * - ``trk_parity_pi``
      - tracker
      - registers
@@ -1330,13 +1350,16 @@ The move requests are cleared and every stepper with a tracker move in
 progress gets ``mv_abort`` in the next cycle. An abort that waited for the
 registered drop pulse would reach the steppers a cycle later, and a
 stepper could launch one more step in between, which lands in a restore
-window granted at the edge after the drop. The port tracks MPR and leveling
-mode from the commands it has seen taken (``tp_mpr_open``, ``tp_wl_open``),
-which tells the restore window which exit to send. The same flags decide
-whether a slot is followed by exits (``ST_SEXIT``) before the window
-closes. An eye run aborted by a watchdog sends no closing MPR_EXIT, and
-a window closed in MPR mode would hand the controller a rank whose reads
-return the MPR pattern and whose writes miss the array.
+window granted at the edge after the drop. The port's mode flags
+(``tp_mpr_open``, ``tp_wl_open``) tell the restore window which exit to
+send, and decide whether a slot is followed by exits (``ST_SEXIT``) before
+the window closes. In mission they follow the commands taken exactly,
+because FINISH has closed both modes before ``init_done`` rose. An eye run
+aborted by a watchdog sends no closing MPR_EXIT, and a window closed in MPR
+mode would hand the controller a rank whose reads return the MPR pattern
+and whose writes miss the array. A mode left open by an aborted run of a
+boot, or by a retrain slice stopped when ``init_done`` falls, is closed in
+FINISH.
 
 The withdrawal is a level and not a pulse of the drop edge. The eye
 trainer of a retrain slot learns of the drop only through the registered
