@@ -1315,7 +1315,8 @@ void open_by_abort(Bench &b, RunKind kind) {
 
 // Each set of open modes in turn: both after a reset, MPR mode after an
 // aborted read eye, leveling mode after an aborted leveling run, and none
-// after a complete run.
+// after a complete run. Every set meets every grant rate, with and without
+// a stall before the first grant.
 int test_close_exits(uint64_t seed) {
   Bench b(seed);
   b.power_on();
@@ -1325,7 +1326,7 @@ int test_close_exits(uint64_t seed) {
   random_dram(b, false);
   random_codes(b);
   const double probs[] = {1.0, 0.5, 0.3};
-  for (int round = 0; round < 24 && b.ok(); round++) {
+  for (int round = 0; round < 36 && b.ok(); round++) {
     int combo = round % 4;
     if (combo == 0) b.power_on();
     if (combo == 1) open_by_abort(b, RUN_READ);
@@ -1336,7 +1337,7 @@ int test_close_exits(uint64_t seed) {
       spec.wide = false;
       Runner(b).run(spec);
     }
-    int stall = round % 3 == 0 ? 0 : 2 + b.random(10);
+    int stall = round / 12 == 1 ? 0 : 2 + b.random(10);
     drive_close(b, combo <= 1, combo == 0 || combo == 2, stall, probs[(round / 4) % 3]);
   }
   return b.result();
