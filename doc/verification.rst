@@ -675,6 +675,59 @@ Top-level tests
        MPR_EXIT and leave every lane interpolator on its working code, the
        attempt stays failed and the next tracking window runs the retry.
        The lane falls back after the fourth attempt
+   * - ``boot_exit_reset``
+     - a boot with all three enables cut by ``rst_n`` alone in the MPR
+       mode of the read eye, just after MPR_ENTER (seed 1), in the middle
+       of the sweep (seed 2) or after the last MPR_READ (seed 4), and in
+       leveling after WL_ENTER (seed 3). A read of CTRL set up in the first
+       cycle after the release must complete at edge 4 or later, without
+       ``pslverr`` and with the reset value. CTRL is then written to 0 and
+       to BOOT, at 256 samples and a long-window ``QMAX`` of 16. Every
+       table must be valid, every interpolator on its start code, no
+       training state may show and no result field change, FINISH must
+       take exactly MPR_EXIT and then WL_EXIT, and ``init_done`` must rise
+       after both with the DRAM in neither mode. The DRAM's mode is
+       followed from the commands at the ports, because the DRAM model
+       drops its mode at ``rst_n`` and a real DRAM keeps it
+   * - ``boot_exit_first``
+     - the first boot after ``por_n`` with CTRL 0 must take MPR_EXIT and
+       then WL_EXIT in FINISH and no other command. A boot with training
+       written after it, checked against the training reference, and a
+       recalibration with CTRL 0 after that take nothing in FINISH. Seed 2
+       boots with training first after ``por_n``, then with CTRL 0, and
+       repeats the first boot with CTRL 0 after a second ``por_n``
+   * - ``boot_exit_wdog5``
+     - the first boot after power-on with CTRL 0, a port budget of 40
+       cycles and the grant of the first FINISH exit held for 200 cycles.
+       While it waits, STATUS reads FINISH with ``init_done`` low and
+       ``trn_req`` stays up with MPR_EXIT. ``WDOG_STATUS`` is clear 20
+       cycles into the wait and shows bit 5, with ``WDOG``, 100 cycles in.
+       WL_EXIT and then ``init_done`` follow the grant. The expiry has no
+       other effect: no ``RETRY`` or ``FALLBACK``, ``RECOV_STATUS`` 0,
+       every table valid and every interpolator on its start code
+   * - ``recal_exit_slice``
+     - a lane retrained on ``CTRL.RETRAIN`` with the port budget at its
+       largest. The controller withholds every grant from the first,
+       second or third MPR_READ (by seed) of a read-eye slice, and CTRL is
+       written with BOOT and no enable, so RECHECK passes with MPR mode
+       open. The grants return 0 to 15 cycles after ``init_done`` falls.
+       Up to FINISH the block may take only the waiting MPR_READ and the
+       MPR_READs queued behind it, each presented at the edge that takes
+       the one before. We read these as commands already
+       handed to the port (interface note, section Write leveling, Aborted
+       runs). FINISH must take MPR_EXIT alone, ``init_done`` must rise
+       after it with the DRAM in neither mode, no training state may show,
+       and the new boot must leave every lane tracked and none faulty or in
+       a retrain. The application traffic after DONE must meet no open mode
+   * - ``recal_lost_before_sweep``
+     - a report of one case. A window is granted with its first command
+       held, and CTRL.BOOT with no enable passes RECHECK, so CAL waits for
+       the window. The tone is then stopped (seed 1) or its domain held in
+       reset (even seeds), and the grants return once
+       ``STATUS.TONE_LOST`` shows, or the cycles of the setting ``hold``
+       later. The boot must reach DONE within 300,000 cycles of the grants
+       with ``TONE_LOST``, no valid table and every interpolator on its
+       start index as a raw code, and FINE may not show after the loss
 
 Fault tests
 -----------
