@@ -811,7 +811,9 @@ the mission untouched. On a pass the sequencer clears the valid flags,
 drops ``init_done`` and pulses ``bs_boot_start``, and waits in CAL until
 ``mission_idle`` (no retrain in progress, ``maint_req`` and ``win_open``
 low) and every stepper is settled. Only then does ``bs_mission`` fall and
-ownership return to the boot.
+ownership return to the boot. A tone lost while CAL waits sends the
+recalibration to START still in mission, and START waits for the same
+conditions and drops ``bs_mission`` as it takes the steppers.
 
 FINISH raises ``tp_close``, and the port sends the exit of each mode that
 may be open. The sequencer raises ``init_done`` once every stepper is
@@ -819,10 +821,7 @@ settled, the port is idle and both ``tp_mpr_open`` and ``tp_wl_open`` are
 clear. An exit waiting for its grant keeps ``tp_idle`` low, so watchdog 5
 counts in FINISH. Its expiry is only reported there, because the sequencer
 aborts on it only during the run of a training state and the supervisor
-only during a retrain run. In a recalibration whose tone was lost in CAL
-before the sweep, ``bs_mission`` is still high in FINISH and the expiry
-reaches the tracker as ``rc_trk_abort``, which the tracker ignores while
-``init_done`` is low.
+only in mission.
 
 Error supervisor
 ~~~~~~~~~~~~~~~~

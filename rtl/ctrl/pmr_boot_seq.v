@@ -474,7 +474,10 @@ module pmr_boot_seq (
 
           BOOT_START: begin
             if (seq_q == SEQ_HAND) begin
+              // A recalibration that lost its tone before the sweep comes
+              // here still in mission, and takes the steppers back now.
               if (move_go) begin
+                mission_q <= 1'b0;
                 owner_q   <= OWN_SUP;
                 attempt_q <= {RETRY_W{1'b0}};
                 shown_q   <= {RETRY_W{1'b0}};
