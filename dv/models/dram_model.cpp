@@ -291,3 +291,37 @@ bool DramModel::app_intact() const {
     if (app[l] != app_copy[l]) return false;
   return true;
 }
+
+// MODE AT THE PORTS
+namespace {
+
+const unsigned kModeReports = 10;
+
+const char *mode_name(dram::Mode mode) {
+  return mode == dram::MODE_MPR ? "MPR mode" : "leveling mode";
+}
+
+}  // namespace
+
+void DramModel::clk_after_edge(Bench &b) {
+  Vpmr_top *top = b.top;
+  bool init_done = top->init_done;
+  bool maint_req = top->maint_req;
+  if (!top->rst_n || !top->por_n) {
+    ports_armed = true;
+    last_init_done = last_maint_req = false;
+    return;
+  }
+  if (!ports_armed) return;
+
+  if (init_done && !last_init_done && mode != dram::MODE_NONE &&
+      rise_errors++ < kModeReports)
+    b.error("dram: init_done rose with the DRAM in %s", mode_name(mode));
+  if (!maint_req && last_maint_req && init_done && mode != dram::MODE_NONE &&
+      fall_errors++ < kModeReports)
+    b.error("dram: maint_req fell with init_done high and the DRAM in %s",
+            mode_name(mode));
+
+  last_init_done = init_done;
+  last_maint_req = maint_req;
+}

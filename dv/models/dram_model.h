@@ -126,6 +126,14 @@ class DramModel : public Agent {
   // no word of the region changed except by application writes
   bool app_intact() const;
 
+  // MODE AT THE PORTS
+  // The DRAM is handed to traffic when init_done rises and when maint_req
+  // falls with init_done high, and must then be in neither mode. The fall of
+  // maint_req that follows the fall of init_done is exempt, and an early drop
+  // leaves maint_req high. Only the first reports of each kind are printed.
+  unsigned rise_errors = 0;  // init_done rose with a mode open
+  unsigned fall_errors = 0;  // maint_req fell with a mode open
+  void clk_after_edge(Bench &bench) override;
 
  private:
   Bench &bench;
@@ -138,6 +146,9 @@ class DramModel : public Agent {
   uint8_t read_fail_bits[dram::kLanes];
   std::vector<uint64_t> app[dram::kLanes];
   std::vector<uint64_t> app_copy[dram::kLanes];
+  bool ports_armed = false;  // from the first edge inside a reset
+  bool last_init_done = false;
+  bool last_maint_req = false;
   double capture_ps() const;
   bool disturbed(const Transfer &t, int pi) const;
   bool in_read_eye(int l, double rdqs_phase) const;
