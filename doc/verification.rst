@@ -675,6 +675,34 @@ Top-level tests
        MPR_EXIT and leave every lane interpolator on its working code, the
        attempt stays failed and the next tracking window runs the retry.
        The lane falls back after the fourth attempt
+   * - ``boot_exit_rdeye``
+     - a boot after ``por_n`` and ``rst_n`` with ``RDEYE_EN`` alone, 256
+       calibration samples and a ``QMAX`` low enough for every table to be
+       valid, 40-step eyes and grants drawn at 0.3 to 1 per cycle. ``WDOG3``
+       of 150 to 1,500 cycles and ``RETRY_MAX`` 0 to 3 (both by seed) cut
+       every attempt after its MPR_ENTER. Checked: ``WDOG_STATUS`` bit 3
+       alone, ``LANE_FALLBACK`` 0xF, read DQS in ``PI_FALLBACK`` and on its
+       start code, ATTEMPT, every attempt aborted in the command log, and
+       FINISH sending exactly the exits that the rule of the interface note
+       gives for that log, here MPR_EXIT alone. The last MPR command before
+       ``init_done`` rises must be that MPR_EXIT, shown in FINISH by the
+       ``STATUS`` polls (every exit waits six cycles for its grant), and
+       the DRAM model must be in normal mode at the rise and under
+       application traffic up to the first tracking window
+   * - ``boot_exit_wl_rdeye``
+     - as ``boot_exit_rdeye`` with ``WL_EN`` and ``RDEYE_EN``: leveling
+       passes on every lane, the read eye is cut in every attempt, and
+       FINISH sends MPR_EXIT alone
+   * - ``boot_exit_wl``
+     - as ``boot_exit_rdeye`` with ``WL_EN`` alone under ``WDOG2``: every
+       leveling attempt is cut after its WL_ENTER, write DQS and write DQ
+       fall back, and FINISH sends WL_EXIT alone
+   * - ``mode_monitor``
+     - the DRAM model's mode checks driven by a script of ``init_done`` and
+       ``maint_req``: ``init_done`` rising in MPR mode and ``maint_req``
+       falling in leveling mode with ``init_done`` high must each give one
+       report, and a fall after the fall of ``init_done``, an early drop
+       and the falls of ``rst_n`` and ``por_n`` none
 
 Fault tests
 -----------
