@@ -720,9 +720,8 @@ Top-level tests
        and the new boot must leave every lane tracked and none faulty or in
        a retrain. The application traffic after DONE must meet no open mode
    * - ``recal_lost_before_sweep``
-     - a report of one case. A window is granted with its first command
-       held, and CTRL.BOOT with no enable passes RECHECK, so CAL waits for
-       the window. The tone is then stopped (seed 1) or its domain held in
+     - a window is granted with its first command held, and CTRL.BOOT
+       with no enable passes RECHECK, so CAL waits for the window. The tone is then stopped (seed 1) or its domain held in
        reset (even seeds), and the grants return once
        ``STATUS.TONE_LOST`` shows, or the cycles of the setting ``hold``
        later. The boot must reach DONE within 300,000 cycles of the grants
