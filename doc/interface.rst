@@ -1519,7 +1519,9 @@ with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
   queue is emptied and a slice in progress is stopped as on an expiry. The
   tracker ends a window in progress by the abort rule. The sweep of CAL
   starts only once that window has ended and every interpolator is
-  settled, so CAL can show while the window is still granted.
+  settled, so CAL can show while the window is still granted. A tone lost
+  before the sweep starts sends the boot to START, whose moves wait for
+  the window in the same way.
 * The band or ratio check fails, the tone is lost, or watchdog 1 expires in
   the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
   cause, and the block returns to DONE with its tables, codes, tracking and
