@@ -2312,18 +2312,33 @@ change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
 of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
 lines, one below its share, until a later draw adds one.
 
-M76 to M88 were not drawn. They came with the design changes that added
+M76 to M95 were not drawn. They came with the design changes that added
 their conditions to the error supervisor (M76 to M79 and M83), the window
-controller (M80) and the step sequencer of the tracker (M81, M82 and M84 to
-M88). M36, M57, M59 and M67 left the table when their lines changed.
+controller (M80), the step sequencer of the tracker (M81, M82 and M84 to
+M88) and the mode close in FINISH. The rows of the mode close are the reset
+values of the two mode flags of the command port (M89, M90), the empty
+register that a close exit needs (M91), the order of the exits (M92), the
+mode condition of FINISH (M93), the drop of ``bs_mission`` in START (M94)
+and the state decode of ``tp_close`` (M95). The withdraw term of the close
+load has no row, because no test could kill it. With ``init_done`` low,
+``tp_withdraw`` is raised only while a maintenance request is up. FINISH is
+reached only through START, which in mission waits for ``mission_idle``,
+and no request can rise while ``init_done`` is low. The bound checker of
+the command port asserts that ``tp_withdraw`` is low while ``tp_close`` is
+high. M36, M57, M59 and M67 left the table when their lines changed.
 
 Results
 ~~~~~~~
 
-The table holds 88 rows: 75 live rows and 13 ``#left`` rows. ``make
+The table holds 95 rows: 82 live rows and 13 ``#left`` rows. ``make
 mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 0fbb9e3
 gave 74 killed, 1 waived and 0 not killed of 75. M52 is the waived row
-(section Equivalent rows). The table below gives the verdict of every live row.
+(section Equivalent rows). M89 to M95 were run on their own on commit
+6130c03, which carries the mode close, with two rows at a time and two make
+jobs each, and all seven were killed. At a load of about 5 the unit rows
+took 6 to 8 s and the top-level rows 33 to 50 s. The whole table has not
+been run on that commit yet, and ``make mutants-ci`` runs every row. The
+table below gives the verdict of every live row.
 
 .. list-table::
    :header-rows: 1
@@ -2334,6 +2349,12 @@ gave 74 killed, 1 waived and 0 not killed of 75. M52 is the waived row
      - verdict
    * - M03, M17, M29
      - ``top:apb_after_reset:1``
+     - killed
+   * - M95
+     - ``top:boot_exit_first:1``
+     - killed
+   * - M93
+     - ``top:boot_exit_wdog5:1``
      - killed
    * - M04, M18, M21, M25, M33, M34
      - ``top:boot_train_full:1``
@@ -2349,6 +2370,9 @@ gave 74 killed, 1 waived and 0 not killed of 75. M52 is the waived row
      - killed
    * - M05, M06, M09, M15, M23, M28
      - ``top:random_init_boot:1``
+     - killed
+   * - M94
+     - ``top:recal_lost_before_sweep:1``
      - killed
    * - M46
      - ``top:regs_cfg_in_boot:1``
@@ -2389,6 +2413,9 @@ gave 74 killed, 1 waived and 0 not killed of 75. M52 is the waived row
    * - M10, M22, M31, M32, M35
      - ``unit:builder``
      - killed
+   * - M89, M90, M91, M92
+     - ``unit:engines``
+     - killed
    * - M38, M54, M66, M68, M76, M77, M79, M83
      - ``unit:recovery``
      - killed
@@ -2410,7 +2437,9 @@ Rows are applied at the occurrence of their old text nearest the line they
 name, and ``dv/mutants/run.sh --check`` applies every row to a scratch copy
 of its file without building, so a row whose line has moved is found and
 its line number updated. On commit 0fbb9e3 every live row resolves to the
-line it names.
+line it names. On commit 6130c03 every live row applies, and seven rows
+have moved with the mode close: M04, M21 and M25 in the command port and
+M05, M09, M61 and M75 in the boot sequencer.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
