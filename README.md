@@ -13,8 +13,7 @@ This tree is the candidate for release 1.0. It has every feature of the
 requirements, meets 80 MHz in synthesis of the whole block, and has been
 laid out unit by unit and as a whole block at both corners, with every
 routed netlist proven equal to its RTL. The targets the block misses are
-listed with their best figures under Known issues, with one known
-corruption of data after a boot that leaves an eye disabled.
+listed with their best figures under Known issues.
 
 ```
             tone_clk domain             clk domain (80 MHz)
@@ -155,8 +154,8 @@ unless the row says otherwise.
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
 | other lanes during a recovery | read DQS within one step of the eye center | up to about 1.9 steps on drifting eyes | `make test`, `fault_isolation` (known issue) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | met: worst setup slack +0.894 ns (`visit_q[1]` of the tracker's step sequencer), no negative slack; 107,321 cells, 18,045 flops, 1.85 mm² with the SRAM macro (commit 0fbb9e3) | `make synth` |
-| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.135 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
+| synthesis, slow corner, 80 MHz | no negative slack | met: worst setup slack +0.087 ns (`p7_pair_sum_q[25]` of the table merge), no negative slack; 107,325 cells, 18,045 flops, 1.85 mm² with the SRAM macro (commit 6130c03) | `make synth` |
+| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.131 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
 | equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
@@ -216,36 +215,39 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | `move_mux` | `pmr_move_mux` | 72488c7 | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
 | `stepper` | `pmr_stepper`, one of 13 | 72488c7 | 533 | 12,015 | 3.630 | 5.165 | 0.375 | 0.201 | equivalent |
 | `pi_out` | `pmr_pi_out`, one of 13 | 72488c7 | 50 | 1,825 | 7.225 | 8.473 | 0.494 | 0.206 | equivalent |
-| `train_port` | `pmr_train_port`, `pmr_match_count` | c0276f1 | 2,793 | 54,423 | 4.322 | 5.445 | 0.369 | 0.201 | equivalent |
+| `train_port` | `pmr_train_port`, `pmr_match_count` | 6130c03 | 2,794 | 54,216 | 4.392 | 5.476 | 0.379 | 0.200 | equivalent |
 | `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 72488c7 | 4,365 | 80,480 | 6.673 | 8.229 | 0.376 | 0.195 | equivalent |
 | `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | c0276f1 | 6,620 | 122,926 | 4.717 | 5.610 | 0.308 | 0.197 | equivalent |
-| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | c0276f1 | 1,213 | 34,539 | 4.281 | 5.560 | 0.373 | 0.202 | equivalent |
+| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 6130c03 | 1,195 | 34,581 | 5.835 | 7.890 | 0.461 | 0.199 | equivalent |
 | `recovery` | `pmr_recovery` | c0276f1 | 1,525 | 31,912 | 3.803 | 5.220 | 0.344 | 0.198 | equivalent |
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3054f4f | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 72488c7 | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
 | `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 236cf03 | 40,213 | 649,582 | 4.360 | 5.442 | 0.311 | 0.196 | equivalent |
-| `top` | the whole block | 0fbb9e3 | 107,321 | 1,940,903 | 3.798 | 5.812 | 0.296 | 0.135 | equivalent |
+| `top` | the whole block | 6130c03 | 107,325 | 1,939,033 | 3.807 | 5.576 | 0.285 | 0.131 | equivalent |
 
 Areas are those of the placed standard cells and the macro. Every unit was
 routed with no unrouted net, no router DRC violation and no slew,
 capacitance or fanout violation in the final metrics. Without `top`, the
-units hold 107,112 synthesized cells, counting the stepper and its output
+units hold 107,095 synthesized cells, counting the stepper and its output
 stage 13 times. The proofs compare the macro at its pins and, with two
 clocks in a unit, leave glitches and crossings unchecked.
 
 The RTL column gives the commit each unit was laid out from. The release
-RTL is that of commit 0fbb9e3. On 3054f4f, 72488c7, c0276f1 and 236cf03
-the modules of the units laid out there, the include files, the SDC and
-the layout scripts are the same as on 0fbb9e3. After c0276f1 the step
-sequencer of the tracker (`pmr_track_seq`), the table merge and the tone
-monitor changed, and the units that hold them were laid out again:
-`drift_tracker` on 236cf03, `lin_builder`, `tone_mon` and `top` on 0fbb9e3.
+RTL is that of commit 6130c03. On 3054f4f, 72488c7, c0276f1, 236cf03 and
+0fbb9e3 the modules of the units laid out there, the include files, the
+SDC and the layout scripts are the same as on 6130c03. After c0276f1 the
+step sequencer of the tracker (`pmr_track_seq`), the table merge and the
+tone monitor changed, and the units that hold them were laid out again:
+`drift_tracker` on 236cf03, `lin_builder` and `tone_mon` on 0fbb9e3. After
+0fbb9e3 the command port and the boot sequencer changed (the exits sent in
+FINISH), and `train_port`, `boot_seq` and `top` were laid out on 6130c03.
 The paths from the `maint_ack` pin to the command-port withdrawal and to
 the tracker's move abort are timed in the `drift_tracker` and `top`
-layouts (worst +4.36 ns and +5.05 ns at the slow corner). The two bundled
-crossings have +9.33 ns (command) and +9.97 ns (count) at the slow corner
+layouts (worst +4.36 ns and +5.13 ns at the slow corner). The two bundled
+crossings have +9.41 ns (command) and +10.09 ns (count) at the slow corner
 of the whole block. These four figures come from a timing report on the
-routed databases of `make pnr`, run by hand and not part of the target.
+routed databases of `make pnr`, run by hand and not part of the target
+(`drift_tracker` on 236cf03, the others on 6130c03).
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
@@ -263,10 +265,9 @@ The failing test runs are listed with their reasons in
 `dv/tests/known_issues.list`. They run in `make test` and are reported
 apart only when the run ends on the test's own failure line and every ERROR
 line it prints matches the pattern of its row. A hang, a crash, an
-assertion or any other error fails the target as usual. One entry below is
-a known corruption of data, after a boot with an eye disabled, and none is
-a hang of the block. Two are rules that software must keep, and they are
-listed apart.
+assertion or any other error fails the target as usual. No entry below is
+a corruption of data or a hang of the block. Two are rules that software
+must keep, and they are listed apart.
 
 Targets missed:
 
@@ -319,21 +320,6 @@ Targets missed:
   boot runs unlinearized. Short calibrations (below 16,384 samples a code)
   resolve fewer orders and need a lower `QMAX` for valid tables.
 
-Data corruption:
-
-- A boot with `CTRL.RDEYE_EN` set and `CTRL.WREYE_EN` clear whose read eye
-  is aborted by a watchdog in its last attempt after its MPR_ENTER raises
-  `init_done` with the DRAM in MPR mode. An aborted run sends no closing
-  exit, and no later run of that boot clears the mode. A leveling run
-  aborted in its last attempt with both eyes disabled leaves leveling mode
-  open the same way, and so does a recalibration with no training enabled
-  that passes RECHECK during a read-eye slice. In mission the tracker
-  closes a mode that an aborted slice left open before the window ends
-  (`abort_exit_wdog`, `abort_exit_grant`, `abort_exit_drop`). The fix is an
-  aborted run that sends the exit of the mode it left open once its reads
-  have drained (design review, Review of the mode exit after a slot). No
-  test runs these boot cases.
-
 Rules for software:
 
 - A lane carries no application traffic while it is retrained, because
@@ -368,6 +354,13 @@ Weaknesses:
   runs with a temporary probe. After a write-eye point whose move changed no code
   the ports cannot tell whether the slice paused, so those drops are
   accepted either way.
+- When a recalibration passes RECHECK during a read-eye slice and the
+  controller holds the grant of an MPR_READ, the slice's later MPR_READs
+  are still taken after `init_done` has fallen, each offered at the edge
+  that takes the one before. `recal_exit_slice` accepts them as commands
+  already handed to the port (interface note, Write leveling, Aborted
+  runs), which is a reading of that rule, and FINISH closes MPR mode after
+  them.
 - A watchdog 5 expiry on the grant of the exit that follows an aborted
   slice is charged to the tracker and fails the tracking step of every lane
   tracked in the window, although their steps had passed, as after any
