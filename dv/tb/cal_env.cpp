@@ -5,9 +5,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <stdexcept>
+#include <string>
 
 #include "Vpmr_top.h"
 #include "../../sw/pmr_regs.h"
+#include "ctrl_model.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -22,15 +24,91 @@ const int kFreqCountSlack = 2;
 
 bool bit(uint32_t word, int n) { return word >> n & 1u; }
 
+const char *op_name(int op) {
+  static const char *names[] = {"NONE",      "WL_ENTER",  "WL_PULSE", "WL_EXIT",
+                                "MPR_ENTER", "MPR_READ",  "MPR_EXIT", "PAT_WRITE",
+                                "PAT_READ",  "PRB_WRITE", "PRB_READ"};
+  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
+}
+
+std::string command_list(const std::vector<uint8_t> &cmds) {
+  if (cmds.empty()) return "nothing";
+  std::string text;
+  for (uint8_t cmd : cmds) {
+    if (!text.empty()) text += " ";
+    text += op_name(cmd & 0xF);
+    if (cmd >> 4) text += "/" + std::to_string(cmd >> 4);
+  }
+  return text;
+}
+
 }  // namespace
 
-CalEnv::CalEnv(const BenchConfig &config, uint64_t model_seed)
+// TRAINING COMMAND PORT
+CalPort::CalPort(uint64_t seed, bool drive) : drive(drive), rng(seed) {}
+
+void CalPort::restart() {
+  current = BootStream();
+  current.mpr_owed = mpr_owed;
+  current.wl_owed = wl_owed;
+}
+
+void CalPort::clk_before_edge(Bench &b) {
+  Vpmr_top *top = b.top;
+  bool live = top->rst_n && top->por_n;
+  bool gnt = false;
+  if (live && req_seen && !top->init_done) {
+    gnt = waited >= delay;
+    waited++;
+  }
+  if (drive) top->trn_gnt = gnt;
+}
+
+// The grant is read back from the port, so that the log holds what was
+// taken whichever model drove trn_gnt.
+void CalPort::clk_after_edge(Bench &b) {
+  Vpmr_top *top = b.top;
+  if (!top->rst_n || !top->por_n) {
+    mpr_owed = wl_owed = true;
+    restart();
+    req_seen = false;
+    init_seen = top->init_done;
+    return;
+  }
+
+  bool taken = req_seen && top->trn_gnt;
+  if (taken) {
+    current.taken.push_back({b.clk_cycles, cmd_seen});
+    int op = cmd_seen & 0xF;
+    if (op == ctrl::kMprEnter) mpr_owed = true;
+    if (op == ctrl::kMprExit) mpr_owed = false;
+    if (op == ctrl::kWlEnter) wl_owed = true;
+    if (op == ctrl::kWlExit) wl_owed = false;
+  }
+  if (top->trn_req && (!req_seen || taken || top->trn_cmd != cmd_seen)) {
+    waited = 0;
+    delay = static_cast<unsigned>(rng() % (max_delay + 1));
+  }
+  req_seen = top->trn_req;
+  cmd_seen = top->trn_cmd;
+
+  if (top->init_done && !init_seen) {
+    current.rise = b.clk_cycles;
+    streams.push_back(current);
+    restart();
+  }
+  init_seen = top->init_done;
+}
+
+CalEnv::CalEnv(const BenchConfig &config, uint64_t model_seed, bool grant_port)
     : bench(config),
       bank(bench, model_seed),
       monitor(bench),
-      probe(bench, &bank) {
+      probe(bench, &bank),
+      port(config.seed * 7919u + 17u, grant_port) {
   bench.add_agent(&bank);
   bench.add_agent(&monitor);
+  bench.add_agent(&port);
   for (int pi = 0; pi < calref::kPiNum; pi++) start_index[pi] = 0;
   trace = std::getenv("PMR_TRACE") != nullptr;
 }
@@ -64,6 +142,11 @@ void CalEnv::write_start_codes() {
 }
 
 void CalEnv::start_boot(uint32_t ctrl_enables) {
+  const uint32_t training =
+      PMR_CTRL_WL_EN | PMR_CTRL_RDEYE_EN | PMR_CTRL_WREYE_EN;
+  if (ctrl_enables & training)
+    bench.error("CTRL enables 0x%03x: the calibration bench has no DRAM to "
+                "train", ctrl_enables & training);
   probe.clear();
   cal_end_seen = false;
   bool was_done = bench.top->init_done;
@@ -107,7 +190,10 @@ bool CalEnv::wait_done(uint64_t max_clk_cycles) {
       cal_end_seen = true;
       cal_end_tone = bench.tone_cycles;
     }
-    if (now == PMR_BOOT_DONE) return true;
+    if (now == PMR_BOOT_DONE) {
+      check_finish();
+      return true;
+    }
     // poll back to back once the sweep is out, to catch the end of FINE
     bool closing = now == PMR_BOOT_FINE ||
                    (now == PMR_BOOT_CAL && probe.complete());
@@ -123,6 +209,37 @@ bool CalEnv::wait_state(uint32_t boot_state, uint64_t max_clk_cycles) {
   while (bench.clk_cycles < limit)
     if (state() == boot_state) return true;
   return false;
+}
+
+// FINISH STREAM
+// No boot of this bench runs a training state, so every command it takes is
+// an exit sent in FINISH: MPR_EXIT when MPR mode may be open as the boot
+// starts, then WL_EXIT when leveling mode may be, and nothing else.
+void CalEnv::check_finish() {
+  for (; streams_checked < port.streams.size(); streams_checked++) {
+    const BootStream &stream = port.streams[streams_checked];
+    std::vector<uint8_t> want, seen;
+    if (stream.mpr_owed) want.push_back(ctrl::kMprExit);
+    if (stream.wl_owed) want.push_back(ctrl::kWlExit);
+    for (const PortTake &take : stream.taken) seen.push_back(take.cmd);
+    const char *owed = stream.mpr_owed && stream.wl_owed ? "MPR and leveling mode"
+                       : stream.mpr_owed                 ? "MPR mode"
+                       : stream.wl_owed                  ? "leveling mode"
+                                                         : "no mode";
+    if (seen != want)
+      bench.error("boot ending at edge %llu took %s, expected %s with %s "
+                  "that may be open",
+                  static_cast<unsigned long long>(stream.rise),
+                  command_list(seen).c_str(), command_list(want).c_str(), owed);
+    else
+      bench.info("boot ending at edge %llu took %s with %s that may be open",
+                 static_cast<unsigned long long>(stream.rise),
+                 command_list(seen).c_str(), owed);
+    if (!stream.taken.empty() && stream.taken.back().edge >= stream.rise)
+      bench.error("init_done rose at edge %llu, the last exit was taken at %llu",
+                  static_cast<unsigned long long>(stream.rise),
+                  static_cast<unsigned long long>(stream.taken.back().edge));
+  }
 }
 
 double CalEnv::measure_error(int pi, const calref::Table &table) const {

@@ -3,12 +3,57 @@
 #include <cstdint>
 #include <memory>
 #include <random>
+#include <vector>
 
 #include "../../sw/pmr_regs.h"
 #include "bench.h"
 #include "cal_ref.h"
 #include "monitors.h"
 #include "pi_model.h"
+
+// TRAINING COMMAND PORT
+struct PortTake {
+  uint64_t edge = 0;
+  uint8_t cmd = 0;
+};
+
+// Commands taken from a reset or a rise of init_done to the next rise
+struct BootStream {
+  uint64_t rise = 0;      // edge at which init_done rose
+  bool mpr_owed = true;   // MPR mode may be open at the start
+  bool wl_owed = true;    // leveling mode may be open at the start
+  std::vector<PortTake> taken;
+};
+
+// Controller side of the training port. It grants a request 0 to max_delay
+// cycles after it is seen while init_done is low, and never with init_done
+// high, because the bench grants no maintenance window. The modes that may
+// be open count as open after a reset of rst_n or por_n and otherwise follow
+// the commands taken.
+class CalPort : public Agent {
+ public:
+  CalPort(uint64_t seed, bool drive);
+
+  bool drive;               // cleared where another controller model grants
+  unsigned max_delay = 3;
+  bool mpr_owed = true;
+  bool wl_owed = true;
+  BootStream current;
+  std::vector<BootStream> streams;  // one per rise of init_done
+
+  void clk_before_edge(Bench &bench) override;
+  void clk_after_edge(Bench &bench) override;
+
+ private:
+  std::mt19937_64 rng;
+  bool req_seen = false;
+  uint8_t cmd_seen = 0;
+  unsigned waited = 0;
+  unsigned delay = 0;
+  bool init_seen = false;
+
+  void restart();
+};
 
 // What a test expects of a boot beyond the reference rules
 struct BootExpect {
@@ -33,12 +78,15 @@ struct BootOutcome {
 
 class CalEnv {
  public:
-  CalEnv(const BenchConfig &config, uint64_t model_seed);
+  // grant_port is cleared by a bench that adds its own controller model
+  CalEnv(const BenchConfig &config, uint64_t model_seed,
+         bool grant_port = true);
 
   Bench bench;
   PiBank bank;
   PiMonitor monitor;
   CalProbe probe;
+  CalPort port;
   calref::Config ref;
   int start_index[calref::kPiNum];
 
@@ -51,6 +99,9 @@ class CalEnv {
   bool wait_done(uint64_t max_clk_cycles);
   // runs until STATUS shows the given state; false on timeout
   bool wait_state(uint32_t boot_state, uint64_t max_clk_cycles);
+  // checks the commands of every boot that has raised init_done since the
+  // last call; wait_done calls it on DONE
+  void check_finish();
 
   // compares everything observable after a boot with the reference
   void check_boot(const BootExpect &expect, BootOutcome &outcome);
@@ -67,6 +118,7 @@ class CalEnv {
   bool cal_end_seen = false;
   bool trace = false;           // STATUS changes printed, from PMR_TRACE
   uint32_t last_status = ~0u;
+  size_t streams_checked = 0;
 };
 
 // a tone in MHz whose ideal window counts, give or take two, pass the band

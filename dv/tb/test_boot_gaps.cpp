@@ -169,6 +169,7 @@ PMR_TEST(cal_wdog_fallback) {
             done);
     return int(b.errors());
   }
+  env.check_finish();
 
   uint32_t status = b.apb_read(PMR_STATUS);
   uint32_t sticky = b.apb_read(PMR_STICKY);

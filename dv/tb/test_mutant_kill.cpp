@@ -411,7 +411,7 @@ struct RequestLog : public Agent {
 class MissionBench {
  public:
   MissionBench(uint64_t seed, const CtrlConfig &ctrl_cfg)
-      : cal(config(seed), seed * 3 + 1),
+      : cal(config(seed), seed * 3 + 1, false),
         bench(cal.bench),
         dram(cal.bench, cal.bank, seed * 5 + 2),
         ctrl(cal.bench, dram, ctrl_cfg, seed * 7 + 3) {
