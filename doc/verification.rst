@@ -100,6 +100,11 @@ Models
    * - maintenance windows
      - grants ``maint_req`` after a random delay, can withhold the grant or
        drop it early, and keeps the start of every window
+   * - command port of the calibration bench
+     - grants every training command 0 to 3 cycles after its request while
+       ``init_done`` is low, and none while it is high, because the bench
+       grants no maintenance window. It keeps the commands taken and the
+       modes that may be open
 
 Checks on every test
 --------------------
@@ -115,6 +120,13 @@ Checks on every test
 * In training tests: no strobe of a lane interpolator while a transfer is in
   flight, no code move outside the running sweep, no move while
   ``init_done`` is high, and the DRAM's application region unchanged.
+* In calibration tests, which run no training state, every boot that
+  raises ``init_done`` takes MPR_EXIT when MPR mode may be open as it
+  starts, then WL_EXIT when leveling mode may be, and no other command.
+  ``init_done`` rises after the last of them. Both modes count as open
+  after a reset of ``rst_n`` or ``por_n``, and otherwise follow the commands
+  taken (interface note, section Boot). So the first boot after a reset
+  takes both exits and a recalibration after it takes none.
 * The bound checkers of every unit (handshakes, one SRAM access per cycle,
   APB protocol, boot ownership rules) with assertions on, among them the
   range of every state register whose encoding leaves values unused
