@@ -240,7 +240,7 @@ struct EdgeLog : public Agent {
 class RegEnv {
  public:
   RegEnv(uint64_t seed, double tone_mhz)
-      : cal(bench_config(seed, tone_mhz), seed * 3 + 1),
+      : cal(bench_config(seed, tone_mhz), seed * 3 + 1, false),
         bench(cal.bench),
         dram(cal.bench, cal.bank, seed * 5 + 2),
         ctrl(cal.bench, dram, CtrlConfig(), seed * 7 + 3) {
