@@ -54,14 +54,21 @@ void CtrlModel::clear_log() {
   proto_events = 0;
   faults_applied = 0;
   for (auto &n : ordinal) n = 0;
+  open_at_log = open_modes;
+  log_since = cycle;
 }
 
+// The DRAM has no reset from the block and keeps its mode, so a mode left
+// open here is closed only by a later exit. Like a mode that a cut window
+// left, it does not restrict the sweep of the next boot.
 void CtrlModel::reset_state() {
   req_seen = false;
   taken_last = false;
-  dram.mode = dram::MODE_NONE;
   write_phase = false;
-  mode_left = false;
+  mode_left = dram.mode != dram::MODE_NONE;
+  open_modes = OpenModes{true, true};
+  open_at_log = open_modes;
+  log_since = cycle;
   for (auto &lane : bursts) lane.clear();
   writes.clear();
   // reads cut by the reset retire silently
@@ -102,6 +109,7 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   CmdRecord entry{edge, cmd, {}};
   for (int pi = 0; pi < PiBank::kPiNum; pi++) entry.codes[pi] = codes[pi];
   cmds.push_back(entry);
+  open_modes.take(cmd);
   bool legal = true;
 
   // From an early drop to the end of its restore window the port takes only

@@ -88,6 +88,20 @@ struct CmdRecord {
   int codes[PiBank::kPiNum];  // raw codes on the bus when taken
 };
 
+// Modes that may be open by the rule of FINISH: each opened by its enter
+// command taken and closed by its exit, both open after a reset.
+struct OpenModes {
+  bool mpr = false;
+  bool wl = false;
+  void take(uint8_t cmd) {
+    int op = cmd & 0xF;
+    if (op == ctrl::kMprEnter) mpr = true;
+    if (op == ctrl::kMprExit) mpr = false;
+    if (op == ctrl::kWlEnter) wl = true;
+    if (op == ctrl::kWlExit) wl = false;
+  }
+};
+
 // Early drop of maint_ack. A plan is armed from the grant with ordinal
 // window (grants after init_done, from 0) until it fires.
 enum DropEvent {
@@ -187,6 +201,15 @@ class CtrlModel : public Agent {
   std::vector<std::string> messages;  // first errors, kept for the summary
   void clear_log();
 
+  // MODES THAT MAY BE OPEN
+  // open_at_log holds them before the first command of the log taken after
+  // edge log_since, which is the last reset when one came after clear_log.
+  // A model that has seen no reset starts with neither open, so a log
+  // written by hand owes no exit to FINISH.
+  OpenModes open_modes;
+  OpenModes open_at_log;
+  uint64_t log_since = 0;
+
   // reads of one opcode in command order
   std::vector<const ReadRecord *> reads_of(int opcode) const;
   bool idle() const;
@@ -215,7 +238,7 @@ class CtrlModel : public Agent {
   bool taken_last = false;
   unsigned stall_left = 0;
   bool write_phase = false;
-  bool mode_left = false;  // mode that a window cut by a recalibration left
+  bool mode_left = false;  // mode left by a reset or a recalibration
   int last_select = 0;
   unsigned ordinal[16] = {};
 

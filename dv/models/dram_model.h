@@ -72,7 +72,9 @@ class DramModel : public Agent {
   double wl_chatter = 0.6;   // half width of the feedback noise, steps
   double edge_jitter = 1.0;  // rms of the eye edges, steps
   dram::Grain grain = dram::GRAIN_BIT;
-  dram::Mode mode = dram::MODE_NONE;  // set by the controller's commands
+  // Set by the controller's commands and kept through rst_n and por_n,
+  // because the DRAM has no reset from the block.
+  dram::Mode mode = dram::MODE_NONE;
   // A failing burst carries random data, so each bit matches by chance,
   // instead of the pattern with one to three bits flipped.
   bool fail_random = false;

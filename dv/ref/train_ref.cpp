@@ -17,11 +17,31 @@ double phase_at(const PiBank &bank, const std::vector<Table> &tables, int pi,
 }
 
 std::string format(const char *fmt, ...) {
-  char text[200];
+  char text[320];
   va_list args;
   va_start(args, fmt);
   std::vsnprintf(text, sizeof text, fmt, args);
   va_end(args);
+  return text;
+}
+
+// names of the first few commands, with the byte where a field is set
+std::string command_list(const std::vector<uint8_t> &cmds) {
+  static const char *names[] = {"NONE",      "WL_ENTER", "WL_PULSE",
+                                "WL_EXIT",   "MPR_ENTER", "MPR_READ",
+                                "MPR_EXIT",  "PAT_WRITE", "PAT_READ",
+                                "PRB_WRITE", "PRB_READ"};
+  const size_t kShown = 6;
+  if (cmds.empty()) return "nothing";
+  std::string text;
+  for (size_t i = 0; i < cmds.size() && i < kShown; i++) {
+    int op = cmds[i] & 0xF;
+    if (!text.empty()) text += ", ";
+    text += op <= 10 ? names[op] : "UNKNOWN";
+    if (cmds[i] > 10) text += format(" (0x%02x)", cmds[i]);
+  }
+  if (cmds.size() > kShown)
+    text += format(" and %zu more", cmds.size() - kShown);
   return text;
 }
 
@@ -493,9 +513,22 @@ Prediction predict_from_log(const TrainConfig &cfg,
       }
     }
   }
-  if (log.position() != log.size())
-    errors.push_back(format("%zu commands sent after the last run",
-                            log.size() - log.position()));
+
+  // FINISH
+  // After the last run FINISH sends MPR_EXIT when MPR mode may be open and
+  // then WL_EXIT when leveling mode may be, and nothing else.
+  OpenModes open = ctrl.open_at_log;
+  for (size_t i = 0; i < log.position(); i++)
+    if (ctrl.cmds[i].cycle > ctrl.log_since) open.take(ctrl.cmds[i].cmd);
+  std::vector<uint8_t> owed, sent;
+  if (open.mpr) owed.push_back(uint8_t(ctrl::kMprExit));
+  if (open.wl) owed.push_back(uint8_t(ctrl::kWlExit));
+  for (size_t i = log.position(); i < log.size(); i++)
+    sent.push_back(ctrl.cmds[i].cmd);
+  if (sent != owed)
+    errors.push_back(format("after the last run FINISH sent %s, expected %s",
+                            command_list(sent).c_str(),
+                            command_list(owed).c_str()));
   return p;
 }
 

@@ -109,8 +109,10 @@ Prediction predict_ideal(const TrainConfig &cfg,
 // Decisions taken from the bursts that the controller really returned,
 // retired by the arrival-window rule, run by run: attempt 0 on every lane,
 // each retry on the lanes that failed the attempt before. A run that stops
-// before its last command is taken as aborted. Problems with the command
-// sequence itself are appended to errors.
+// before its last command is taken as aborted. After the last run the log
+// must hold exactly the exits that FINISH owes for the modes that may be
+// open, replayed from the controller's open_at_log. Problems with the
+// command sequence itself are appended to errors.
 Prediction predict_from_log(const TrainConfig &cfg,
                             const std::vector<Table> &tables,
                             const CtrlModel &ctrl,

@@ -321,11 +321,12 @@ int boot_exit_case(const TestArgs &args, BootCase kind) {
   }
 
   // TRAINING RUNS
-  // The runs are rebuilt from the commands ahead of FINISH. Every attempt of
+  // The runs are rebuilt from the commands up to the rise of init_done, and
+  // the training reference checks FINISH by the same rule. Every attempt of
   // the engine under its short budget must be cut after its opening command.
   env.read_tables();
   CtrlModel boot_log = env.ctrl;
-  boot_log.cmds.assign(boot_cmds.begin(), boot_cmds.begin() + long(finish_from));
+  boot_log.cmds = boot_cmds;
   boot_log.reads.erase(std::remove_if(boot_log.reads.begin(), boot_log.reads.end(),
                                       [&](const ReadRecord &r) { return r.taken > watch.rise; }),
                        boot_log.reads.end());
@@ -402,10 +403,11 @@ class PortScript : public Agent {
 // left open, and nothing else, before init_done rises. Each exit waits six
 // cycles for its grant, so the STATUS polls show the state it was sent in.
 // Checked: WDOG_STATUS, STICKY, LANE_FALLBACK, PI_FALLBACK and ATTEMPT, the
-// fallen-back interpolators on their start codes, the attempts rebuilt from
-// the command log, the command stream of FINISH against the rule of the
-// interface note, the last command of the open mode, the DRAM model's mode
-// at the rise of init_done and up to the first tracking window, and the
+// fallen-back interpolators on their start codes, the attempts rebuilt
+// from the command log, the exits of FINISH by the training reference on
+// that log and again by the STATUS polls against the rule of the interface
+// note, the last command of the open mode, the DRAM model's mode at the
+// rise of init_done and up to the first tracking window, and the
 // controller's application traffic in that span.
 PMR_TEST(boot_exit_rdeye) { return boot_exit_case(args, CASE_RDEYE); }
 
@@ -516,4 +518,73 @@ PMR_TEST(mode_monitor) {
   }
   pmr_set_watchdog(1000000);
   return int(misses);
+}
+
+// FINISH IN THE TRAINING REFERENCE
+// Hand logs of a boot, each given with the exits that FINISH owes and with
+// planted errors: an exit missing, the two exits swapped, an exit too many
+// and a command after the exits. After a reset both modes may be open, so a
+// boot with no training owes MPR_EXIT and then WL_EXIT, and a read-eye run
+// cut after its MPR_ENTER owes MPR_EXIT alone. A log cleared with no mode
+// open owes nothing. The reference must report each planted log once and
+// pass the others.
+PMR_TEST(finish_rules) {
+  BenchConfig config;
+  config.seed = args.seed;
+  Bench b(config);
+  PiBank bank(b, 1);
+  DramModel dram(b, bank, 1);
+  std::vector<train_ref::Table> tables(PiBank::kPiNum);
+  unsigned misses = 0;
+
+  struct Case {
+    const char *name;
+    bool after_reset;
+    bool read_eye;
+    std::vector<int> finish;
+    bool planted;
+  };
+  const int kMpr = ctrl::kMprExit, kWl = ctrl::kWlExit;
+  const std::vector<Case> cases = {
+      {"no training after a reset", true, false, {kMpr, kWl}, false},
+      {"no training after a reset, nothing sent", true, false, {}, true},
+      {"no training after a reset, WL_EXIT first", true, false, {kWl, kMpr}, true},
+      {"no training after a reset, MPR_EXIT alone", true, false, {kMpr}, true},
+      {"no training after a reset, a third exit", true, false, {kMpr, kWl, kMpr}, true},
+      {"read eye cut", true, true, {kMpr}, false},
+      {"read eye cut, WL_EXIT as well", true, true, {kMpr, kWl}, true},
+      {"read eye cut, nothing sent", true, true, {}, true},
+      {"read eye cut, PAT_READ after the exit", true, true, {kMpr, ctrl::kPatRead}, true},
+      {"no training with no mode open", false, false, {}, false},
+      {"no training with no mode open, MPR_EXIT", false, false, {kMpr}, true},
+  };
+
+  for (const Case &c : cases) {
+    train_ref::TrainConfig cfg;
+    cfg.wl_en = cfg.wr_en = false;
+    cfg.rd_en = c.read_eye;
+    cfg.sweep.count = 8;
+    cfg.reads = 1;
+    CtrlModel log(b, dram, CtrlConfig(), 1);
+    if (c.after_reset) log.open_at_log = OpenModes{true, true};
+    std::vector<int> ops;
+    if (c.read_eye) ops = {ctrl::kMprExit, ctrl::kWlExit, ctrl::kMprEnter};
+    ops.insert(ops.end(), c.finish.begin(), c.finish.end());
+    for (int op : ops) log.cmds.push_back({log.cmds.size() + 1, uint8_t(op), {}});
+
+    std::vector<std::string> problems;
+    train_ref::Prediction plan = train_ref::predict_from_log(cfg, tables, log, problems);
+    for (const std::string &text : problems) b.info("%s: %s", c.name, text.c_str());
+    size_t want = c.planted ? 1 : 0;
+    if (problems.size() != want) {
+      std::printf("ERROR finish rules: %s: %zu reports, expected %zu\n", c.name, problems.size(),
+                  want);
+      misses++;
+    }
+    if (c.read_eye && (plan.runs.size() != 1 || !plan.runs[0].aborted)) {
+      std::printf("ERROR finish rules: %s: the run is not rebuilt as one aborted run\n", c.name);
+      misses++;
+    }
+  }
+  return int(misses) + int(b.errors());
 }

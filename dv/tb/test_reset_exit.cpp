@@ -46,9 +46,9 @@ const char *mode_text(dram::Mode mode) {
 // COMMANDS AT THE PORTS
 // Every command taken and every new request, with two views of the modes.
 // The DRAM's own mode follows the commands taken alone, because a reset of
-// the block does not reset the DRAM (the DRAM model drops its mode at
-// rst_n). The modes that may be open, which FINISH must close, also count
-// as open after every reset of rst_n or por_n.
+// the block does not reset the DRAM. It is kept beside the DRAM model's
+// mode, which must agree with it. The modes that may be open, which FINISH
+// must close, also count as open after every reset of rst_n or por_n.
 struct PortCommand {
   uint64_t edge = 0;
   uint8_t cmd = 0;
@@ -442,7 +442,9 @@ struct CutPoint {
 // 0 and to BOOT, with 256 samples and a long-window QMAX of 16. Calibration
 // and START must pass, no training state may run, FINISH must take exactly
 // MPR_EXIT and then WL_EXIT, and init_done must rise after both with the
-// DRAM, whose mode a reset of the block leaves alone, in neither mode.
+// DRAM, whose mode a reset of the block leaves alone, in neither mode. The
+// DRAM model must hold the mode of the cut after the release, so its own
+// check at the rise of init_done covers the case too.
 PMR_TEST(boot_exit_reset) {
   TrainEnv env(args.seed, default_ctrl());
   Bench &b = env.bench;
@@ -534,6 +536,9 @@ PMR_TEST(boot_exit_reset) {
   random_starts(env);
   b.info("DRAM in %s after the release, DRAM model in %s", mode_text(ports.mode()),
          mode_text(env.dram.mode));
+  if (env.dram.mode != ports.mode())
+    env.fail("DRAM model in %s after the release, the commands at the ports left %s",
+             mode_text(env.dram.mode), mode_text(ports.mode()));
   plain_boot(env, ports, trace, "boot after rst_n");
   return env.finish();
 }
