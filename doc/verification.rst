@@ -115,6 +115,20 @@ Checks on every test
 * In training tests: no strobe of a lane interpolator while a transfer is in
   flight, no code move outside the running sweep, no move while
   ``init_done`` is high, and the DRAM's application region unchanged.
+* In training tests, after the last run of a boot, exactly the exits that
+  FINISH owes and no other command. The training reference replays the
+  modes that may be open over the controller's log from the last reset,
+  with both open at the reset, and expects MPR_EXIT when MPR mode may be
+  open and then WL_EXIT when leveling mode may be.
+* In every test with the DRAM model, the DRAM must be in neither MPR nor
+  leveling mode when ``init_done`` rises and when ``maint_req`` falls with
+  ``init_done`` high. The fall of ``maint_req`` that follows the fall of
+  ``init_done`` is exempt, an early drop leaves ``maint_req`` high, and
+  nothing is checked inside a reset. The DRAM model keeps its mode through
+  ``rst_n`` and ``por_n``, as a DRAM does, so a rise after a reset that cut
+  a run is checked like any other. A mode left by a reset does not restrict
+  the sweep of the next boot, because the next training run, or FINISH in
+  a boot without one, exits it.
 * The bound checkers of every unit (handshakes, one SRAM access per cycle,
   APB protocol, boot ownership rules) with assertions on, among them the
   range of every state register whose encoding leaves values unused
@@ -687,8 +701,8 @@ Top-level tests
        training state may show and no result field change, FINISH must
        take exactly MPR_EXIT and then WL_EXIT, and ``init_done`` must rise
        after both with the DRAM in neither mode. The DRAM's mode is
-       followed from the commands at the ports, because the DRAM model
-       drops its mode at ``rst_n`` and a real DRAM keeps it
+       followed from the commands at the ports as well, and the DRAM model
+       must hold the mode of the cut after the release
    * - ``boot_exit_first``
      - the first boot after ``por_n`` with CTRL 0 must take MPR_EXIT and
        then WL_EXIT in FINISH and no other command. A boot with training
@@ -737,7 +751,8 @@ Top-level tests
        alone, ``LANE_FALLBACK`` 0xF, read DQS in ``PI_FALLBACK`` and on its
        start code, ATTEMPT, every attempt aborted in the command log, and
        FINISH sending exactly the exits that the rule of the interface note
-       gives for that log, here MPR_EXIT alone. The last MPR command before
+       gives for that log, here MPR_EXIT alone, both in the training
+       reference and from the ``STATUS`` polls. The last MPR command before
        ``init_done`` rises must be that MPR_EXIT, shown in FINISH by the
        ``STATUS`` polls (every exit waits six cycles for its grant), and
        the DRAM model must be in normal mode at the rise and under
@@ -756,6 +771,13 @@ Top-level tests
        falling in leveling mode with ``init_done`` high must each give one
        report, and a fall after the fall of ``init_done``, an early drop
        and the falls of ``rst_n`` and ``por_n`` none
+   * - ``finish_rules``
+     - the FINISH check of the training reference on hand logs: a boot
+       with no training after a reset owes MPR_EXIT and then WL_EXIT, a
+       read-eye run cut after its MPR_ENTER owes MPR_EXIT alone, and a log
+       cleared with no mode open owes nothing. Each log passes with the
+       exits owed and gives one report with an exit missing, swapped or
+       added, or with a command after the exits
 
 Fault tests
 -----------
