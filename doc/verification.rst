@@ -2470,10 +2470,10 @@ table below gives the verdict of every live row.
 Rows are applied at the occurrence of their old text nearest the line they
 name, and ``dv/mutants/run.sh --check`` applies every row to a scratch copy
 of its file without building, so a row whose line has moved is found and
-its line number updated. On commit 0fbb9e3 every live row resolves to the
-line it names. On commit 6130c03 every live row applies, and seven rows
-have moved with the mode close: M04, M21 and M25 in the command port and
-M05, M09, M61 and M75 in the boot sequencer.
+its line number updated. Seven rows moved with the mode close (M04, M21
+and M25 in the command port, M05, M09, M61 and M75 in the boot sequencer)
+and name their new lines, and every live row resolves to the line it
+names.
 
 Equivalent rows
 ~~~~~~~~~~~~~~~
