@@ -13,20 +13,19 @@ int pi_code_of(Vpmr_top *top, int pi) {
   return gray_to_binary(pi_code_field(top->pi_code, pi));
 }
 
-const char *op_name(int op) {
-  static const char *names[] = {"NONE",     "WL_ENTER",  "WL_PULSE",
-                                "WL_EXIT",  "MPR_ENTER", "MPR_READ",
-                                "MPR_EXIT", "PAT_WRITE", "PAT_READ",
-                                "PRB_WRITE", "PRB_READ"};
-  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
-}
-
 bool is_read(int op) {
   return op == ctrl::kWlPulse || op == ctrl::kMprRead || op == ctrl::kPatRead ||
          op == ctrl::kPrbRead;
 }
 
 }  // namespace
+
+const char *ctrl::op_name(int op) {
+  static const char *names[] = {"NONE",      "WL_ENTER",  "WL_PULSE", "WL_EXIT",
+                                "MPR_ENTER", "MPR_READ",  "MPR_EXIT", "PAT_WRITE",
+                                "PAT_READ",  "PRB_WRITE", "PRB_READ"};
+  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
+}
 
 CtrlModel::CtrlModel(Bench &bench, DramModel &dram, const CtrlConfig &cfg,
                      uint64_t seed)
@@ -122,7 +121,7 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
     if (!needed && restore_errors++ < 10)
       report("ctrl: %s (cmd 0x%02x) taken at cycle %llu in the restore window "
              "after the early drop at cycle %llu, with %s",
-             op_name(op), cmd, (unsigned long long)edge,
+             ctrl::op_name(op), cmd, (unsigned long long)edge,
              (unsigned long long)drop_edge,
              dram.mode == dram::MODE_MPR  ? "MPR mode open"
              : dram.mode == dram::MODE_WL ? "leveling mode open"
@@ -190,7 +189,7 @@ void CtrlModel::take(uint8_t cmd, uint64_t edge) {
   if (ack_state == ACK_HIGH) windows.back().commands++;
   if (!legal) {
     report("ctrl: %s (cmd 0x%02x) not allowed in mode %d at cycle %llu",
-           op_name(op), cmd, int(dram.mode), (unsigned long long)edge);
+           ctrl::op_name(op), cmd, int(dram.mode), (unsigned long long)edge);
     if (op == ctrl::kPatWrite)
       for (int l = 0; l < dram::kLanes; l++) dram.stray_write(l, rng());
     return;

@@ -25,6 +25,8 @@ const int kPatWrite = 7;
 const int kPatRead = 8;
 const int kPrbWrite = 9;
 const int kPrbRead = 10;
+
+const char *op_name(int op);
 }  // namespace ctrl
 
 struct CtrlConfig {

@@ -297,10 +297,6 @@ namespace {
 
 const unsigned kModeReports = 10;
 
-const char *mode_name(dram::Mode mode) {
-  return mode == dram::MODE_MPR ? "MPR mode" : "leveling mode";
-}
-
 }  // namespace
 
 void DramModel::clk_after_edge(Bench &b) {
@@ -316,12 +312,16 @@ void DramModel::clk_after_edge(Bench &b) {
 
   if (init_done && !last_init_done && mode != dram::MODE_NONE &&
       rise_errors++ < kModeReports)
-    b.error("dram: init_done rose with the DRAM in %s", mode_name(mode));
+    b.error("dram: init_done rose with the DRAM in %s", dram::mode_name(mode));
   if (!maint_req && last_maint_req && init_done && mode != dram::MODE_NONE &&
       fall_errors++ < kModeReports)
     b.error("dram: maint_req fell with init_done high and the DRAM in %s",
-            mode_name(mode));
+            dram::mode_name(mode));
 
   last_init_done = init_done;
   last_maint_req = maint_req;
+}
+
+const char *dram::mode_name(Mode mode) {
+  return mode == MODE_MPR ? "MPR mode" : mode == MODE_WL ? "leveling mode" : "no mode";
 }

@@ -30,6 +30,7 @@ double wrap(double steps);
 double diff(double a, double b);
 
 enum Mode { MODE_NONE, MODE_WL, MODE_MPR };
+const char *mode_name(Mode mode);
 // one draw of the eye-edge jitter per bit, per beat or per burst
 enum Grain { GRAIN_BIT, GRAIN_BEAT, GRAIN_BURST };
 }  // namespace dram

@@ -24,19 +24,12 @@ const int kFreqCountSlack = 2;
 
 bool bit(uint32_t word, int n) { return word >> n & 1u; }
 
-const char *op_name(int op) {
-  static const char *names[] = {"NONE",      "WL_ENTER",  "WL_PULSE", "WL_EXIT",
-                                "MPR_ENTER", "MPR_READ",  "MPR_EXIT", "PAT_WRITE",
-                                "PAT_READ",  "PRB_WRITE", "PRB_READ"};
-  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
-}
-
 std::string command_list(const std::vector<uint8_t> &cmds) {
   if (cmds.empty()) return "nothing";
   std::string text;
   for (uint8_t cmd : cmds) {
     if (!text.empty()) text += " ";
-    text += op_name(cmd & 0xF);
+    text += ctrl::op_name(cmd & 0xF);
     if (cmd >> 4) text += "/" + std::to_string(cmd >> 4);
   }
   return text;

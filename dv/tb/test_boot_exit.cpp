@@ -28,23 +28,10 @@ const double kAppRate = 0.05;
 const uint32_t kReadPis = 0x924;   // read DQS of every lane
 const uint32_t kWritePis = 0x6DB;  // write DQS and write DQ of every lane
 
-const char *op_name(int op) {
-  static const char *names[] = {"NONE",      "WL_ENTER",  "WL_PULSE", "WL_EXIT",
-                                "MPR_ENTER", "MPR_READ",  "MPR_EXIT", "PAT_WRITE",
-                                "PAT_READ",  "PRB_WRITE", "PRB_READ"};
-  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
-}
-
-const char *mode_text(dram::Mode mode) {
-  return mode == dram::MODE_MPR  ? "MPR mode"
-         : mode == dram::MODE_WL ? "leveling mode"
-                                 : "no mode";
-}
-
 std::string op_list(const std::vector<int> &ops) {
   if (ops.empty()) return "nothing";
   std::string text;
-  for (int op : ops) text += std::string(text.empty() ? "" : ", ") + op_name(op);
+  for (int op : ops) text += std::string(text.empty() ? "" : ", ") + ctrl::op_name(op);
   return text;
 }
 
@@ -208,10 +195,10 @@ int boot_exit_case(const TestArgs &args, BootCase kind) {
     return env.finish();
   }
   b.info("init_done rose at cycle %llu with the DRAM in %s", (unsigned long long)watch.rise,
-         mode_text(watch.rise_mode));
+         dram::mode_name(watch.rise_mode));
   if (watch.rise_mode != dram::MODE_NONE)
     env.fail("init_done rose at cycle %llu with the DRAM in %s", (unsigned long long)watch.rise,
-             mode_text(watch.rise_mode));
+             dram::mode_name(watch.rise_mode));
 
   // REGISTERS AFTER THE BOOT
   uint32_t status = b.apb_read(PMR_STATUS);
@@ -277,10 +264,10 @@ int boot_exit_case(const TestArgs &args, BootCase kind) {
       finish_from = std::min(finish_from, i);
       finish_ops.push_back(op);
       if (state != int(PMR_BOOT_FINISH))
-        env.fail("%s taken at cycle %llu with STATUS.STATE %d", op_name(op),
+        env.fail("%s taken at cycle %llu with STATUS.STATE %d", ctrl::op_name(op),
                  (unsigned long long)c.cycle, state);
     } else if (finish_from < boot_cmds.size()) {
-      env.fail("%s taken at cycle %llu in state %d, after a command of FINISH", op_name(op),
+      env.fail("%s taken at cycle %llu in state %d, after a command of FINISH", ctrl::op_name(op),
                (unsigned long long)c.cycle, state);
     }
   }
@@ -311,13 +298,13 @@ int boot_exit_case(const TestArgs &args, BootCase kind) {
     int op = last->cmd & 0xF;
     int state = state_before(polls, last->cycle);
     b.info("last %s command %s taken at cycle %llu, STATUS.STATE %d",
-           kind == CASE_WL ? "leveling" : "MPR", op_name(op), (unsigned long long)last->cycle,
-           state);
+           kind == CASE_WL ? "leveling" : "MPR", ctrl::op_name(op),
+           (unsigned long long)last->cycle, state);
     if (op != want_last || last_index < finish_from || state != int(PMR_BOOT_FINISH))
       env.fail("last %s command before init_done rose is %s at cycle %llu in state %d, "
                "expected %s in FINISH after the last attempt",
-               kind == CASE_WL ? "leveling" : "MPR", op_name(op), (unsigned long long)last->cycle,
-               state, op_name(want_last));
+               kind == CASE_WL ? "leveling" : "MPR", ctrl::op_name(op),
+               (unsigned long long)last->cycle, state, ctrl::op_name(want_last));
   }
 
   // TRAINING RUNS

@@ -32,17 +32,6 @@ const unsigned kAfterDone = 1000;  // application traffic after the boot
 
 int opcode(uint8_t cmd) { return cmd & 0xF; }
 
-const char *op_name(int op) {
-  static const char *names[] = {"NONE",      "WL_ENTER",  "WL_PULSE", "WL_EXIT",
-                                "MPR_ENTER", "MPR_READ",  "MPR_EXIT", "PAT_WRITE",
-                                "PAT_READ",  "PRB_WRITE", "PRB_READ"};
-  return op >= 0 && op <= 10 ? names[op] : "UNKNOWN";
-}
-
-const char *mode_text(dram::Mode mode) {
-  return mode == dram::MODE_MPR ? "MPR mode" : mode == dram::MODE_WL ? "leveling mode" : "no mode";
-}
-
 // COMMANDS AT THE PORTS
 // Every command taken and every new request, with two views of the modes.
 // The DRAM's own mode follows the commands taken alone, because a reset of
@@ -210,7 +199,7 @@ std::string command_list(const std::vector<PortCommand> &list) {
   for (const PortCommand &c : list) {
     char item[48];
     std::snprintf(item, sizeof item, "%s%s (0x%02x) at %llu", text.empty() ? "" : ", ",
-                  op_name(opcode(c.cmd)), c.cmd, (unsigned long long)c.edge);
+                  ctrl::op_name(opcode(c.cmd)), c.cmd, (unsigned long long)c.edge);
     text += item;
   }
   return text.empty() ? "none" : text;
@@ -271,10 +260,10 @@ FinishOutcome check_finish(Bench &b, const PortLog &ports, const StatusTrace &tr
             (unsigned long long)out.rise->edge, (unsigned long long)out.finish.back().edge);
   if (out.rise->mode != dram::MODE_NONE)
     b.error("%s: init_done rose at %llu with the DRAM in %s", when,
-            (unsigned long long)out.rise->edge, mode_text(out.rise->mode));
+            (unsigned long long)out.rise->edge, dram::mode_name(out.rise->mode));
   if (out.rise->model != dram::MODE_NONE)
     b.error("%s: init_done rose at %llu with the DRAM model in %s", when,
-            (unsigned long long)out.rise->edge, mode_text(out.rise->model));
+            (unsigned long long)out.rise->edge, dram::mode_name(out.rise->model));
   return out;
 }
 
@@ -472,7 +461,7 @@ PMR_TEST(boot_exit_reset) {
     cut.reads = unsigned(b.rng() % (total + 1));
   unsigned late = unsigned(b.rng() % 3);
   b.info("cut after %s and %u of the %u %s of the run, %u cycles later",
-         op_name(cut.enter), cut.reads, total, op_name(cut.read), late);
+         ctrl::op_name(cut.enter), cut.reads, total, ctrl::op_name(cut.read), late);
 
   b.power_on();
   env.configure();
@@ -491,20 +480,21 @@ PMR_TEST(boot_exit_reset) {
       },
       kBootTimeout);
   if (!reached) {
-    env.fail("the boot never took %s and %u %s", op_name(cut.enter), cut.reads,
-             op_name(cut.read));
+    env.fail("the boot never took %s and %u %s", ctrl::op_name(cut.enter), cut.reads,
+             ctrl::op_name(cut.read));
     return env.finish();
   }
   b.run_clk(late);
   dram::Mode open = leveling ? dram::MODE_WL : dram::MODE_MPR;
   if (ports.mode() != open) {
-    env.fail("the DRAM in %s at the cut, expected %s", mode_text(ports.mode()), mode_text(open));
+    env.fail("the DRAM in %s at the cut, expected %s", dram::mode_name(ports.mode()),
+             dram::mode_name(open));
     return env.finish();
   }
   uint32_t state = trace.read(b);
   b.info("rst_n at cycle %llu in state %u with the DRAM in %s, %u %s taken",
-         (unsigned long long)b.clk_cycles, PMR_STATUS_STATE(state), mode_text(ports.mode()),
-         reads, op_name(cut.read));
+         (unsigned long long)b.clk_cycles, PMR_STATUS_STATE(state), dram::mode_name(ports.mode()),
+         reads, ctrl::op_name(cut.read));
   b.set_rst_n(false);
   b.run_clk(kResetHold);
   b.set_rst_n(true);
@@ -534,11 +524,11 @@ PMR_TEST(boot_exit_reset) {
     env.fail("the tone of %.3f MHz fails the tone checks at %u samples and QMAX %u", b.cfg.tone_mhz,
              1u << kResetLog2, kResetQmax);
   random_starts(env);
-  b.info("DRAM in %s after the release, DRAM model in %s", mode_text(ports.mode()),
-         mode_text(env.dram.mode));
+  b.info("DRAM in %s after the release, DRAM model in %s", dram::mode_name(ports.mode()),
+         dram::mode_name(env.dram.mode));
   if (env.dram.mode != ports.mode())
     env.fail("DRAM model in %s after the release, the commands at the ports left %s",
-             mode_text(env.dram.mode), mode_text(ports.mode()));
+             dram::mode_name(env.dram.mode), dram::mode_name(ports.mode()));
   plain_boot(env, ports, trace, "boot after rst_n");
   return env.finish();
 }
@@ -816,7 +806,7 @@ PMR_TEST(recal_exit_slice) {
   b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
   uint64_t written = b.clk_cycles;
   b.info("CTRL.BOOT written at %llu with the DRAM in %s, MPR_READ 0x%02x waiting since %llu",
-         (unsigned long long)written, mode_text(ports.mode()), hold.held,
+         (unsigned long long)written, dram::mode_name(ports.mode()), hold.held,
          (unsigned long long)hold.since);
   bool at_fall_ok = false;
   bool done = recal_to_done(env, ports, trace, written, delay, [&] {
@@ -825,7 +815,7 @@ PMR_TEST(recal_exit_slice) {
     b.info("init_done fell at %llu (%llu cycles after CTRL.BOOT), DRAM in %s, trn_req %d 0x%02x, "
            "grants back at %llu",
            (unsigned long long)fall, (unsigned long long)(fall - written),
-           mode_text(ports.mode()), b.top->trn_req, b.top->trn_cmd,
+           dram::mode_name(ports.mode()), b.top->trn_req, b.top->trn_cmd,
            (unsigned long long)b.clk_cycles);
     hold.release();
     b.apb_write(PMR_TRK_CFG, t.cfg.settings.trk_cfg(false, t.cfg.recover));
@@ -850,7 +840,7 @@ PMR_TEST(recal_exit_slice) {
   const char *when = "recalibration in a slice";
   if (!owed.mpr || owed.wl)
     env.fail("%s: %s may be open at CTRL.BOOT, the case needs MPR mode alone", when,
-             mode_text(owed.mode()));
+             dram::mode_name(owed.mode()));
   FinishOutcome out = check_finish(b, ports, trace, from, written, owed, when);
   // The waiting MPR_READ is taken once the grants return. MPR_READs of the
   // slice already handed to the port may follow it back to back, each
@@ -886,7 +876,7 @@ PMR_TEST(recal_exit_slice) {
 
   b.run_clk(kAfterDone);
   if (env.dram.mode != dram::MODE_NONE)
-    env.fail("%s: DRAM model in %s %u cycles after DONE", when, mode_text(env.dram.mode),
+    env.fail("%s: DRAM model in %s %u cycles after DONE", when, dram::mode_name(env.dram.mode),
              kAfterDone);
   return env.finish();
 }
