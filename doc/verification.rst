@@ -1823,9 +1823,9 @@ must match a point, and a point that it excludes must never run.
 Results
 ~~~~~~~
 
-The run of ``.ci/run`` on a clean clone of commit 0fbb9e3 (8 cores, with
-layouts and another run of ``.ci/run`` beside it) gave the figures below
-for ``make coverage``.
+The run of ``.ci/run`` on a clean clone of commit 9c98460 (8 cores, with
+another run of ``.ci/run`` beside it) gave the figures below for ``make
+coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -1835,17 +1835,17 @@ for ``make coverage``.
      - measured
    * - lines of ``rtl/``
      - at least 90 %
-     - 3,298 of 3,308, 99.7 %
+     - 3,303 of 3,313, 99.7 %
    * - branches of ``rtl/``
      - at least 90 %
-     - 1,606 of 1,618, 99.3 %
+     - 1,610 of 1,621, 99.3 %
    * - cover points hit
      - all
-     - 42 of 42, 6 points excluded by 6 entries, 270 coverage files
+     - 43 of 43, 6 points excluded by 6 entries, 281 coverage files
    * - run time
      - none given
      - 30 minutes on commit 8182846 at four jobs, 21 of them for the
-       instrumented builds; not timed apart in the run on 0fbb9e3
+       instrumented builds; not timed apart in the run on 9c98460
 
 Cover points
 ~~~~~~~~~~~~
@@ -1865,10 +1865,10 @@ cycle.
      - counts
    * - ``c_wrap_up``, ``c_wrap_down``
      - an output stage walks from raw code 127 to 0 and from 0 to 127
-     - 6,713, 3,658
+     - 6,910, 3,667
    * - ``c_abort_in_walk``, ``c_abort_in_lookup``
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
-     - 814, 50
+     - 824, 52
    * - ``c_drop_move``, ``c_drop_center``, ``c_drop_save``, ``c_drop_out``,
        ``c_drop_read_probe``, ``c_drop_write_probe``, ``c_drop_return``,
        ``c_drop_read_back``
@@ -1882,17 +1882,20 @@ cycle.
    * - ``c_slot_exit``
      - an exit taken after a slot that an aborted slice left in MPR mode
      - 57
+   * - ``c_finish_exit``
+     - an exit taken in FINISH for a mode that may be open
+     - 140
    * - ``c_retrain_lane0`` to ``c_retrain_lane3``
      - the read eye of a retrain of each lane
-     - 663,607, 546,386, 801,353, 735,297
+     - 732,262, 546,386, 801,353, 735,297
    * - ``c_retrain_write_eye``, ``c_retrain_fallback``
      - the write eye of a retrain, and the walk of a lane that falls back
-     - 1,530,967, 236
+     - 1,530,967, 290
    * - ``c_cal_attempt1`` to ``3``, ``c_wl_attempt1`` to ``3``,
        ``c_eye_attempt1`` to ``3``
      - each widened retry of the calibration sweep, of write leveling and of
        an eye run in a boot
-     - 6, 1, 1, 15, 2, 2, 12, 3, 3
+     - 6, 1, 1, 16, 3, 3, 14, 4, 3
    * - ``c_parity_stepper``, ``c_parity_engine``, ``c_parity_tracker``
      - a parity error on a lookup of a stepper, of the training engines and
        of the tracker
@@ -1921,7 +1924,7 @@ note, section Mission. A change of that encoding must be followed there.
 Gaps
 ~~~~
 
-These lines and branches ran in no test of the run on commit 0fbb9e3. The
+These lines and branches ran in no test of the run on commit 9c98460. The
 reading of why the tests miss them is ours and has not been checked by a
 run. The tests written for the earlier list of gaps reach the rest of it:
 ``cal_wdog_fallback``, ``recheck_wdog_refused``, ``boot_skip_rdeye``,
@@ -2365,14 +2368,10 @@ Results
 ~~~~~~~
 
 The table holds 95 rows: 82 live rows and 13 ``#left`` rows. ``make
-mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 0fbb9e3
-gave 74 killed, 1 waived and 0 not killed of 75. M52 is the waived row
-(section Equivalent rows). M89 to M95 were run on their own on commit
-6130c03, which carries the mode close, with two rows at a time and two make
-jobs each, and all seven were killed. At a load of about 5 the unit rows
-took 6 to 8 s and the top-level rows 33 to 50 s. The whole table has not
-been run on that commit yet, and ``make mutants-ci`` runs every row. The
-table below gives the verdict of every live row.
+mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 9c98460
+gave 81 killed, 1 waived and 0 not killed of 82. M52 is the waived row
+(section Equivalent rows). The table below gives the verdict of every live
+row.
 
 .. list-table::
    :header-rows: 1
