@@ -148,26 +148,17 @@ class StatusTrace {
       if (p.edge >= from && p.state() == state) return true;
     return false;
   }
-  // the states seen from an edge on, each run of equal states once
-  std::string sequence(uint64_t from = 0) const {
+  // the states seen from an edge on, each run of equal states once, with
+  // the edge of its first poll when asked
+  std::string sequence(uint64_t from = 0, bool edges = false) const {
     std::string text;
     uint32_t last = kNoState;
     for (const StatusPoll &p : polls) {
       if (p.edge < from || p.state() == last) continue;
       last = p.state();
-      text += (text.empty() ? "" : " ") + std::to_string(last);
-    }
-    return text;
-  }
-
-  // the same with the edge of the first poll of each state
-  std::string timeline(uint64_t from = 0) const {
-    std::string text;
-    uint32_t last = kNoState;
-    for (const StatusPoll &p : polls) {
-      if (p.edge < from || p.state() == last) continue;
-      last = p.state();
-      text += (text.empty() ? "" : ", ") + std::to_string(last) + " at " + std::to_string(p.edge);
+      if (!text.empty()) text += edges ? ", " : " ";
+      text += std::to_string(last);
+      if (edges) text += " at " + std::to_string(p.edge);
     }
     return text;
   }
@@ -977,7 +968,7 @@ PMR_TEST(recal_lost_before_sweep) {
   b.info("grants back at %llu, window ended at %llu, states %s, %d sweep results", 
          (unsigned long long)released, (unsigned long long)window_end,
          trace.sequence(written).c_str(), env.probe.result_count());
-  b.info("states from CTRL.BOOT: %s", trace.timeline(written).c_str());
+  b.info("states from CTRL.BOOT: %s", trace.sequence(written, true).c_str());
   if (!done) {
     env.fail("no DONE %llu cycles after the grants returned (STATUS 0x%08x, states %s)",
              (unsigned long long)kDoneBound, b.apb_read(PMR_STATUS),
