@@ -372,6 +372,14 @@ Top-level tests
        comes with ``RETRY`` except on the edge of the verdict (one budget
        at most), and the outcome goes once from cut to whole as the budget
        grows
+   * - ``tone_retry_wait``
+     - boots of 128 samples whose tone budget of 2,000 cycles up to 2,500
+       below a clean tone check expires, with the retry given the reset
+       budget: ATTEMPT 0 and ``RECOV_STATE`` IDLE until the expiry, which
+       shows in ``WDOG_STATUS`` within 10 cycles of the budget, then
+       ``RETRY``, ATTEMPT 1 and ``RECOV_STATE`` RETRY. TONE must end 488 to
+       536 cycles later than in the clean boot plus the budget, and the boot
+       matches the calibration reference with all 13 tables valid
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
