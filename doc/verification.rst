@@ -364,14 +364,19 @@ Top-level tests
        ``RETRY_MAX`` in CAL, no valid table, ``PI_FALLBACK`` on all 13 and
        no lane, ``irq``, start codes as raw codes. A recalibration with the
        reset budget then matches the calibration reference
-   * - ``tone_cut_scan``
-     - recalibrations whose tone budget ends within a few cycles of the
-       end of the short window, found by bisection, with the retry given
-       the reset budget: every recalibration matches the calibration
-       reference with a short count within two of the ideal, an expiry
-       comes with ``RETRY`` except on the edge of the verdict (one budget
-       at most), and the outcome goes once from cut to whole as the budget
-       grows
+   * - ``tone_cut_scan``, ``boot_tone_cut_scan``
+     - boots whose tone budget ends within a few cycles of the end of the
+       short window, found by bisection, with the retry given the reset
+       budget. ``tone_cut_scan`` writes every boot in DONE, so the tone
+       check runs in RECHECK, and ``boot_tone_cut_scan`` writes it in IDLE
+       after a pulse of ``rst_n``, so the check runs in TONE. Every BOOT
+       write is placed on one tone phase per seed. Every boot matches the
+       calibration reference with a short count within two of the ideal,
+       an expiry comes with ``RETRY`` except on the edge of the verdict
+       (one budget at most), and the outcome goes once from cut to whole as
+       the budget grows. A check that was cut and retried must end 488 to
+       536 cycles later than a clean check plus its budget, timed from the
+       BOOT write to the first ``STATUS`` poll past the tone check
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
@@ -1791,7 +1796,8 @@ To keep the run near ten minutes, every test of ``dv/tests/*.list`` runs
 once, on the first seed it is listed with, and in its shorter form where it
 has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
-``maint_ack_drop`` and ``drop_sweep``). The lists hold 131 top-level tests.
+``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
+``boot_tone_cut_scan``). The lists hold 131 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.

@@ -566,21 +566,56 @@ PMR_TEST(lat_max_late) {
   return env.finish();
 }
 
+namespace {
+
+const unsigned kTonePhases = 16;     // tone edges in one turn of the activity divider
+const int kClkSlots = 64;            // places of a tone edge within a clk period
+const uint64_t kAlignToneCycles = 1u << 16;
+const uint64_t kPollLead = 400;      // first poll ahead of the expiry or verdict
+const uint64_t kLostClearCycles = 2000;
+const int64_t kRetryDelay = 512;     // expiry to the request of the retry
+const int64_t kRetryDelaySlack = 24; // polls and the tone synchronizers
+
+// Steps the bench to a rising tone edge whose count is phase modulo
+// kTonePhases and that falls in the given slot after a rising clk edge.
+bool wait_tone_phase(Bench &b, unsigned phase, int slot) {
+  double period = 1.0e6 / b.cfg.clk_mhz;
+  double last_rise = -1.0;
+  uint64_t limit = b.tone_cycles + kAlignToneCycles;
+  while (b.tone_cycles < limit) {
+    uint64_t clk_before = b.clk_cycles, tone_before = b.tone_cycles;
+    b.step();
+    if (b.clk_cycles != clk_before) last_rise = b.now_ps;
+    if (b.tone_cycles == tone_before || last_rise < 0.0 ||
+        b.tone_cycles % kTonePhases != phase)
+      continue;
+    if (int((b.now_ps - last_rise) / period * kClkSlots) == slot) return true;
+  }
+  return false;
+}
+
 // SHORT WINDOWS CUT AT THEIR END
-// Recalibrations whose tone budget ends at or next to the end of the short
+// A first boot measures the short count. Every later boot is written either
+// in DONE, as a recalibration whose tone check runs in RECHECK, or in IDLE
+// after a pulse of rst_n, which leaves no table valid and the registers at
+// their reset values, so that the check runs in TONE. The settings are then
+// written again. The tone budget ends at or next to the end of the short
 // window, so that the window is withdrawn while the tone side still counts,
 // or between the fall of its gate and its report. Once the expiry shows in
-// WDOG_STATUS, WDOG1 is set back to its reset value, so that the retry,
-// requested about 512 cycles later, runs to its end. The budget is found by
-// bisection between the measured count less 64 cycles and the count plus
-// 400, then the two budgets either side are run as well. Every
-// recalibration must reach DONE, match the calibration reference, and
-// count a short window within two of the ideal, so that no report of the
-// cut window is taken for the retry. An expiry must come with RETRY unless
-// it came at the edge of the verdict, which may hold for one budget only,
-// outcomes may only go from cut to whole as the budget grows, and both
-// must be seen.
-PMR_TEST(tone_cut_scan) {
+// WDOG_STATUS, WDOG1 is set back to its reset value, so that the retry runs
+// to its end. The budget is found by bisection between the measured count
+// less 64 cycles and the count plus 400, then the two budgets either side
+// are run as well (not from IDLE with --quick). Every boot must reach DONE,
+// match the calibration reference, and count a short window within two of
+// the ideal, so that no report of the cut window is taken for the retry. An
+// expiry must come with RETRY unless it came at the edge of the verdict,
+// which may hold for one budget only, outcomes may only go from cut to
+// whole as the budget grows, and both must be seen. A boot with the reset
+// budget first gives the latency of a clean check, from the BOOT write to
+// the first STATUS poll past TONE or RECHECK. A check that was cut and
+// retried must end 512 +/- 24 cycles after the clean latency plus its
+// budget, because the retry is requested about 512 cycles after the expiry.
+int run_tone_cut_scan(const TestArgs &args, bool from_idle) {
   std::mt19937_64 rng(args.seed);
   calref::Config ref;
   ref.sample_log2 = kFastLog2 + 1;
@@ -596,11 +631,12 @@ PMR_TEST(tone_cut_scan) {
     env.start_index[pi] = int(rng() % 128);
   }
   pmr_set_watchdog(40 * fast_boot_cycles());
+  const uint32_t retry_cfg =
+      (PMR_RETRY_CFG_RESET & ~PMR_RETRY_MAX_MASK) | PMR_RETRY_MAX(1);
 
   b.power_on();
   env.configure();
-  b.apb_write(PMR_RETRY_CFG,
-              (PMR_RETRY_CFG_RESET & ~PMR_RETRY_MAX_MASK) | PMR_RETRY_MAX(1));
+  b.apb_write(PMR_RETRY_CFG, retry_cfg);
   env.start_boot(0);
   env.wait_done(2 * fast_boot_cycles());
   BootExpect expect;
@@ -608,23 +644,97 @@ PMR_TEST(tone_cut_scan) {
   env.check_boot(expect, first);
   int count = int(first.short_count);
 
+  // Every BOOT write waits for a tone edge of one count modulo 16 and one
+  // place within the clk period, both drawn per seed. The tone runs apart
+  // from clk, so without it a count near a boundary would move by one
+  // between trials and the edge of the verdict would wander between budgets.
+  const unsigned tone_phase = unsigned(rng() % kTonePhases);
+  const int clk_slot = int(rng() % kClkSlots);
+  const uint32_t check_state = from_idle ? PMR_BOOT_TONE : PMR_BOOT_RECHECK;
+  b.info("%s: BOOT written at tone edge %u of %u, slot %d of %d after clk",
+         from_idle ? "boots from IDLE" : "recalibrations", tone_phase,
+         kTonePhases, clk_slot, kClkSlots);
+
+  // rst_n, then the settings it cleared
+  auto reach_idle = [&](int budget) -> bool {
+    b.set_rst_n(false);
+    b.run_clk(4);
+    b.set_rst_n(true);
+    b.run_clk(8);
+    env.configure();
+    b.apb_write(PMR_RETRY_CFG, retry_cfg);
+    uint64_t limit = b.clk_cycles + kLostClearCycles;
+    uint32_t status = b.apb_read(PMR_STATUS);
+    while ((status & PMR_STATUS_TONE_LOST) && b.clk_cycles < limit)
+      status = b.apb_read(PMR_STATUS);
+    uint32_t valid = b.apb_read(PMR_TABLE_VALID);
+    if (PMR_STATUS_STATE(status) == PMR_BOOT_IDLE && valid == 0 &&
+        !(status & (PMR_STATUS_BUSY | PMR_STATUS_INIT_DONE |
+                    PMR_STATUS_TONE_LOST)))
+      return true;
+    b.error("budget %d: STATUS 0x%08x TABLE_VALID 0x%04x after rst_n, "
+            "expected IDLE with the tone present and no valid table",
+            budget, status, valid);
+    return false;
+  };
+
+  // BOOT write to the first poll past the tone check, 0 on a failure
+  auto tone_check = [&](int budget, uint32_t wdog) -> uint64_t {
+    if (from_idle && !reach_idle(budget)) return 0;
+    b.apb_write(PMR_WDOG(PMR_WDOG_TONE), wdog);
+    b.apb_write(PMR_STICKY, PMR_STK_ALL);
+    b.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
+    env.probe.clear();
+    if (!wait_tone_phase(b, tone_phase, clk_slot)) {
+      b.error("budget %d: no tone edge in slot %d of the clk period", budget,
+              clk_slot);
+      return 0;
+    }
+    b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+    uint64_t written = b.clk_cycles;
+    b.run_clk(uint64_t(std::min(budget, count)) - kPollLead);
+    uint64_t limit = written + 2 * uint64_t(count) + wdog + 4000;
+    bool restored = false;
+    for (int poll = 0; b.clk_cycles < limit; poll++) {
+      uint32_t status = b.apb_read(PMR_STATUS);
+      if (PMR_STATUS_STATE(status) != check_state) {
+        if (poll > 0) return b.clk_cycles - written;
+        b.error("budget %d: STATUS 0x%08x at the first poll, %llu cycles "
+                "after the BOOT write",
+                budget, status, (unsigned long long)(b.clk_cycles - written));
+        return 0;
+      }
+      bool expired =
+          b.apb_read(PMR_WDOG_STATUS) & PMR_WDOG_BIT(PMR_WDOG_TONE);
+      if (expired && !restored) {
+        b.apb_write(PMR_WDOG(PMR_WDOG_TONE), PMR_WDOG_RESET(PMR_WDOG_TONE));
+        restored = true;
+      }
+    }
+    b.error("budget %d: still in the tone check %llu cycles after the BOOT "
+            "write",
+            budget, (unsigned long long)(b.clk_cycles - written));
+    return 0;
+  };
+
+  // latency of a clean check
+  uint64_t clean = tone_check(count, PMR_WDOG_RESET(PMR_WDOG_TONE));
+  if (!clean) return int(b.errors());
+  env.wait_done(4 * fast_boot_cycles());
+  BootOutcome reference;
+  env.check_boot(expect, reference);
+  uint32_t clean_sticky = b.apb_read(PMR_STICKY);
+  b.info("clean check left after %llu cycles, TONE_SHORT %u, STICKY 0x%04x",
+         (unsigned long long)clean, reference.short_count, clean_sticky);
+  if (clean_sticky & (PMR_STK_WDOG | PMR_STK_RETRY))
+    b.error("STICKY 0x%04x after a check with the reset budget",
+            clean_sticky);
+
   // 2 cut and retried, 1 expiry on the edge of the verdict, 0 whole
   std::map<int, int> outcome;
   auto trial = [&](int budget) -> int {
     if (outcome.count(budget)) return outcome[budget];
-    b.apb_write(PMR_WDOG(PMR_WDOG_TONE), uint32_t(budget));
-    b.apb_write(PMR_STICKY, PMR_STK_ALL);
-    b.apb_write(PMR_WDOG_STATUS, PMR_WDOG_STATUS_MASK);
-    env.probe.clear();
-    b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
-    b.run_clk(uint64_t(budget > 400 ? budget - 400 : 0));
-    uint64_t limit = b.clk_cycles + 4000;
-    while (b.top->init_done && b.clk_cycles < limit) {
-      if (b.apb_read(PMR_WDOG_STATUS) & PMR_WDOG_BIT(PMR_WDOG_TONE)) {
-        b.apb_write(PMR_WDOG(PMR_WDOG_TONE), PMR_WDOG_RESET(PMR_WDOG_TONE));
-        break;
-      }
-    }
+    uint64_t leave = tone_check(budget, uint32_t(budget));
     env.wait_done(4 * fast_boot_cycles());
     BootOutcome out;
     env.check_boot(expect, out);
@@ -632,12 +742,26 @@ PMR_TEST(tone_cut_scan) {
     bool expired = b.apb_read(PMR_WDOG_STATUS) & PMR_WDOG_BIT(PMR_WDOG_TONE);
     bool retried = sticky & PMR_STK_RETRY;
     int result = expired ? (retried ? 2 : 1) : 0;
-    b.info("budget %d (count %+d): TONE_SHORT %u, STICKY 0x%04x, outcome %d",
-           budget, budget - count, out.short_count, sticky, result);
+    b.info("budget %d (count %+d): TONE_SHORT %u, STICKY 0x%04x, outcome %d, "
+           "left after %llu cycles",
+           budget, budget - count, out.short_count, sticky, result,
+           (unsigned long long)leave);
     if (sticky & PMR_STK_RECAL_REFUSED)
       b.error("budget %d: recalibration refused", budget);
     if (retried && !expired && !(sticky & PMR_STK_TABLE_FAIL))
       b.error("budget %d: RETRY without an expiry or a failed table", budget);
+    if (result == 2 && leave) {
+      int64_t offset = int64_t(leave) - int64_t(clean) - budget;
+      b.info("budget %d: retry verdict %lld cycles after the end of the "
+             "budget would give it",
+             budget, (long long)offset);
+      if (offset < kRetryDelay - kRetryDelaySlack ||
+          offset > kRetryDelay + kRetryDelaySlack)
+        b.error("budget %d: tone check left %lld cycles later than a clean "
+                "check plus the budget, expected %lld +/- %lld",
+                budget, (long long)offset, (long long)kRetryDelay,
+                (long long)kRetryDelaySlack);
+    }
     outcome[budget] = result;
     return result;
   };
@@ -655,7 +779,8 @@ PMR_TEST(tone_cut_scan) {
     else
       high = middle;
   }
-  for (int budget = low - 2; budget <= high + 2; budget++) trial(budget);
+  if (!(from_idle && args.quick))
+    for (int budget = low - 2; budget <= high + 2; budget++) trial(budget);
 
   int last = 2, edges = 0;
   for (const auto &item : outcome) {
@@ -670,3 +795,16 @@ PMR_TEST(tone_cut_scan) {
          count);
   return int(b.errors());
 }
+
+}  // namespace
+
+// RECALIBRATIONS CUT AT THE END OF THE SHORT WINDOW
+// The scan above with every BOOT written in DONE, so that the tone check
+// runs in RECHECK with init_done high.
+PMR_TEST(tone_cut_scan) { return run_tone_cut_scan(args, false); }
+
+// BOOTS FROM IDLE CUT AT THE END OF THE SHORT WINDOW
+// The scan above with every BOOT written in IDLE after rst_n, so that the
+// tone check runs in TONE. With --quick the budgets either side of the edge
+// are left out.
+PMR_TEST(boot_tone_cut_scan) { return run_tone_cut_scan(args, true); }
