@@ -1805,7 +1805,8 @@ once, on the first seed it is listed with, and in its shorter form where it
 has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
-``boot_tone_cut_scan``). The lists hold 131 top-level tests.
+``boot_tone_cut_scan``, one budget in ``tone_retry_wait``). The lists hold
+160 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
@@ -2363,7 +2364,7 @@ change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
 of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
 lines, one below its share, until a later draw adds one.
 
-M76 to M95 were not drawn. They came with the design changes that added
+M76 to M96 were not drawn. They came with the design changes that added
 their conditions to the error supervisor (M76 to M79 and M83), the window
 controller (M80), the step sequencer of the tracker (M81, M82 and M84 to
 M88) and the mode close in FINISH. The rows of the mode close are the reset
@@ -2378,14 +2379,36 @@ and no request can rise while ``init_done`` is low. The bound checker of
 the command port asserts that ``tp_withdraw`` is low while ``tp_close`` is
 high. M36, M57, M59 and M67 left the table when their lines changed.
 
+M96 lets TONE request its short window on ``hand_ok`` or ``quiet`` where
+the design needs both. The two differ only in two cases. After an expiry
+of watchdog 1 with a retry left, the mutant requests the retry three
+cycles after the expiry instead of 512. The late report of the cut window
+then arrives while the retry runs and is taken as its verdict, so STATUS
+leaves TONE about 20 cycles after the expiry, and a cut count outside the
+band raises ``TONE_BAND`` and leaves every table invalid.
+``tone_retry_wait`` kills it by the time at which TONE ends and by the
+outcome of the boot, and ``boot_tone_cut_scan`` by the time alone. After
+a reset the mutant can also request the first short window before the
+interpolators have settled, when ``CTRL.BOOT`` is taken within
+``SETTLE`` + 4 edges of the end of the reset. The interface note gives no
+time from ``CTRL.BOOT`` to that request, and the tone side starts no
+window before edge 34 after the reset, so with ``SETTLE`` at its reset
+value no port or register differs. Only the ownership assertions of the
+boot sequencer and the error supervisor would fire, and no test writes
+``CTRL.BOOT`` that early. This case is argued from the RTL and was traced
+once with a temporary probe. The mutant does not reach RECHECK, whose
+operand of the line it leaves as it is, so ``tone_cut_scan`` does not kill
+it.
+
 Results
 ~~~~~~~
 
-The table holds 95 rows: 82 live rows and 13 ``#left`` rows. ``make
+The table holds 96 rows: 83 live rows and 13 ``#left`` rows. ``make
 mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 9c98460
-gave 81 killed, 1 waived and 0 not killed of 82. M52 is the waived row
-(section Equivalent rows). The table below gives the verdict of every live
-row.
+gave 81 killed, 1 waived and 0 not killed of the 82 rows it had. M52 is
+the waived row (section Equivalent rows). M96 came later and was killed
+by ``dv/mutants/run.sh M96``. The table below gives the verdict of every
+live row.
 
 .. list-table::
    :header-rows: 1
@@ -2453,6 +2476,9 @@ row.
      - killed
    * - M48
      - ``top:wdog_tone:1``
+     - killed
+   * - M96
+     - ``top:tone_retry_wait:1``
      - killed
    * - M45, M47, M60
      - ``top:window_requests_status:1``
