@@ -1958,6 +1958,7 @@ run. The tests written for the earlier list of gaps reach the rest of it:
        and ``recheck_wdog_refused`` withdraw requests by watchdog expiries,
        which reach the counter only once it has reported
    * - ``pmr_boot_seq``: the waiting arms of ``hand_ok`` and ``settle_ok``
+       in the training states
      - the engines always finish with the steppers settled and the port
        idle, so the sequencer never waits; not proved unreachable
    * - ``pmr_recovery``: a slot handed back at once because a boot started
