@@ -357,6 +357,17 @@ Top-level tests
      - each reset alone in mid-calibration
    * - ``apb_after_reset``
      - an APB access in the first cycle after each reset ends
+   * - ``boot_first_cycle``
+     - ``CTRL.BOOT`` written in the first access cycle after ``rst_n``
+       alone, following a clean boot of 128 samples, and after a power-on.
+       No access comes before the BOOT write, and a setting that a boot
+       holds reaches only the next boot when written after it, so both
+       boots calibrate at the reset settings. Even seeds write ``SETTLE``
+       to 255 in the next access. Each boot reaches
+       DONE against the calibration reference with ``BOOT_DONE`` alone and
+       all 13 tables valid, while the bound checkers watch the hand-over
+       of the interpolators to the calibration. The edges from the release
+       to the BOOT write, to TONE and past TONE are printed
    * - ``cal_wdog_fallback``
      - a calibration budget of 2,000 to 7,000 cycles that every attempt
        outlasts, with 0, 1 or 3 retries: ``WDOG_STATUS`` bit 0 alone,
@@ -1805,8 +1816,8 @@ once, on the first seed it is listed with, and in its shorter form where it
 has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
-``boot_tone_cut_scan``, one budget in ``tone_retry_wait``). The lists hold
-160 top-level tests.
+``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
+boot in ``boot_first_cycle``). The lists hold 161 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.

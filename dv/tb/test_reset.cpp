@@ -1,9 +1,12 @@
+#include <cmath>
 #include <cstdio>
+#include <functional>
 #include <random>
 
 #include "../../sw/pmr_regs.h"
 #include "Vpmr_top.h"
 #include "cal_env.h"
+#include "train_env.h"
 
 namespace {
 
@@ -292,4 +295,180 @@ PMR_TEST(apb_after_reset) {
   if (bench.apb_read(PMR_CTRL) != PMR_CTRL_RDEYE_EN)
     bench.error("CTRL does not read back its enables");
   return static_cast<int>(bench.errors());
+}
+
+namespace {
+
+const int kShortCalLog2 = 7;
+const uint64_t kShortCalBoot = 400000;
+// a boot at the reset settings, 16,384 samples, with SETTLE up to 255
+const uint64_t kResetCalBoot = 2700000;
+const uint64_t kToneCheckCycles = 300000;
+const uint32_t kLargeSettle = 255;
+const uint64_t kBootEdge = 4;       // first access cycle after a release
+
+// edges counted from the release of a reset
+struct FirstBoot {
+  uint64_t write = 0;   // the BOOT write completed
+  uint64_t tone = 0;    // first STATUS poll in TONE, 0 if none
+  uint64_t left = 0;    // first STATUS poll past TONE, 0 if none
+  uint32_t count = 0;   // TONE_SHORT read right after that poll
+};
+
+// Releases a reset through release(), then writes CTRL.BOOT with its setup
+// phase ending at edge 3, so that it completes at edge 4 with no wait state.
+// SETTLE is written in the next access when settle is not 0. STATUS is then
+// polled back to back until the boot has left TONE, and TONE_SHORT is read
+// once it has.
+FirstBoot boot_at_release(CalEnv &env, const char *when,
+                          const std::function<void()> &release,
+                          uint32_t settle) {
+  Bench &b = env.bench;
+  FirstBoot times;
+  env.probe.clear();
+  env.cal_end_seen = false;
+  release();
+  uint64_t released = b.clk_cycles;
+  b.run_clk(kBootEdge - 2);
+  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+  env.boot_tone_start = b.tone_cycles;
+  times.write = b.clk_cycles - released;
+  if (times.write != kBootEdge || b.apb_cycles != 1)
+    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
+            "expected edge %llu in one",
+            when, (unsigned long long)times.write, b.apb_cycles,
+            (unsigned long long)kBootEdge);
+  if (settle) b.apb_write(PMR_SETTLE, settle);
+
+  uint64_t limit = b.clk_cycles + kToneCheckCycles;
+  while (b.clk_cycles < limit) {
+    uint32_t state = PMR_STATUS_STATE(b.apb_read(PMR_STATUS));
+    if (state == PMR_BOOT_TONE && !times.tone)
+      times.tone = b.clk_cycles - released;
+    if (state != PMR_BOOT_TONE && state != PMR_BOOT_IDLE) {
+      times.left = b.clk_cycles - released;
+      times.count = b.apb_read(PMR_TONE_SHORT);
+      break;
+    }
+    if (state == PMR_BOOT_IDLE && times.tone) {
+      b.error("%s: STATUS back in IDLE after TONE", when);
+      break;
+    }
+  }
+  b.info("%s: from the release, BOOT written at edge %llu, first poll in "
+         "TONE at %llu, first poll past TONE at %llu, TONE_SHORT %u then",
+         when, (unsigned long long)times.write, (unsigned long long)times.tone,
+         (unsigned long long)times.left, times.count);
+  if (!times.tone) b.error("%s: no STATUS poll in TONE", when);
+  if (!times.left)
+    b.error("%s: still in TONE %llu cycles after the release", when,
+            (unsigned long long)kToneCheckCycles);
+  return times;
+}
+
+// A boot at the reset settings to DONE, against the calibration reference.
+// A tone whose whole short window passes the band and ratio checks must
+// leave BOOT_DONE alone in STICKY and all 13 tables valid. Any other tone
+// must raise the cause of its own window and nothing else, and leave no
+// table valid. No expiry, retry or fallback in either case.
+void check_reset_boot(CalEnv &env, const char *when) {
+  Bench &b = env.bench;
+  if (!env.wait_done(kResetCalBoot)) return;
+  BootExpect expect;
+  BootOutcome out;
+  env.check_boot(expect, out);
+
+  uint32_t ideal = uint32_t(std::lround(
+      std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, calref::kShortLog2)));
+  bool band = calref::band_ok(ideal, env.ref);
+  bool ratio = calref::short_ratio_ok(ideal, env.ref);
+  uint32_t want = PMR_STK_BOOT_DONE;
+  if (!band) want |= PMR_STK_TONE_BAND;
+  if (band && !ratio) want |= PMR_STK_TONE_RATIO;
+  uint32_t open = !band && !ratio ? PMR_STK_TONE_RATIO : 0;
+  uint32_t want_valid = band && ratio ? PMR_PI_MASK : 0;
+
+  uint32_t sticky = b.apb_read(PMR_STICKY);
+  uint32_t wdog = b.apb_read(PMR_WDOG_STATUS);
+  if ((sticky & ~open) != want)
+    b.error("%s: STICKY 0x%04x, expected 0x%04x for a short count of %u", when,
+            sticky, want, ideal);
+  if (out.valid != want_valid)
+    b.error("%s: TABLE_VALID 0x%04x, expected 0x%04x, TONE_SHORT %u, "
+            "TONE_LONG %u",
+            when, out.valid, want_valid, out.short_count, out.long_count);
+  if (wdog) b.error("%s: WDOG_STATUS 0x%02x", when, wdog);
+  b.info("%s: DONE, STICKY 0x%04x, TONE_SHORT %u, TONE_LONG %u, TABLE_VALID "
+         "0x%04x, calibration %llu tone cycles",
+         when, sticky, out.short_count, out.long_count, out.valid,
+         (unsigned long long)out.cal_tone_cycles);
+}
+
+}  // namespace
+
+// BOOT IN THE FIRST ACCESS CYCLE AFTER A RESET
+// A clean boot of 128 samples on ideal interpolators comes first. Then
+// CTRL.BOOT is written in the first access cycle after rst_n alone, and
+// again after a power-on that releases all three resets together. No
+// setting that the boot holds from the rise of BUSY can be written before
+// it, so both boots calibrate at the reset settings (16,384 samples, QMAX
+// 256, start index 0). Even seeds write SETTLE to 255 in the access after
+// the BOOT write, which the next move of each interpolator takes. Each boot
+// must reach DONE against the calibration reference with BOOT_DONE alone in
+// STICKY and all 13 tables valid. The bound checkers watch the hand-over
+// of the interpolators to the calibration. Printed: the edges from the
+// release to the BOOT write, to the first poll in TONE and to the first
+// poll past it. With --quick the power-on boot is left out.
+PMR_TEST(boot_first_cycle) {
+  std::mt19937_64 rng(args.seed);
+  BenchConfig config;
+  config.seed = args.seed;
+  config.tone_mhz = kToneMhz;
+  CalEnv env(config, rng());
+  Bench &b = env.bench;
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) env.bank.make_ideal(pi);
+  uint32_t settle = args.seed % 2 ? 0 : kLargeSettle;
+  pmr_set_watchdog(kShortCalBoot + 2 * (kResetCalBoot + kToneCheckCycles));
+
+  // clean earlier boot
+  b.power_on();
+  env.ref.sample_log2 = kShortCalLog2;
+  env.ref.qmax = kQmaxLong;
+  for (int pi = 0; pi < PiBank::kPiNum; pi++)
+    env.start_index[pi] = int(rng() % 128);
+  env.configure();
+  env.start_boot(0);
+  if (env.wait_done(kShortCalBoot)) {
+    BootExpect expect;
+    BootOutcome out;
+    env.check_boot(expect, out);
+    if (out.valid != PMR_PI_MASK)
+      b.error("earlier boot: TABLE_VALID 0x%04x", out.valid);
+  }
+  env.ref = calref::Config();
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) env.start_index[pi] = 0;
+
+  // rst_n alone
+  b.set_rst_n(false);
+  b.run_clk(4);
+  boot_at_release(env, "rst_n", [&]() { b.set_rst_n(true); }, settle);
+  check_reset_boot(env, "rst_n");
+  if (args.quick) return int(b.errors());
+
+  // power-on
+  b.set_por_n(false);
+  b.set_rst_n(false);
+  b.set_tone_rst_n(false);
+  b.run_clk(4);
+  uint64_t tone_target = b.tone_cycles + 4;
+  while (b.tone_cycles < tone_target) b.step();
+  boot_at_release(env, "por_n",
+                  [&]() {
+                    b.set_tone_rst_n(true);
+                    b.set_rst_n(true);
+                    b.set_por_n(true);
+                  },
+                  settle);
+  check_reset_boot(env, "por_n");
+  return int(b.errors());
 }
