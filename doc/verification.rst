@@ -368,6 +368,16 @@ Top-level tests
        all 13 tables valid, while the bound checkers watch the hand-over
        of the interpolators to the calibration. The edges from the release
        to the BOOT write, to TONE and past TONE are printed
+   * - ``boot_after_short_reset``
+     - the first short window of a boot cut 2,000 to 10,000 cycles into
+       TONE by a pulse of ``rst_n`` of 1 to 3 cycles by seed, and after a
+       new power-on by a pulse within one cycle, each followed by a BOOT
+       write in the first access cycle. Odd seeds use the 77.3 MHz tone
+       and even seeds 42 MHz, which fails the reset band. Because ``rst_n``
+       returns the tone side to idle, the new boot must judge its own
+       window: TONE lasts at least one short window, ``TONE_SHORT`` lies
+       within two of the ideal, and the verdicts, the valid flags and the
+       calibration follow from that count
    * - ``cal_wdog_fallback``
      - a calibration budget of 2,000 to 7,000 cycles that every attempt
        outlasts, with 0, 1 or 3 retries: ``WDOG_STATUS`` bit 0 alone,
@@ -1817,7 +1827,8 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
 ``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
-boot in ``boot_first_cycle``). The lists hold 161 top-level tests.
+boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``). The
+lists hold 162 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.

@@ -306,6 +306,11 @@ const uint64_t kResetCalBoot = 2700000;
 const uint64_t kToneCheckCycles = 300000;
 const uint32_t kLargeSettle = 255;
 const uint64_t kBootEdge = 4;       // first access cycle after a release
+const uint64_t kCutFirst = 2000;    // cut of the short window, cycles into TONE
+const uint64_t kCutSpread = 8000;
+const uint64_t kIdlePolls = 200;
+const double kLowToneMhz = 42.0;
+const double kCountSlack = 2.0;
 
 // edges counted from the release of a reset
 struct FirstBoot {
@@ -470,5 +475,101 @@ PMR_TEST(boot_first_cycle) {
                   },
                   settle);
   check_reset_boot(env, "por_n");
+  return int(b.errors());
+}
+
+// SHORT RST_N PULSE IN THE FIRST SHORT WINDOW
+// After power-on a boot at the reset settings is written, and its first
+// short window is cut 2,000 to 10,000 cycles into TONE by a pulse of rst_n
+// of 1, 2 or 3 clk cycles by seed, then after a second power-on by a pulse
+// that holds no rising clk edge. Both are shorter than three tone periods.
+// CTRL.BOOT is written in the first access cycle after each pulse, so the
+// new boot runs at the reset settings. Odd seeds use the 77.3 MHz tone and
+// even seeds 42 MHz, whose whole short window fails the reset band, since
+// no raised BAND_MAX can reach a boot written that early. rst_n returns the
+// tone side to idle, so the new boot must judge its own window: TONE lasts
+// at least one short window from the BOOT write, TONE_SHORT lies within two
+// of the ideal, and the verdicts, tables and calibration follow that count
+// (BOOT_DONE alone and 13 valid tables at 77.3 MHz, BOOT_DONE and
+// TONE_BAND and no valid table at 42 MHz). With --quick only the pulse of
+// whole cycles is run.
+PMR_TEST(boot_after_short_reset) {
+  std::mt19937_64 rng(args.seed);
+  BenchConfig config;
+  config.seed = args.seed;
+  config.tone_mhz = args.seed % 2 ? kToneMhz : kLowToneMhz;
+  CalEnv env(config, rng());
+  Bench &b = env.bench;
+  for (int pi = 0; pi < PiBank::kPiNum; pi++) env.bank.make_ideal(pi);
+  int pulses = args.quick ? 1 : 2;
+  pmr_set_watchdog(uint64_t(pulses) * (kResetCalBoot + 2 * kToneCheckCycles));
+  unsigned pulse_cycles = 1 + unsigned((args.seed + 2) % 3);
+  double short_ideal =
+      std::ldexp(config.clk_mhz / config.tone_mhz, calref::kShortLog2);
+  b.info("tone %.1f MHz, ideal short count %.2f", config.tone_mhz,
+         short_ideal);
+
+  for (int pulse = 0; pulse < pulses; pulse++) {
+    char when[64];
+    if (pulse == 0)
+      std::snprintf(when, sizeof when, "pulse of %u clk cycles", pulse_cycles);
+    else
+      std::snprintf(when, sizeof when, "pulse within a clk cycle");
+
+    // boot from IDLE with the tone present
+    b.power_on();
+    b.apb_write(PMR_STICKY, PMR_STK_ALL);
+    uint32_t status = b.apb_read(PMR_STATUS);
+    for (uint64_t poll = 0;
+         (status & PMR_STATUS_TONE_LOST) && poll < kIdlePolls; poll++)
+      status = b.apb_read(PMR_STATUS);
+    if (status & (PMR_STATUS_TONE_LOST | PMR_STATUS_BUSY)) {
+      b.error("%s: STATUS 0x%08x after power-on", when, status);
+      break;
+    }
+    b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+    uint64_t polls = 0;
+    while (PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) != PMR_BOOT_TONE &&
+           polls < kIdlePolls)
+      polls++;
+    if (polls == kIdlePolls) {
+      b.error("%s: the boot to be cut shows no TONE", when);
+      break;
+    }
+
+    // cut
+    uint64_t cut = kCutFirst + rng() % kCutSpread;
+    b.run_clk(cut);
+    if (PMR_STATUS_STATE(b.apb_read(PMR_STATUS)) != PMR_BOOT_TONE) {
+      b.error("%s: the boot to be cut left TONE within %llu cycles", when,
+              (unsigned long long)cut);
+      break;
+    }
+    uint64_t before = b.clk_cycles;
+    double fall_ps = b.now_ps;
+    b.set_rst_n(false);
+    if (pulse == 0) {
+      b.run_clk(pulse_cycles);
+    } else {
+      b.step();
+      if (b.clk_cycles != before) b.error("%s: a clk edge in the pulse", when);
+    }
+    double width_ns = (b.now_ps - fall_ps) / 1000.0;
+    b.info("%s: rst_n low for %.2f ns, %llu cycles into TONE", when, width_ns,
+           (unsigned long long)cut);
+    if (width_ns * config.tone_mhz / 1000.0 >= 3.0)
+      b.error("%s: %.2f ns is three tone periods or more", when, width_ns);
+
+    // new boot
+    FirstBoot times = boot_at_release(
+        env, when, [&]() { b.set_rst_n(true); }, 0);
+    if (times.left &&
+        double(times.left - times.write) < short_ideal - kCountSlack)
+      b.error("%s: TONE left %llu cycles after the BOOT write, a short window "
+              "takes %.2f",
+              when, (unsigned long long)(times.left - times.write),
+              short_ideal);
+    check_reset_boot(env, when);
+  }
   return int(b.errors());
 }

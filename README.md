@@ -400,6 +400,16 @@ Weaknesses:
 - After `rst_n` a watchdog counter has one cycle left, so a step running
   in the first cycle would expire at once. The engines share that reset,
   so it does not happen (verification note, Formal proofs).
+- A short pulse of `rst_n` in the first short window of a boot, followed
+  by a BOOT write in the first access cycle, can hand a report of the cut
+  window to the new boot (`boot_after_short_reset` 2). At a 42 MHz tone,
+  pulses of 25 ns and of 6.25 ns, 2,345 and 4,917 cycles into the window,
+  let the new boot leave TONE 18 cycles after the write with a count of 1
+  or 2, so it raises `TONE_RATIO` beside the `TONE_BAND` that its own
+  count of 124,830 gives. START then waits about 124,900 cycles. At
+  77.3 MHz, pulses of one and three cycles and within one cycle (seeds 1
+  and 3) gave the new boot its own window. The interface note (Resets)
+  returns the tone side to idle on `rst_n`, and the RTL was left as it is.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
