@@ -380,9 +380,10 @@ Top-level tests
    * - ``tone_retry_wait``
      - boots of 128 samples whose tone budget of 2,000 cycles up to 2,500
        below a clean tone check expires, with the retry given the reset
-       budget: ATTEMPT 0 and ``RECOV_STATE`` IDLE until the expiry, which
-       shows in ``WDOG_STATUS`` within 10 cycles of the budget, then
-       ``RETRY``, ATTEMPT 1 and ``RECOV_STATE`` RETRY. TONE must end 488 to
+       budget: ATTEMPT 0 and ``RECOV_STATE`` IDLE while the budget runs,
+       read last within its final 1,024 cycles, the expiry in
+       ``WDOG_STATUS`` within 10 cycles of the budget, then ``RETRY``,
+       ATTEMPT 1 and ``RECOV_STATE`` RETRY. TONE must end 488 to
        536 cycles later than in the clean boot plus the budget, and the boot
        matches the calibration reference with all 13 tables valid
    * - ``boot_train_full``
@@ -1805,7 +1806,7 @@ once, on the first seed it is listed with, and in its shorter form where it
 has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
-``boot_tone_cut_scan``). The lists hold 131 top-level tests.
+``boot_tone_cut_scan``). The lists hold 160 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
