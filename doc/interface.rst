@@ -1362,12 +1362,13 @@ the next slot.
 
 A dropped window (``WIN_DROP``) during a slot ends the slot. Until the slice
 has been judged (below) the drop also stops the slice and fails the attempt,
-even when the slice has already paused. A run writes its edge, center and
-OK fields at edge u + S + 3, with u and S as in the End of a run item
-below, or two edges before the bound given there when its final move
-changes no code, so a drop before that edge leaves them as they were. A
-step of the slice that was launched but not strobed completes in the
-restore window. The error
+even when the slice has already paused. A run's edge, center and OK
+fields take their new values at edge u + S + 4, with u and S as in the
+End of a run item below, or one edge before the bound given there when
+its final move changes no code. A drop two or more edges before that edge
+leaves them as they were, and a later drop finds them written. A step of
+the slice that was launched but not strobed completes in the restore
+window. The error
 supervisor then walks the lane to its last-good codes in its next slot,
 which does nothing else, and the retry starts in the slot after that. The
 restore window moves only the tracker's interpolators. The lane of the cut
