@@ -403,8 +403,9 @@ Top-level tests
        below a clean tone check expires, with the retry given the reset
        budget: ATTEMPT 0 and ``RECOV_STATE`` IDLE while the budget runs,
        read last within its final 1,024 cycles, the expiry in
-       ``WDOG_STATUS`` within 10 cycles of the budget, then ``RETRY``,
-       ATTEMPT 1 and ``RECOV_STATE`` RETRY. TONE must end 488 to
+       ``WDOG_STATUS`` within 10 cycles of the budget, ATTEMPT 1 in every
+       poll of the wait that finds ``RETRY``, then ``RETRY``, ATTEMPT 1 and
+       ``RECOV_STATE`` RETRY. TONE must end 488 to
        536 cycles later than in the clean boot plus the budget, and the boot
        matches the calibration reference with all 13 tables valid
    * - ``boot_train_full``

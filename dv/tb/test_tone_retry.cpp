@@ -26,9 +26,10 @@ bool left_tone(uint32_t status) {
   return PMR_STATUS_STATE(status) > PMR_BOOT_TONE;
 }
 
-// Power-on, registers, then the BOOT write at a fixed cycle after the
-// power-on, so that every boot starts its tone check alike. Returns the
-// cycle of the write.
+// Power-on, registers, then the BOOT write at a fixed clk cycle after the
+// power-on. The tone runs on through the power-on, so its phase at the
+// write differs by boot and the tone check may move by a cycle or two.
+// Returns the cycle of the write.
 uint64_t boot_after_power_on(CalEnv &env, unsigned retries, uint32_t budget) {
   Bench &b = env.bench;
   b.power_on();
@@ -88,8 +89,9 @@ void check_done(CalEnv &env, const char *when, uint32_t want_set,
 // with --quick), writes BOOT at the same point and sets WDOG1 back to its
 // reset value once the expiry shows. Checked: ATTEMPT 0 and RECOV_STATE
 // IDLE while the budget runs, read again in its last 1,024 cycles, the
-// expiry in WDOG_STATUS within 10 cycles of the budget, RETRY, ATTEMPT 1
-// and RECOV_STATE RETRY in the retry, TONE left 512 +/- 24 cycles later
+// expiry in WDOG_STATUS within 10 cycles of the budget, ATTEMPT 1 in every
+// poll of the wait that finds RETRY, RETRY, ATTEMPT 1 and RECOV_STATE
+// RETRY in the retry, TONE left 512 +/- 24 cycles later
 // than T_clean plus the budget, and a boot that matches the calibration
 // reference with all 13 tables valid, no tone verdict and no TABLE_FAIL.
 PMR_TEST(tone_retry_wait) {
@@ -195,6 +197,24 @@ PMR_TEST(tone_retry_wait) {
               (unsigned long long)(seen - write), budget,
               (unsigned long long)(budget + kExpirySlack));
 
+    // The retry must show in ATTEMPT by the edge that sets RETRY, so every
+    // poll of the wait that finds RETRY must find ATTEMPT 1 as well.
+    uint64_t wait_end = seen + uint64_t(kRetryWait - kWaitSlack);
+    unsigned wait_polls = 0, retry_seen = 0;
+    bad = 0;
+    while (b.clk_cycles < wait_end) {
+      uint32_t sticky = b.apb_read(PMR_STICKY);
+      uint32_t recov = b.apb_read(PMR_RECOV_STATUS);
+      wait_polls++;
+      if (!(sticky & PMR_STK_RETRY)) continue;
+      retry_seen++;
+      if (PMR_RECOV_ATTEMPT(recov) != 1 && bad++ < 3)
+        b.error("%s: cycle %llu after the expiry: STICKY 0x%04x with RETRY "
+                "but RECOV_STATUS 0x%06x, expected ATTEMPT 1",
+                when, (unsigned long long)(b.clk_cycles - seen), sticky,
+                recov);
+    }
+
     // retry, with back-to-back polls near its expected end
     uint64_t due = write + clean + budget + uint64_t(kRetryWait);
     uint64_t retry_from = seen + uint64_t(kRetryWait + kWaitSlack);
@@ -235,10 +255,10 @@ PMR_TEST(tone_retry_wait) {
     }
     int64_t offset = int64_t(leave - write) - int64_t(clean) - int64_t(budget);
     b.info("%s: expiry seen at %llu, TONE left at %llu, offset %lld, "
-           "%u polls in the retry",
+           "RETRY in %u of %u polls of the wait, %u polls in the retry",
            when, (unsigned long long)(seen - write),
            (unsigned long long)(leave - write), (long long)offset,
-           retry_polls);
+           retry_seen, wait_polls, retry_polls);
     if (offset < kRetryWait - kWaitSlack || offset > kRetryWait + kWaitSlack)
       b.error("%s: TONE left at cycle %llu, offset %lld from T_clean %llu "
               "plus the budget, expected %lld to %lld",
