@@ -353,7 +353,11 @@ Weaknesses:
   but t + 7 and the final move that changes no code were also seen in
   runs with a temporary probe. After a write-eye point whose move changed no code
   the ports cannot tell whether the slice paused, so those drops are
-  accepted either way.
+  accepted either way. The edge at which a run's edge, center and OK
+  fields change (u + S + 4) was seen with a temporary probe in 31 runs
+  whose final move had steps. Which drops leave those fields as they were,
+  and the edge for a final move that changes no code, come from the RTL
+  alone, and no test checks the fields after such a drop.
 - When a recalibration passes RECHECK during a read-eye slice and the
   controller holds the grant of an MPR_READ, the slice's later MPR_READs
   are still taken after `init_done` has fallen, each offered at the edge
@@ -410,6 +414,22 @@ Weaknesses:
   77.3 MHz, pulses of one and three cycles and within one cycle (seeds 1
   and 3) gave the new boot its own window. The interface note (Resets)
   returns the tone side to idle on `rst_n`, and the RTL was left as it is.
+- The tone check's retry after a watchdog 1 expiry is timed by
+  `tone_retry_wait`, `tone_cut_scan` and `boot_tone_cut_scan`, which
+  require it to end 512 cycles later than a clean check plus the budget,
+  within 24 cycles. The interface note says "about 512", so the 24 cycles
+  are the tests' own figure, and so is the bound of 10 cycles from the end
+  of the budget to the expiry in `WDOG_STATUS` that `tone_retry_wait`
+  counts from the BOOT write. The note gives no time from the BOOT write
+  to the request that starts watchdog 1. The scans write every BOOT at
+  one tone phase per seed, so that trials of a seed compare alike, and
+  their two seeds find the same edge of the verdict.
+- A fault that hands the interpolators to the calibration before they
+  have settled after a reset would show at no port or register when
+  `SETTLE` is at its reset value, because the tone side starts no window
+  before edge 34 after the reset. Only the bound checkers of the hand-over
+  would report it, in `boot_first_cycle`, which writes BOOT in the first
+  access cycle after the reset.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
