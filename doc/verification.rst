@@ -2419,8 +2419,11 @@ interpolators have settled, when ``CTRL.BOOT`` is taken within
 time from ``CTRL.BOOT`` to that request, and the tone side starts no
 window before edge 34 after the reset, so with ``SETTLE`` at its reset
 value no port or register differs. Only the ownership assertions of the
-boot sequencer and the error supervisor would fire, and no test writes
-``CTRL.BOOT`` that early. This case is argued from the RTL and was traced
+boot sequencer and the error supervisor fire then (``a_owner_change_idle``
+and ``a_owner_change_settled``). ``boot_first_cycle`` and
+``boot_after_short_reset`` write ``CTRL.BOOT`` at edge 4 after the reset,
+and seed 1 of each (``boot_after_short_reset`` in its quick form) failed on
+M96 by these assertions. This case is argued from the RTL and was traced
 once with a temporary probe. The mutant does not reach RECHECK, whose
 operand of the line it leaves as it is, so ``tone_cut_scan`` does not kill
 it.

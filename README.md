@@ -407,7 +407,7 @@ Weaknesses:
 - A short pulse of `rst_n` in the first short window of a boot, followed
   by a BOOT write in the first access cycle, can hand a report of the cut
   window to the new boot (`boot_after_short_reset` 2). At a 42 MHz tone,
-  pulses of 25 ns and of 6.25 ns, 2,345 and 4,917 cycles into the window,
+  pulses of 25 ns and of 6.25 ns, 2,345 and 4,917 cycles into TONE,
   let the new boot leave TONE 18 cycles after the write with a count of 1
   or 2, so it raises `TONE_RATIO` beside the `TONE_BAND` that its own
   count of 124,830 gives. START then waits about 124,900 cycles. At
@@ -428,8 +428,8 @@ Weaknesses:
   have settled after a reset would show at no port or register when
   `SETTLE` is at its reset value, because the tone side starts no window
   before edge 34 after the reset. Only the bound checkers of the hand-over
-  would report it, in `boot_first_cycle`, which writes BOOT in the first
-  access cycle after the reset.
+  report it, in `boot_first_cycle` and `boot_after_short_reset`, which
+  write BOOT in the first access cycle after the reset.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
