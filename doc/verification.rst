@@ -373,11 +373,12 @@ Top-level tests
        TONE by a pulse of ``rst_n`` of 1 to 3 cycles by seed, and after a
        new power-on by a pulse within one cycle, each followed by a BOOT
        write in the first access cycle. Odd seeds use the 77.3 MHz tone
-       and even seeds 42 MHz, which fails the reset band. Because ``rst_n``
-       returns the tone side to idle, the new boot must judge its own
-       window: TONE lasts at least one short window, ``TONE_SHORT`` lies
-       within two of the ideal, and the verdicts, the valid flags and the
-       calibration follow from that count
+       and even seeds 42 MHz, which fails the reset band. The tone check
+       counts a window of exactly 2^16 tone cycles, so the new boot must
+       judge its own window: TONE lasts at least one short window,
+       ``TONE_SHORT`` lies within two of the ideal as TONE ends and in
+       DONE, and the verdicts, the valid flags and the calibration follow
+       from that count
    * - ``cal_wdog_fallback``
      - a calibration budget of 2,000 to 7,000 cycles that every attempt
        outlasts, with 0, 1 or 3 retries: ``WDOG_STATUS`` bit 0 alone,
@@ -2412,7 +2413,8 @@ then arrives while the retry runs and is taken as its verdict, so STATUS
 leaves TONE about 20 cycles after the expiry, and a cut count outside the
 band raises ``TONE_BAND`` and leaves every table invalid.
 ``tone_retry_wait`` kills it by the time at which TONE ends and by the
-outcome of the boot, and ``boot_tone_cut_scan`` by the time alone. After
+outcome of the boot, and ``boot_tone_cut_scan`` by the time, on the
+budgets nearest the edge of the verdict by the outcome too. After
 a reset the mutant can also request the first short window before the
 interpolators have settled, when ``CTRL.BOOT`` is taken within
 ``SETTLE`` + 4 edges of the end of the reset. The interface note gives no

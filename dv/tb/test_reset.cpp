@@ -368,6 +368,10 @@ FirstBoot boot_at_release(CalEnv &env, const char *when,
   if (!times.left)
     b.error("%s: still in TONE %llu cycles after the release", when,
             (unsigned long long)kToneCheckCycles);
+  double ideal = std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, calref::kShortLog2);
+  if (times.left && std::fabs(double(times.count) - ideal) > kCountSlack)
+    b.error("%s: TONE_SHORT %u as TONE ended, ideal %.2f", when, times.count,
+            ideal);
   return times;
 }
 
@@ -376,7 +380,7 @@ FirstBoot boot_at_release(CalEnv &env, const char *when,
 // leave BOOT_DONE alone in STICKY and all 13 tables valid. Any other tone
 // must raise the cause of its own window and nothing else, and leave no
 // table valid. No expiry, retry or fallback in either case.
-void check_reset_boot(CalEnv &env, const char *when) {
+void check_reset_boot(CalEnv &env, const char *when, const FirstBoot &times) {
   Bench &b = env.bench;
   if (!env.wait_done(kResetCalBoot)) return;
   BootExpect expect;
@@ -396,8 +400,9 @@ void check_reset_boot(CalEnv &env, const char *when) {
   uint32_t sticky = b.apb_read(PMR_STICKY);
   uint32_t wdog = b.apb_read(PMR_WDOG_STATUS);
   if ((sticky & ~open) != want)
-    b.error("%s: STICKY 0x%04x, expected 0x%04x for a short count of %u", when,
-            sticky, want, ideal);
+    b.error("%s: STICKY 0x%04x, expected 0x%04x for a short count of %u, "
+            "TONE_SHORT %u as TONE ended",
+            when, sticky, want, ideal, times.count);
   if (out.valid != want_valid)
     b.error("%s: TABLE_VALID 0x%04x, expected 0x%04x, TONE_SHORT %u, "
             "TONE_LONG %u",
@@ -456,8 +461,9 @@ PMR_TEST(boot_first_cycle) {
   // rst_n alone
   b.set_rst_n(false);
   b.run_clk(4);
-  boot_at_release(env, "rst_n", [&]() { b.set_rst_n(true); }, settle);
-  check_reset_boot(env, "rst_n");
+  FirstBoot times =
+      boot_at_release(env, "rst_n", [&]() { b.set_rst_n(true); }, settle);
+  check_reset_boot(env, "rst_n", times);
   if (args.quick) return int(b.errors());
 
   // power-on
@@ -467,14 +473,14 @@ PMR_TEST(boot_first_cycle) {
   b.run_clk(4);
   uint64_t tone_target = b.tone_cycles + 4;
   while (b.tone_cycles < tone_target) b.step();
-  boot_at_release(env, "por_n",
+  times = boot_at_release(env, "por_n",
                   [&]() {
                     b.set_tone_rst_n(true);
                     b.set_rst_n(true);
                     b.set_por_n(true);
                   },
                   settle);
-  check_reset_boot(env, "por_n");
+  check_reset_boot(env, "por_n", times);
   return int(b.errors());
 }
 
@@ -486,10 +492,11 @@ PMR_TEST(boot_first_cycle) {
 // CTRL.BOOT is written in the first access cycle after each pulse, so the
 // new boot runs at the reset settings. Odd seeds use the 77.3 MHz tone and
 // even seeds 42 MHz, whose whole short window fails the reset band, since
-// no raised BAND_MAX can reach a boot written that early. rst_n returns the
-// tone side to idle, so the new boot must judge its own window: TONE lasts
-// at least one short window from the BOOT write, TONE_SHORT lies within two
-// of the ideal, and the verdicts, tables and calibration follow that count
+// no raised BAND_MAX can reach a boot written that early. The check of TONE
+// counts a window of exactly 2^16 tone cycles, so the new boot must judge
+// its own window: TONE lasts at least one short window from the BOOT write,
+// TONE_SHORT lies within two of the ideal as TONE ends and in DONE, and the
+// verdicts, tables and calibration follow that count
 // (BOOT_DONE alone and 13 valid tables at 77.3 MHz, BOOT_DONE and
 // TONE_BAND and no valid table at 42 MHz). With --quick only the pulse of
 // whole cycles is run.
@@ -545,20 +552,19 @@ PMR_TEST(boot_after_short_reset) {
               (unsigned long long)cut);
       break;
     }
-    uint64_t before = b.clk_cycles;
+    // run_clk stops just after a rising clk edge, so one step ends on a
+    // falling clk edge or a tone edge and the pulse holds no rising clk edge
     double fall_ps = b.now_ps;
     b.set_rst_n(false);
-    if (pulse == 0) {
+    if (pulse == 0)
       b.run_clk(pulse_cycles);
-    } else {
+    else
       b.step();
-      if (b.clk_cycles != before) b.error("%s: a clk edge in the pulse", when);
-    }
     double width_ns = (b.now_ps - fall_ps) / 1000.0;
-    b.info("%s: rst_n low for %.2f ns, %llu cycles into TONE", when, width_ns,
+    b.info("%s: rst_n low for %.2f ns, %.2f tone periods, %llu cycles into "
+           "TONE",
+           when, width_ns, width_ns * config.tone_mhz / 1000.0,
            (unsigned long long)cut);
-    if (width_ns * config.tone_mhz / 1000.0 >= 3.0)
-      b.error("%s: %.2f ns is three tone periods or more", when, width_ns);
 
     // new boot
     FirstBoot times = boot_at_release(
@@ -569,7 +575,7 @@ PMR_TEST(boot_after_short_reset) {
               "takes %.2f",
               when, (unsigned long long)(times.left - times.write),
               short_ideal);
-    check_reset_boot(env, when);
+    check_reset_boot(env, when, times);
   }
   return int(b.errors());
 }

@@ -91,9 +91,9 @@ void check_done(CalEnv &env, const char *when, uint32_t want_set,
 // IDLE while the budget runs, read again in its last 1,024 cycles, the
 // expiry in WDOG_STATUS within 10 cycles of the budget, ATTEMPT 1 in every
 // poll of the wait that finds RETRY, RETRY, ATTEMPT 1 and RECOV_STATE
-// RETRY in the retry, TONE left 512 +/- 24 cycles later
-// than T_clean plus the budget, and a boot that matches the calibration
-// reference with all 13 tables valid, no tone verdict and no TABLE_FAIL.
+// RETRY in the retry, TONE left 512 +/- 24 cycles later than T_clean plus
+// the budget, and a boot that matches the calibration reference with all
+// 13 tables valid, no tone verdict and no TABLE_FAIL.
 PMR_TEST(tone_retry_wait) {
   std::mt19937_64 rng(args.seed);
   BenchConfig config;

@@ -406,14 +406,21 @@ Weaknesses:
   so it does not happen (verification note, Formal proofs).
 - A short pulse of `rst_n` in the first short window of a boot, followed
   by a BOOT write in the first access cycle, can hand a report of the cut
-  window to the new boot (`boot_after_short_reset` 2). At a 42 MHz tone,
-  pulses of 25 ns and of 6.25 ns, 2,345 and 4,917 cycles into TONE,
-  let the new boot leave TONE 18 cycles after the write with a count of 1
-  or 2, so it raises `TONE_RATIO` beside the `TONE_BAND` that its own
-  count of 124,830 gives. START then waits about 124,900 cycles. At
-  77.3 MHz, pulses of one and three cycles and within one cycle (seeds 1
-  and 3) gave the new boot its own window. The interface note (Resets)
-  returns the tone side to idle on `rst_n`, and the RTL was left as it is.
+  window to the new boot (`boot_after_short_reset` 2), where the interface
+  note (Tone check) has every verdict come from a window of exactly 2^16
+  tone cycles. The tone monitor's gate synchronizer is reset with the
+  controller and sees the gate of the cut window still high after the
+  reset, then its fall, and the retry wait that guards against such a late
+  report is not armed after a reset. At a 42 MHz tone, pulses of 25 ns and
+  of 6.25 ns, 2,345 and 4,917 cycles into TONE, let the new boot leave TONE
+  18 cycles after the write with a count of 1 or 2, so it raises
+  `TONE_RATIO` beside the `TONE_BAND` that its own count of 124,830 gives,
+  and START then waits about 124,900 cycles. At 77.3 MHz the same report
+  would mark every table invalid for a good tone. There a pulse within one
+  clk cycle shows it only when the first rising tone edge comes 11.7 ns or
+  more after the fall (3 of 26 phases in a scan run on a copy), and pulses
+  of whole cycles did not show it. The odd seeds place the fall at no
+  chosen phase and passed. The RTL was left as it is.
 - The tone check's retry after a watchdog 1 expiry is timed by
   `tone_retry_wait`, `tone_cut_scan` and `boot_tone_cut_scan`, which
   require it to end 512 cycles later than a clean check plus the budget,
