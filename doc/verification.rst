@@ -1863,8 +1863,8 @@ must match a point, and a point that it excludes must never run.
 Results
 ~~~~~~~
 
-The run of ``.ci/run`` on a clean clone of commit 9c98460 (8 cores, with
-another run of ``.ci/run`` beside it) gave the figures below for ``make
+The run of ``.ci/run`` on a clean clone of commit 6df9de6 (8 cores, with
+a test run of three jobs beside it) gave the figures below for ``make
 coverage``.
 
 .. list-table::
@@ -1881,11 +1881,11 @@ coverage``.
      - 1,610 of 1,621, 99.3 %
    * - cover points hit
      - all
-     - 43 of 43, 6 points excluded by 6 entries, 281 coverage files
+     - 43 of 43, 6 points excluded by 6 entries, 285 coverage files
    * - run time
      - none given
      - 30 minutes on commit 8182846 at four jobs, 21 of them for the
-       instrumented builds; not timed apart in the run on 9c98460
+       instrumented builds; not timed apart in the run on 6df9de6
 
 Cover points
 ~~~~~~~~~~~~
@@ -1905,7 +1905,7 @@ cycle.
      - counts
    * - ``c_wrap_up``, ``c_wrap_down``
      - an output stage walks from raw code 127 to 0 and from 0 to 127
-     - 6,910, 3,667
+     - 7,158, 3,667
    * - ``c_abort_in_walk``, ``c_abort_in_lookup``
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
      - 824, 52
@@ -1924,7 +1924,7 @@ cycle.
      - 57
    * - ``c_finish_exit``
      - an exit taken in FINISH for a mode that may be open
-     - 140
+     - 176
    * - ``c_retrain_lane0`` to ``c_retrain_lane3``
      - the read eye of a retrain of each lane
      - 732,262, 546,386, 801,353, 735,297
@@ -1944,7 +1944,7 @@ cycle.
        ``c_tone_ratio_long``
      - a tone rejected below and above the band and by the ratio check on
        the short and on the long count
-     - 6, 6, 8, 17
+     - 7, 6, 9, 17
    * - ``c_w1c_sticky``, ``c_w1c_parity_pi``, ``c_w1c_lane_fail``,
        ``c_w1c_wdog_status``, ``c_w1c_lane_fallback``, ``c_w1c_pi_fallback``
      - a clearing write of a bit in the cycle its event sets it, for every
@@ -1964,7 +1964,7 @@ note, section Mission. A change of that encoding must be followed there.
 Gaps
 ~~~~
 
-These lines and branches ran in no test of the run on commit 9c98460. The
+These lines and branches ran in no test of the run on commit 6df9de6. The
 reading of why the tests miss them is ours and has not been checked by a
 run. The tests written for the earlier list of gaps reach the rest of it:
 ``cal_wdog_fallback``, ``recheck_wdog_refused``, ``boot_skip_rdeye``,
@@ -2434,11 +2434,10 @@ Results
 ~~~~~~~
 
 The table holds 96 rows: 83 live rows and 13 ``#left`` rows. ``make
-mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 9c98460
-gave 81 killed, 1 waived and 0 not killed of the 82 rows it had. M52 is
-the waived row (section Equivalent rows). M96 came later and was killed
-by ``dv/mutants/run.sh M96``. The table below gives the verdict of every
-live row.
+mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 6df9de6
+gave 82 killed, 1 waived and 0 not killed of 83. M52 is the waived row
+(section Equivalent rows). The table below gives the verdict of every live
+row.
 
 .. list-table::
    :header-rows: 1
