@@ -1368,8 +1368,8 @@ End of a run item below, or one edge before the bound given there when
 its final move changes no code. A drop two or more edges before that edge
 leaves them as they were, and a later drop finds them written. A step of
 the slice that was launched but not strobed completes in the restore
-window. The error
-supervisor then walks the lane to its last-good codes in its next slot,
+window. The error supervisor then walks the lane to its last-good codes in
+its next slot,
 which does nothing else, and the retry starts in the slot after that. The
 restore window moves only the tracker's interpolators. The lane of the cut
 slot is handed back to the tracker before the return and goes to its

@@ -2390,7 +2390,7 @@ change to FINE (section Equivalent rows). ``pmr_boot_cal`` keeps its share
 of one row, while ``pmr_boot_seq`` is left with four rows for 77 candidate
 lines, one below its share, until a later draw adds one.
 
-M76 to M96 were not drawn. They came with the design changes that added
+M76 to M95 were not drawn. They came with the design changes that added
 their conditions to the error supervisor (M76 to M79 and M83), the window
 controller (M80), the step sequencer of the tracker (M81, M82 and M84 to
 M88) and the mode close in FINISH. The rows of the mode close are the reset
@@ -2405,8 +2405,9 @@ and no request can rise while ``init_done`` is low. The bound checker of
 the command port asserts that ``tp_withdraw`` is low while ``tp_close`` is
 high. M36, M57, M59 and M67 left the table when their lines changed.
 
-M96 lets TONE request its short window on ``hand_ok`` or ``quiet`` where
-the design needs both. The two differ only in two cases. After an expiry
+M96 was not drawn either. It lets TONE request its short window on
+``hand_ok`` or ``quiet`` where the design needs both, and differs from the
+design in two cases only. After an expiry
 of watchdog 1 with a retry left, the mutant requests the retry three
 cycles after the expiry instead of 512. The late report of the cut window
 then arrives while the retry runs and is taken as its verdict, so STATUS
