@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cmath>
 #include <cstdint>
 #include <memory>
 #include <random>
@@ -131,3 +132,8 @@ void random_models(PiBank &bank, double inl_steps, std::mt19937_64 &rng);
 // flips one bit of a word of the table SRAM model; false when the model's
 // memory cannot be found
 bool sram_flip(Bench &bench, int word, int bit);
+
+// clk cycles in a short window of the bench's tone
+inline double short_ideal(const Bench &b) {
+  return std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, calref::kShortLog2);
+}

@@ -29,10 +29,6 @@ size_t count_cmds(const CtrlModel &ctrl, int opcode) {
   return n;
 }
 
-double short_ideal(const Bench &b) {
-  return std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, 16);
-}
-
 // Register picture that a refused recalibration must leave alone
 struct Picture {
   uint32_t valid = 0;

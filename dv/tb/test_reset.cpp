@@ -368,7 +368,7 @@ FirstBoot boot_at_release(CalEnv &env, const char *when,
   if (!times.left)
     b.error("%s: still in TONE %llu cycles after the release", when,
             (unsigned long long)kToneCheckCycles);
-  double ideal = std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, calref::kShortLog2);
+  double ideal = short_ideal(b);
   if (times.left && std::fabs(double(times.count) - ideal) > kCountSlack)
     b.error("%s: TONE_SHORT %u as TONE ended, ideal %.2f", when, times.count,
             ideal);
@@ -387,8 +387,7 @@ void check_reset_boot(CalEnv &env, const char *when, const FirstBoot &times) {
   BootOutcome out;
   env.check_boot(expect, out);
 
-  uint32_t ideal = uint32_t(std::lround(
-      std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, calref::kShortLog2)));
+  uint32_t ideal = uint32_t(std::lround(short_ideal(b)));
   bool band = calref::band_ok(ideal, env.ref);
   bool ratio = calref::short_ratio_ok(ideal, env.ref);
   uint32_t want = PMR_STK_BOOT_DONE;
@@ -511,10 +510,8 @@ PMR_TEST(boot_after_short_reset) {
   int pulses = args.quick ? 1 : 2;
   pmr_set_watchdog(uint64_t(pulses) * (kResetCalBoot + 2 * kToneCheckCycles));
   unsigned pulse_cycles = 1 + unsigned((args.seed + 2) % 3);
-  double short_ideal =
-      std::ldexp(config.clk_mhz / config.tone_mhz, calref::kShortLog2);
-  b.info("tone %.1f MHz, ideal short count %.2f", config.tone_mhz,
-         short_ideal);
+  const double ideal = short_ideal(b);
+  b.info("tone %.1f MHz, ideal short count %.2f", config.tone_mhz, ideal);
 
   for (int pulse = 0; pulse < pulses; pulse++) {
     char when[64];
@@ -570,11 +567,10 @@ PMR_TEST(boot_after_short_reset) {
     FirstBoot times = boot_at_release(
         env, when, [&]() { b.set_rst_n(true); }, 0);
     if (times.left &&
-        double(times.left - times.write) < short_ideal - kCountSlack)
+        double(times.left - times.write) < ideal - kCountSlack)
       b.error("%s: TONE left %llu cycles after the BOOT write, a short window "
               "takes %.2f",
-              when, (unsigned long long)(times.left - times.write),
-              short_ideal);
+              when, (unsigned long long)(times.left - times.write), ideal);
     check_reset_boot(env, when, times);
   }
   return int(b.errors());
