@@ -18,6 +18,7 @@ module pmr_formal_boot_fine (
     tm_band_ok,
     tm_ratio_ok,
     tm_lost,
+    tm_short_idle,
     lb_done,
     lb_pass,
     lb_fail_mono,
@@ -60,6 +61,7 @@ module pmr_formal_boot_fine (
   input tm_band_ok;
   input tm_ratio_ok;
   input tm_lost;
+  input tm_short_idle;
   input lb_done;
   input [PI_NUM-1:0] lb_pass;
   input [PI_NUM-1:0] lb_fail_mono;
@@ -170,6 +172,7 @@ module pmr_formal_boot_fine (
       .tm_band_ok         (tm_band_ok),
       .tm_ratio_ok        (tm_ratio_ok),
       .tm_lost            (tm_lost),
+      .tm_short_idle      (tm_short_idle),
       .lb_start           (lb_start),
       .lb_done            (lb_done),
       .lb_pass            (lb_pass),

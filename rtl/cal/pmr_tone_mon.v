@@ -19,6 +19,7 @@ module pmr_tone_mon (
     tm_band_ok,
     tm_ratio_ok,
     tm_lost,
+    tm_short_idle,
     tm_short_count,
     tm_long_count
 );
@@ -46,6 +47,7 @@ module pmr_tone_mon (
   output tm_band_ok;  // valid with either done
   output tm_ratio_ok;  // valid with either done
   output tm_lost;  // level
+  output tm_short_idle;  // level
   output [FREQ_SHORT_W-1:0] tm_short_count;
   output [FREQ_LONG_W-1:0] tm_long_count;
 
@@ -217,6 +219,11 @@ module pmr_tone_mon (
       tm_lost <= !tone_run_sync || (quiet_q > cfg_lost_limit);
     end
   end
+
+  // SHORT SIDE IDLE
+  // No short gate is high or falling here and no short window waits for or
+  // runs its check, so no short verdict can come until the gate rises again.
+  assign tm_short_idle = !gate_short_sync && !gate_short_q && !short_pend_q && !(chk_busy_q && !chk_long_q);
 
   // RATIO CHECK START
   // The short window is checked first when both are waiting.

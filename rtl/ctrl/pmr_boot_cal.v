@@ -12,6 +12,7 @@ module pmr_boot_cal (
     tm_long_done,
     tm_ratio_ok,
     tm_lost,
+    tm_short_idle,
     cal_abort,
     quiet,
     cal_fin,
@@ -41,10 +42,14 @@ module pmr_boot_cal (
   input tm_long_done;  // pulse
   input tm_ratio_ok;
   input tm_lost;
+  input tm_short_idle;  // no short gate open and no short check waiting or running
 
-  // After an abort the tone monitor can still report on the cut window, for
-  // up to 300 cycles. The next attempt waits this long so that the report
-  // is never taken for its own.
+  // A short window cut by an abort or by a reset can still reach the tone
+  // monitor: the tone side drops its gate only when it sees the request
+  // fall, and the check of that late fall runs QMAX_SHORT orders. The next
+  // request therefore waits QUIET_CYCLES, which covers the fall crossing
+  // both synchronizers, and then until the tone monitor shows no short gate
+  // and no short check, so that a late report is never taken for its own.
   localparam QUIET_W = 9;
   localparam [QUIET_W-1:0] QUIET_CYCLES = {QUIET_W{1'b1}};
 
@@ -59,7 +64,7 @@ module pmr_boot_cal (
 
   wire lost_rise;
 
-  assign quiet = (quiet_q == {QUIET_W{1'b0}});
+  assign quiet = (quiet_q == {QUIET_W{1'b0}}) & tm_short_idle;
   assign lost_rise = tm_lost & ~lost_q;
   assign cal_fin = cal_seen_q | cal_done;
   assign lb_fin = lb_seen_q | lb_done;
@@ -68,11 +73,12 @@ module pmr_boot_cal (
 
   // CALIBRATION ABORT
   // The abort is held until the calibration controller has gone idle, and
-  // the next attempt waits for the tone monitor to go quiet.
+  // the next attempt waits for the tone monitor to go quiet. A reset starts
+  // the same wait, because it cuts a window as an abort does.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
-      quiet_q <= {QUIET_W{1'b0}};
+      quiet_q <= QUIET_CYCLES;
     end else begin
       if (abort_req) begin
         abort_q <= 1'b1;
@@ -82,7 +88,7 @@ module pmr_boot_cal (
 
       if (abort_req) begin
         quiet_q <= QUIET_CYCLES;
-      end else if (!quiet) begin
+      end else if (quiet_q != {QUIET_W{1'b0}}) begin
         quiet_q <= quiet_q - 1'b1;
       end
     end

@@ -43,6 +43,7 @@ module pmr_boot_seq (
     tm_band_ok,
     tm_ratio_ok,
     tm_lost,
+    tm_short_idle,
     lb_start,
     lb_done,
     lb_pass,
@@ -136,6 +137,7 @@ module pmr_boot_seq (
   input tm_band_ok;
   input tm_ratio_ok;
   input tm_lost;
+  input tm_short_idle;
   output lb_start;
   input lb_done;
   input [PI_NUM-1:0] lb_pass;
@@ -371,8 +373,13 @@ module pmr_boot_seq (
             end
           end
 
+          // A lost tone refuses a recalibration also while it waits to
+          // request its window, which can wait on a late check.
           BOOT_TONE, BOOT_RECHECK: begin
-            if (seq_q == SEQ_HAND) begin
+            if ((state_q == BOOT_RECHECK) && tm_lost) begin
+              ev_recal_refused_q <= 1'b1;
+              state_q            <= BOOT_DONE;
+            end else if (seq_q == SEQ_HAND) begin
               if ((state_q == BOOT_RECHECK) ? (~cal_busy & ~cal_abort & quiet) : (hand_ok & quiet)) begin
                 if (state_q == BOOT_TONE) begin
                   owner_q <= OWN_CAL;
@@ -381,9 +388,6 @@ module pmr_boot_seq (
                 shown_q       <= attempt_q;
                 seq_q         <= SEQ_RUN;
               end
-            end else if ((state_q == BOOT_RECHECK) && tm_lost) begin
-              ev_recal_refused_q <= 1'b1;
-              state_q            <= BOOT_DONE;
             end else if (tone_expire) begin
               seq_q <= SEQ_HAND;
               if (retry_left) begin
@@ -585,24 +589,25 @@ module pmr_boot_seq (
        (tone_expire | ((state_q == BOOT_RECHECK) & tm_lost)));
 
   pmr_boot_cal u_boot_cal (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .abort_req   (abort_req),
-      .sweep_go    (sweep_go),
-      .lost_abort  (lost_abort),
-      .cal_busy    (cal_busy),
-      .cal_done    (cal_done),
-      .lb_done     (lb_done),
-      .tm_long_done(tm_long_done),
-      .tm_ratio_ok (tm_ratio_ok),
-      .tm_lost     (tm_lost),
-      .cal_abort   (cal_abort),
-      .quiet       (quiet),
-      .cal_fin     (cal_fin),
-      .lb_fin      (lb_fin),
-      .long_fin    (long_fin),
-      .long_pass   (long_pass),
-      .ev_tone_lost(ev_tone_lost)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort_req    (abort_req),
+      .sweep_go     (sweep_go),
+      .lost_abort   (lost_abort),
+      .cal_busy     (cal_busy),
+      .cal_done     (cal_done),
+      .lb_done      (lb_done),
+      .tm_long_done (tm_long_done),
+      .tm_ratio_ok  (tm_ratio_ok),
+      .tm_lost      (tm_lost),
+      .tm_short_idle(tm_short_idle),
+      .cal_abort    (cal_abort),
+      .quiet        (quiet),
+      .cal_fin      (cal_fin),
+      .lb_fin       (lb_fin),
+      .long_fin     (long_fin),
+      .long_pass    (long_pass),
+      .ev_tone_lost (ev_tone_lost)
   );
 
   // TRAINING STATES AND OWN MOVES

@@ -241,6 +241,7 @@ module pmr_top (
   wire tm_band_ok;
   wire tm_ratio_ok;
   wire tm_lost;
+  wire tm_short_idle;
   wire [FREQ_SHORT_W-1:0] tm_short_count;
   wire [FREQ_LONG_W-1:0] tm_long_count;
 
@@ -569,6 +570,7 @@ module pmr_top (
       .tm_band_ok     (tm_band_ok),
       .tm_ratio_ok    (tm_ratio_ok),
       .tm_lost        (tm_lost),
+      .tm_short_idle  (tm_short_idle),
       .tm_short_count (tm_short_count),
       .tm_long_count  (tm_long_count)
   );
@@ -898,6 +900,7 @@ module pmr_top (
       .tm_band_ok         (tm_band_ok),
       .tm_ratio_ok        (tm_ratio_ok),
       .tm_lost            (tm_lost),
+      .tm_short_idle      (tm_short_idle),
       .lb_start           (lb_start),
       .lb_done            (lb_done),
       .lb_pass            (lb_pass),
