@@ -130,8 +130,8 @@ Units
      - boot order, boot ownership, retries and fallbacks of boot steps
    * - ``pmr_boot_cal``
      - controller
-     - held calibration abort, quiet time after it, sweep progress, tone-lost
-       event
+     - held calibration abort, quiet time after it and after reset, sweep
+       progress, tone-lost event
    * - ``pmr_boot_train``
      - controller
      - training order and enables of a boot, start-code and fallback moves
@@ -217,6 +217,9 @@ distance is registered as two partial products, split at order bit 4, and
 the compare stage adds them.
 ``tm_lost`` is high while the activity toggle has not changed for more than
 ``cfg_lost_limit`` cycles or while the tone domain is in reset.
+``tm_short_idle`` is high while the synchronized short gate is low and was
+low in the cycle before, and no short count waits for the checker or is
+being checked.
 
 Table build
 ~~~~~~~~~~~
@@ -786,9 +789,22 @@ builder's counts are 16 bits wide and the long window runs for 2^22 tone
 cycles. The valid flags and the ``FAIL_*`` bits are
 taken at the end of FINE for the masked interpolators only.
 
-After an aborted short window the tone monitor can still report a verdict
-on the cut window, up to about 300 cycles later. A retry of the tone check
-or the sweep therefore waits 511 cycles after any abort.
+A short window cut by an abort or by a controller reset can still reach
+the tone monitor. The tone side drops its gate only once it sees the
+request fall, and after a reset the monitor's synchronizers, which are
+reset with the controller, see a gate that is still high as a window that
+has just opened. The check of that window ends QMAX_SHORT orders after the
+gate's fall. ``pmr_boot_cal`` therefore holds ``quiet`` low for 511 cycles
+after every abort and after reset, and after that for as long as
+``tm_short_idle`` is low. Each short window and each sweep starts only with
+``quiet``, so no late short verdict is taken for the next window, however
+large QMAX_SHORT is. A long window cut by a reset keeps running on the tone
+side until its end or until the next LONG command closes it, and its
+verdict is overwritten as described under Handshake commands.
+
+RECHECK refuses on ``tm_lost`` in every step, also while it waits for
+``quiet``. A gate left high by a tone that stopped would otherwise keep it
+waiting with no watchdog running.
 
 A training state runs the engine on ``wl_lanes`` or ``eye_lanes``, all four
 at attempt 0 and the failed lanes on a retry, with ``wl_wide`` or

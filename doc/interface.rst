@@ -244,7 +244,9 @@ rejected when
 for any q. The second term widens the limit by the change that one count of
 N makes at that order. The short window uses K = 16 and
 Q = ``QMAX_SHORT``. A tone that fails the band or this check, or that is
-lost, is not used for calibration.
+lost, is not used for calibration. Each verdict comes from a window that
+the boot step judging it has requested itself. A window cut short by an
+abort or by a reset is never judged.
 
 Sweep and counts
 ~~~~~~~~~~~~~~~~
@@ -1166,7 +1168,9 @@ A retry runs only on what failed, and every retry is widened as below.
    * - tone check (TONE, RECHECK)
      - an expiry of watchdog 1
      - the short window, requested about 512 cycles after the expiry so
-       that no late report of the dropped window is taken for its own
+       that no late report of the dropped window is taken for its own. A
+       check of the dropped window that runs longer (``QMAX_SHORT`` above
+       about 490) delays the request until it has ended
      - not widened
    * - write leveling
      - a lane with no edge or a parity error; every lane of the run on an
@@ -1526,8 +1530,8 @@ with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
   settled, so CAL can show while the window is still granted. A tone lost
   before the sweep starts sends the boot to START, whose moves wait for
   the window in the same way.
-* The band or ratio check fails, the tone is lost, or watchdog 1 expires in
-  the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
+* The band or ratio check fails, the tone is lost at any time in RECHECK,
+  or watchdog 1 expires in the last attempt: ``RECAL_REFUSED`` is raised with the sticky bit of the
   cause, and the block returns to DONE with its tables, codes, tracking and
   recovery as they were.
 
@@ -1566,8 +1570,12 @@ Resets
        to reset values. Output stages keep their codes and complete a
        pending strobe once the window is open (``init_done`` low opens it
        two cycles after reset). The tone side sees the request fall and
-       returns to idle. The table SRAM keeps its contents but no table is
-       valid. ``pready`` is low as given below the table.
+       returns to idle. A short window it had running is dropped as on a
+       watchdog 1 expiry, so the first short window after the reset is
+       requested about 512 cycles after the release at the earliest
+       (section Retries). A long window it had running runs on until it ends
+       or the next sweep closes it, and that sweep acts on its own window. The table SRAM keeps its contents but no table is valid.
+       ``pready`` is low as given below the table.
    * - ``tone_rst_n``
      - the tone domain: counts, frequency windows and the activity divider.
        The controller sees the tone as lost. If a boot is in TONE, CAL or

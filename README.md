@@ -405,23 +405,6 @@ Weaknesses:
 - After `rst_n` a watchdog counter has one cycle left, so a step running
   in the first cycle would expire at once. The engines share that reset,
   so it does not happen (verification note, Formal proofs).
-- A short pulse of `rst_n` in the first short window of a boot, followed
-  by a BOOT write in the first access cycle, can hand a report of the cut
-  window to the new boot (`boot_after_short_reset` 2), where the interface
-  note (Tone check) has every verdict come from a window of exactly 2^16
-  tone cycles. The tone monitor's gate synchronizer is reset with the
-  controller and sees the gate of the cut window still high after the
-  reset, then its fall, and the retry wait that guards against such a late
-  report is not armed after a reset. At a 42 MHz tone, pulses of 25 ns and
-  of 6.25 ns, 2,345 and 4,917 cycles into TONE, let the new boot leave TONE
-  18 cycles after the write with a count of 1 or 2, so it raises
-  `TONE_RATIO` beside the `TONE_BAND` that its own count of 124,830 gives,
-  and START then waits about 124,900 cycles. At 77.3 MHz the same report
-  would mark every table invalid for a good tone. There a pulse within one
-  clk cycle shows it only when the first rising tone edge comes 11.7 ns or
-  more after the fall (3 of 26 phases in a scan run on a copy), and pulses
-  of whole cycles did not show it. The odd seeds place the fall at no
-  chosen phase and passed. The RTL was left as it is.
 - The tone check's retry after a watchdog 1 expiry is timed by
   `tone_retry_wait`, `tone_cut_scan` and `boot_tone_cut_scan`, which
   require it to end 512 cycles later than a clean check plus the budget,
@@ -434,8 +417,8 @@ Weaknesses:
   their two seeds find the same edge of the verdict.
 - A fault that hands the interpolators to the calibration before they
   have settled after a reset would show at no port or register when
-  `SETTLE` is at its reset value, because the tone side starts no window
-  before edge 34 after the reset. Only the bound checkers of the hand-over
+  `SETTLE` is at its reset value, because the first short window after a
+  reset is requested about 512 cycles after the release. Only the bound checkers of the hand-over
   report it, in `boot_first_cycle` and `boot_after_short_reset`, which
   write BOOT in the first access cycle after the reset.
 - Simulation does not model metastability. The reset hazards of the output
