@@ -171,18 +171,20 @@ Handshake commands
      - raises ``cc_gate_short`` for exactly 2^16 tone cycles, and raises
        ``cc_ack`` two tone cycles after the gate falls
    * - LONG (2)
-     - raises ``cc_gate_long`` for exactly 2^(``cc_log2`` + 7) tone cycles
-       and raises ``cc_ack`` at once; the window runs on by itself
+     - holds ``cc_gate_long`` low for four tone cycles, then raises it for
+       exactly 2^(``cc_log2`` + 7) tone cycles and raises ``cc_ack`` as it
+       rises; the window runs on by itself
 
 The tone side drops ``cc_ack`` once it sees ``cc_req`` low. If the request
 falls before the command has finished, the tone side abandons it and returns
 to idle. After a request that fell without an acknowledge (an abort or a
 controller reset) the controller keeps ``cc_req`` low for 31 cycles, so a late
 acknowledge of the old command is never taken for the next one. A LONG
-command that finds an earlier long window still open closes it and holds the
-gate low for four tone cycles before the new window starts, so the monitor
-never counts across two windows. The monitor then reports a verdict for the
-cut window soon after the new LONG command. The real long window always
+command closes an earlier long window that is still open, as after an abort
+or a reset, and the four low cycles before every new window let the monitor
+see a fall between two windows even when the earlier one closed just
+before the command. The monitor never counts across two windows, and it
+reports a verdict for a cut window soon after the new LONG command. The real long window always
 closes before the last code of the sweep has been measured, so the
 supervisor keeps the last long verdict that arrives during CAL and leaves
 CAL only once it has one. The two-cycle gap before the SHORT acknowledge keeps the gate's
@@ -216,7 +218,9 @@ check of 256 orders takes under 300 cycles. The product of the order and the
 distance is registered as two partial products, split at order bit 4, and
 the compare stage adds them.
 ``tm_lost`` is high while the activity toggle has not changed for more than
-``cfg_lost_limit`` cycles or while the tone domain is in reset.
+``cfg_lost_limit`` cycles or while the tone domain is in reset. Its cycle
+count has one bit more than ``cfg_lost_limit`` so that a limit of all ones
+still detects a loss. ``tm_tick`` marks each edge of the toggle.
 ``tm_short_idle`` is high while the synchronized short gate is low and was
 low in the cycle before, and no short count waits for the checker or is
 being checked.
@@ -795,16 +799,20 @@ request fall, and after a reset the monitor's synchronizers, which are
 reset with the controller, see a gate that is still high as a window that
 has just opened. The check of that window ends QMAX_SHORT orders after the
 gate's fall. ``pmr_boot_cal`` therefore holds ``quiet`` low for 511 cycles
-after every abort and after reset, and after that for as long as
-``tm_short_idle`` is low. Each short window and each sweep starts only with
+after every abort and after reset, and until ``tm_tick`` has shown three
+edges of the activity toggle since then, and after that for as long as
+``tm_short_idle`` is low. Three edges mean that the tone has run at least
+eight cycles, so the tone side has seen the request low even where the tone
+paused with a stale request in its synchronizer. The first edge after a
+reset can be false, because the monitor's edge detector resets low. Each short window and each sweep starts only with
 ``quiet``, so no late short verdict is taken for the next window, however
 large QMAX_SHORT is. A long window cut by a reset keeps running on the tone
 side until its end or until the next LONG command closes it, and its
 verdict is overwritten as described under Handshake commands.
 
 RECHECK refuses on ``tm_lost`` in every step, also while it waits for
-``quiet``. A gate left high by a tone that stopped would otherwise keep it
-waiting with no watchdog running.
+``quiet``. A stopped tone would otherwise keep it waiting with no watchdog
+running, because ``quiet`` needs edges of the tone.
 
 A training state runs the engine on ``wl_lanes`` or ``eye_lanes``, all four
 at attempt 0 and the failed lanes on a retry, with ``wl_wide`` or

@@ -19,6 +19,7 @@ module pmr_formal_boot_fine (
     tm_ratio_ok,
     tm_lost,
     tm_short_idle,
+    tm_tick,
     lb_done,
     lb_pass,
     lb_fail_mono,
@@ -62,6 +63,7 @@ module pmr_formal_boot_fine (
   input tm_ratio_ok;
   input tm_lost;
   input tm_short_idle;
+  input tm_tick;
   input lb_done;
   input [PI_NUM-1:0] lb_pass;
   input [PI_NUM-1:0] lb_fail_mono;
@@ -173,6 +175,7 @@ module pmr_formal_boot_fine (
       .tm_ratio_ok        (tm_ratio_ok),
       .tm_lost            (tm_lost),
       .tm_short_idle      (tm_short_idle),
+      .tm_tick            (tm_tick),
       .lb_start           (lb_start),
       .lb_done            (lb_done),
       .lb_pass            (lb_pass),

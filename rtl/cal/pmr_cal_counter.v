@@ -43,7 +43,7 @@ module pmr_cal_counter (
   localparam [STATE_W-1:0] ST_SHORT = 3'd3;  // short gate high
   localparam [STATE_W-1:0] ST_TAIL = 3'd4;  // gap between gate fall and ack
   localparam [STATE_W-1:0] ST_ACK = 3'd5;  // ack high until the request falls
-  localparam [STATE_W-1:0] ST_GAP = 3'd6;  // long gate low before a restart
+  localparam [STATE_W-1:0] ST_GAP = 3'd6;  // long gate low before a start
 
   // WIDTHS
   localparam RUN_W = SHORT_LOG2;  // sample and short window counter
@@ -51,7 +51,7 @@ module pmr_cal_counter (
   localparam ACT_W = ACT_DIV_LOG2 + 1;
   localparam [RUN_W-1:0] SHORT_LAST = {RUN_W{1'b1}};
   localparam [RUN_W-1:0] TAIL_LAST = 1;  // two cycles from gate fall to ack
-  localparam [RUN_W-1:0] GAP_LAST = 3;  // four low cycles before a restart
+  localparam [RUN_W-1:0] GAP_LAST = 3;  // four low cycles before a start
 
   // DECLARATIONS
   wire req_sync;
@@ -108,8 +108,7 @@ module pmr_cal_counter (
   // COMMAND DECODE
   assign start = (state_q == ST_IDLE) && req_sync;
   assign long_cut = start && (cc_cmd == CC_CMD_LONG) && cc_gate_long;
-  assign long_start = (start && (cc_cmd == CC_CMD_LONG) && !cc_gate_long) ||
-      ((state_q == ST_GAP) && req_sync && run_end);
+  assign long_start = (state_q == ST_GAP) && req_sync && run_end;
   assign long_log2 = {1'b0, cc_log2} + LONG_EXTRA_LOG2;
   assign sample_last = ~({RUN_W{1'b1}} << cc_log2);
   assign long_last = ~({LONG_W{1'b1}} << long_log2);
@@ -138,13 +137,8 @@ module pmr_cal_counter (
                 cc_gate_short <= 1'b1;
               end
               default: begin
-                if (cc_gate_long) begin
-                  state_q <= ST_GAP;
-                  run_left_q <= GAP_LAST;
-                end else begin
-                  state_q <= ST_ACK;
-                  cc_ack  <= 1'b1;
-                end
+                state_q <= ST_GAP;
+                run_left_q <= GAP_LAST;
               end
             endcase
           end
@@ -221,9 +215,10 @@ module pmr_cal_counter (
   end
 
   // LONG WINDOW
-  // A LONG command that finds the window of an abandoned sweep still open
-  // closes it and holds the gate low for four cycles, so the controller
-  // sees two windows and never one count over both.
+  // Every LONG command holds the gate low for four cycles before its window
+  // opens, and first closes the window of an abandoned sweep if it is still
+  // open. The controller then sees two windows and never one count over
+  // both, also when the earlier window closed just before the command.
   always @(posedge tone_clk or negedge tone_rst_n) begin
     if (!tone_rst_n) begin
       long_left_q  <= {LONG_W{1'b0}};

@@ -20,6 +20,7 @@ module pmr_tone_mon (
     tm_ratio_ok,
     tm_lost,
     tm_short_idle,
+    tm_tick,
     tm_short_count,
     tm_long_count
 );
@@ -48,6 +49,7 @@ module pmr_tone_mon (
   output tm_ratio_ok;  // valid with either done
   output tm_lost;  // level
   output tm_short_idle;  // level
+  output tm_tick;  // pulse, an edge of the activity toggle
   output [FREQ_SHORT_W-1:0] tm_short_count;
   output [FREQ_LONG_W-1:0] tm_long_count;
 
@@ -91,7 +93,7 @@ module pmr_tone_mon (
   reg [FREQ_LONG_W-1:0] tm_long_count;
   reg short_pend_q;
   reg long_pend_q;
-  reg [LOST_W-1:0] quiet_q;  // clk cycles since the last activity edge
+  reg [LOST_W:0] quiet_q;  // clk cycles since the last activity edge
   reg tm_lost;
 
   reg chk_busy_q;
@@ -206,17 +208,21 @@ module pmr_tone_mon (
   // LOST TONE
   // The flag resets high, as the synchronized tone reset does, so a
   // controller reset alone never shows a new loss once the flag clears.
+  // The count has one bit more than the limit, so that it can pass a limit
+  // of all ones.
+  assign tm_tick = (activity_sync != activity_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= {LOST_W{1'b0}};
+      quiet_q <= {(LOST_W + 1) {1'b0}};
       tm_lost <= 1'b1;
     end else begin
-      if (activity_sync != activity_q) begin
-        quiet_q <= {LOST_W{1'b0}};
-      end else if (quiet_q != {LOST_W{1'b1}}) begin
+      if (tm_tick) begin
+        quiet_q <= {(LOST_W + 1) {1'b0}};
+      end else if (quiet_q != {(LOST_W + 1) {1'b1}}) begin
         quiet_q <= quiet_q + 1'b1;
       end
-      tm_lost <= !tone_run_sync || (quiet_q > cfg_lost_limit);
+      tm_lost <= !tone_run_sync || (quiet_q > {1'b0, cfg_lost_limit});
     end
   end
 

@@ -13,6 +13,7 @@ module pmr_boot_cal (
     tm_ratio_ok,
     tm_lost,
     tm_short_idle,
+    tm_tick,
     cal_abort,
     quiet,
     cal_fin,
@@ -43,18 +44,23 @@ module pmr_boot_cal (
   input tm_ratio_ok;
   input tm_lost;
   input tm_short_idle;  // no short gate open and no short check waiting or running
+  input tm_tick;  // pulse, an edge of the tone activity toggle
 
   // A short window cut by an abort or by a reset can still reach the tone
   // monitor: the tone side drops its gate only when it sees the request
   // fall, and the check of that late fall runs QMAX_SHORT orders. The next
-  // request therefore waits QUIET_CYCLES, which covers the fall crossing
-  // both synchronizers, and then until the tone monitor shows no short gate
-  // and no short check, so that a late report is never taken for its own.
+  // request therefore waits QUIET_CYCLES and three activity edges, by which
+  // the tone side has run long enough to see the request low even after a
+  // pause of the tone, and then until the tone monitor shows no short gate
+  // and no short check. The first edge after a reset can be false.
   localparam QUIET_W = 9;
   localparam [QUIET_W-1:0] QUIET_CYCLES = {QUIET_W{1'b1}};
+  localparam TICK_W = 2;
+  localparam [TICK_W-1:0] QUIET_TICKS = 2'd3;
 
   reg abort_q;
   reg [QUIET_W-1:0] quiet_q;
+  reg [TICK_W-1:0] ticks_q;  // activity edges since the last abort or reset
   reg cal_seen_q;
   reg lb_seen_q;
   reg long_seen_q;
@@ -64,7 +70,7 @@ module pmr_boot_cal (
 
   wire lost_rise;
 
-  assign quiet = (quiet_q == {QUIET_W{1'b0}}) & tm_short_idle;
+  assign quiet = (quiet_q == {QUIET_W{1'b0}}) & (ticks_q == QUIET_TICKS) & tm_short_idle;
   assign lost_rise = tm_lost & ~lost_q;
   assign cal_fin = cal_seen_q | cal_done;
   assign lb_fin = lb_seen_q | lb_done;
@@ -79,6 +85,7 @@ module pmr_boot_cal (
     if (!rst_n) begin
       abort_q <= 1'b0;
       quiet_q <= QUIET_CYCLES;
+      ticks_q <= {TICK_W{1'b0}};
     end else begin
       if (abort_req) begin
         abort_q <= 1'b1;
@@ -90,6 +97,12 @@ module pmr_boot_cal (
         quiet_q <= QUIET_CYCLES;
       end else if (quiet_q != {QUIET_W{1'b0}}) begin
         quiet_q <= quiet_q - 1'b1;
+      end
+
+      if (abort_req) begin
+        ticks_q <= {TICK_W{1'b0}};
+      end else if (tm_tick && (ticks_q != QUIET_TICKS)) begin
+        ticks_q <= ticks_q + 1'b1;
       end
     end
   end

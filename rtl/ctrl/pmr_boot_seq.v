@@ -44,6 +44,7 @@ module pmr_boot_seq (
     tm_ratio_ok,
     tm_lost,
     tm_short_idle,
+    tm_tick,
     lb_start,
     lb_done,
     lb_pass,
@@ -138,6 +139,7 @@ module pmr_boot_seq (
   input tm_ratio_ok;
   input tm_lost;
   input tm_short_idle;
+  input tm_tick;
   output lb_start;
   input lb_done;
   input [PI_NUM-1:0] lb_pass;
@@ -601,6 +603,7 @@ module pmr_boot_seq (
       .tm_ratio_ok  (tm_ratio_ok),
       .tm_lost      (tm_lost),
       .tm_short_idle(tm_short_idle),
+      .tm_tick      (tm_tick),
       .cal_abort    (cal_abort),
       .quiet        (quiet),
       .cal_fin      (cal_fin),

@@ -242,6 +242,7 @@ module pmr_top (
   wire tm_ratio_ok;
   wire tm_lost;
   wire tm_short_idle;
+  wire tm_tick;
   wire [FREQ_SHORT_W-1:0] tm_short_count;
   wire [FREQ_LONG_W-1:0] tm_long_count;
 
@@ -571,6 +572,7 @@ module pmr_top (
       .tm_ratio_ok    (tm_ratio_ok),
       .tm_lost        (tm_lost),
       .tm_short_idle  (tm_short_idle),
+      .tm_tick        (tm_tick),
       .tm_short_count (tm_short_count),
       .tm_long_count  (tm_long_count)
   );
@@ -901,6 +903,7 @@ module pmr_top (
       .tm_ratio_ok        (tm_ratio_ok),
       .tm_lost            (tm_lost),
       .tm_short_idle      (tm_short_idle),
+      .tm_tick            (tm_tick),
       .lb_start           (lb_start),
       .lb_done            (lb_done),
       .lb_pass            (lb_pass),
