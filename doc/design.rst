@@ -799,12 +799,15 @@ request fall, and after a reset the monitor's synchronizers, which are
 reset with the controller, see a gate that is still high as a window that
 has just opened. The check of that window ends QMAX_SHORT orders after the
 gate's fall. ``pmr_boot_cal`` therefore holds ``quiet`` low for 511 cycles
-after every abort and after reset, and until ``tm_tick`` has shown three
-edges of the activity toggle since then, and after that for as long as
-``tm_short_idle`` is low. Three edges mean that the tone has run at least
-eight cycles, so the tone side has seen the request low even where the tone
-paused with a stale request in its synchronizer. The first edge after a
-reset can be false, because the monitor's edge detector resets low. Each short window and each sweep starts only with
+after every abort. After an abort and after reset it also holds it low
+until ``tm_tick`` has shown three edges of the activity toggle, and after
+that for as long as ``tm_short_idle`` is low. Three edges mean that the
+tone has run at least eight cycles, so the tone side has seen the request
+low even where the tone paused with a stale request in its synchronizer.
+The first edge after a reset can be false, because the monitor's edge
+detector resets low. A gate still high at the release shows at the
+monitor from edge 4, before a boot written in the first access cycle can
+request its window, so the 511 cycles are not needed after a reset. Each short window and each sweep starts only with
 ``quiet``, so no late short verdict is taken for the next window, however
 large QMAX_SHORT is. A long window cut by a reset keeps running on the tone
 side until its end or until the next LONG command closes it, and its

@@ -1168,9 +1168,10 @@ A retry runs only on what failed, and every retry is widened as below.
    * - tone check (TONE, RECHECK)
      - an expiry of watchdog 1
      - the short window, requested about 512 cycles after the expiry so
-       that no late report of the dropped window is taken for its own. A
+       that no late report of the dropped window is taken for its own. The
+       request also waits until the tone has run for eight cycles, and a
        check of the dropped window that runs longer (``QMAX_SHORT`` above
-       about 490) delays the request until it has ended
+       about 490) delays it until that check has ended
      - not widened
    * - write leveling
      - a lane with no edge or a parity error; every lane of the run on an
@@ -1570,11 +1571,12 @@ Resets
        to reset values. Output stages keep their codes and complete a
        pending strobe once the window is open (``init_done`` low opens it
        two cycles after reset). The tone side sees the request fall and
-       returns to idle. A short window it had running is dropped as on a
-       watchdog 1 expiry, so the first short window after the reset is
-       requested about 512 cycles after the release at the earliest
-       (section Retries). A long window it had running runs on until it ends
-       or the next sweep closes it, and that sweep acts on its own window. The table SRAM keeps its contents but no table is valid.
+       returns to idle. A short window it had running is never judged. The
+       first short window after the reset is requested once the tone has
+       run for eight cycles after the release and a check of the cut
+       window, if one runs, has ended. A long window it had running runs on
+       until it ends or the next sweep closes it, and that sweep acts on its
+       own window. The table SRAM keeps its contents but no table is valid.
        ``pready`` is low as given below the table.
    * - ``tone_rst_n``
      - the tone domain: counts, frequency windows and the activity divider.

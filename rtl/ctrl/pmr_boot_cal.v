@@ -48,11 +48,12 @@ module pmr_boot_cal (
 
   // A short window cut by an abort or by a reset can still reach the tone
   // monitor: the tone side drops its gate only when it sees the request
-  // fall, and the check of that late fall runs QMAX_SHORT orders. The next
-  // request therefore waits QUIET_CYCLES and three activity edges, by which
-  // the tone side has run long enough to see the request low even after a
-  // pause of the tone, and then until the tone monitor shows no short gate
-  // and no short check. The first edge after a reset can be false.
+  // fall, and the check of that late fall runs QMAX_SHORT orders. After an
+  // abort the next request waits QUIET_CYCLES. After an abort or a reset it
+  // also waits for three activity edges, by which the tone side has run
+  // long enough to see the request low even after a pause of the tone, and
+  // then until the tone monitor shows no short gate and no short check. The
+  // first edge after a reset can be false.
   localparam QUIET_W = 9;
   localparam [QUIET_W-1:0] QUIET_CYCLES = {QUIET_W{1'b1}};
   localparam TICK_W = 2;
@@ -79,12 +80,11 @@ module pmr_boot_cal (
 
   // CALIBRATION ABORT
   // The abort is held until the calibration controller has gone idle, and
-  // the next attempt waits for the tone monitor to go quiet. A reset starts
-  // the same wait, because it cuts a window as an abort does.
+  // the next attempt waits for the tone monitor to go quiet.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
-      quiet_q <= QUIET_CYCLES;
+      quiet_q <= {QUIET_W{1'b0}};
       ticks_q <= {TICK_W{1'b0}};
     end else begin
       if (abort_req) begin

@@ -417,8 +417,8 @@ Weaknesses:
   their two seeds find the same edge of the verdict.
 - A fault that hands the interpolators to the calibration before they
   have settled after a reset would show at no port or register when
-  `SETTLE` is at its reset value, because the first short window after a
-  reset is requested about 512 cycles after the release. Only the bound checkers of the hand-over
+  `SETTLE` is at its reset value, because the tone side starts no window
+  before edge 34 after the reset. Only the bound checkers of the hand-over
   report it, in `boot_first_cycle` and `boot_after_short_reset`, which
   write BOOT in the first access cycle after the reset.
 - Simulation does not model metastability. The reset hazards of the output
