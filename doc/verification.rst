@@ -379,6 +379,30 @@ Top-level tests
        ``TONE_SHORT`` lies within two of the ideal as TONE ends and in
        DONE, and the verdicts, the valid flags and the calibration follow
        from that count
+   * - ``recheck_reset_pulse``
+     - the short window of RECHECK, after a boot of 128 samples to DONE,
+       cut 2,000 to 10,000 cycles after the BOOT write by a pulse of
+       ``rst_n``. Odd seeds drop it on a rising tone edge early in a cycle
+       and raise it before the next rising ``clk`` edge, so the next rising
+       tone edge comes 12.9 ns after the fall, and write ``CTRL.BOOT`` at
+       edge 4 after the rise, at the reset settings. Even seeds hold it
+       low for 1 to 3 cycles, write the 128-sample settings and
+       ``CTRL.BOOT`` at edge 11 to 14. The new boot runs from IDLE and must
+       judge its own windows: TONE lasts at least one short window,
+       ``TONE_SHORT`` and ``TONE_LONG`` lie within one of the ideal,
+       ``BOOT_DONE`` alone is in ``STICKY`` and all 13 tables are valid
+       against the calibration reference
+   * - ``cal_reset_pulse``
+     - the long window of CAL cut by a pulse of ``rst_n`` (within a cycle
+       on odd seeds, 1 to 3 cycles on even seeds), early or late in the
+       window by seed. The cut window runs on at the tone side. A new boot
+       of the same or another sample count follows, and its sweep starts
+       while the old window still runs (seeds 1 and 3) or after it has
+       ended in the new TONE (seed 2), which the test checks and prints.
+       ``TONE_SHORT`` and ``TONE_LONG`` must lie within one of the ideal of
+       the new boot's own windows, and ``TONE_RATIO`` and the valid flags
+       must be those that the calibration reference gives for its own long
+       count
    * - ``cal_wdog_fallback``
      - a calibration budget of 2,000 to 7,000 cycles that every attempt
        outlasts, with 0, 1 or 3 retries: ``WDOG_STATUS`` bit 0 alone,
@@ -1830,8 +1854,9 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
 ``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
-boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``). The
-lists hold 162 top-level tests.
+boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``, a
+BOOT write at edge 11 to 14 and 128 samples in ``recheck_reset_pulse``). The
+lists hold 164 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
