@@ -1,5 +1,6 @@
 #include "bench.h"
 
+#include <algorithm>
 #include <atomic>
 #include <cerrno>
 #include <cmath>
@@ -104,8 +105,19 @@ void Bench::eval() {
 // STEPPING
 bool Bench::clk_rise_next() const {
   if (clk_level) return false;
+  if (!timed.empty() && timed.begin()->first < next_clk_ps) return false;
   bool tone_edge_due = tone_running || tone_level;
   return !tone_edge_due || next_clk_ps <= next_tone_ps;
+}
+
+double Bench::next_clk_rise() const {
+  return clk_level ? next_clk_ps + clk_half_ps : next_clk_ps;
+}
+
+void Bench::at_time(double ps, const std::function<void()> &action) {
+  if (ps < now_ps)
+    error("action set for %.3f ns, already past", ps / 1000.0);
+  timed.emplace(std::max(ps, now_ps), action);
 }
 
 void Bench::step() {
@@ -117,7 +129,17 @@ void Bench::step() {
   }
 
   bool tone_edge_due = tone_running || tone_level;
-  if (!tone_edge_due || next_clk_ps <= next_tone_ps)
+  bool clk_next = !tone_edge_due || next_clk_ps <= next_tone_ps;
+  double edge_ps = clk_next ? next_clk_ps : next_tone_ps;
+  if (!timed.empty() && timed.begin()->first < edge_ps) {
+    auto first = timed.begin();
+    std::function<void()> action = first->second;
+    now_ps = first->first;
+    timed.erase(first);
+    action();
+    return;
+  }
+  if (clk_next)
     clk_edge();
   else
     tone_edge();

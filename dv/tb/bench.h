@@ -60,6 +60,13 @@ class Bench {
   void run_clk(uint64_t n);
   // run until cond() is true after a rising clk edge; false on timeout
   bool run_until(const std::function<bool()> &cond, uint64_t max_clk_cycles);
+  // Runs action at time ps, as a step of its own between clock edges. An
+  // action due at the time of an edge runs after that edge.
+  void at_time(double ps, const std::function<void()> &action);
+  // time of the next rising clk edge, and while the tone runs the nominal
+  // time of the next rising tone edge
+  double next_clk_rise() const;
+  double next_tone_rise() const { return tone_grid_ps; }
 
   // resets, asynchronous to both clocks: applied at the current time
   void set_por_n(bool v);
@@ -90,6 +97,7 @@ class Bench {
   double tone_grid_ps;          // nominal time of the next rising tone edge
   bool tone_paused = false;
   std::normal_distribution<double> tone_gauss{0.0, 1.0};
+  std::multimap<double, std::function<void()>> timed;
 
   void clk_edge();
   void tone_edge();
