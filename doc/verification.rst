@@ -379,6 +379,31 @@ Top-level tests
        ``TONE_SHORT`` lies within two of the ideal as TONE ends and in
        DONE, and the verdicts, the valid flags and the calibration follow
        from that count
+   * - ``boot_reset_pulse``
+     - a boot at the reset settings on the 77.3 MHz tone, cut 2,000 to
+       10,000 cycles into TONE by a pulse of ``rst_n`` of 1 to 6 ns between
+       two rising clk edges, with its fall placed 11.7 ns or more ahead of
+       the next rising tone edge. Odd seeds begin the BOOT write inside the
+       pulse, so it completes at edge 4 and the boot runs at the reset
+       settings. Even seeds begin a write of 128 samples inside the pulse,
+       write ``QMAX`` 16 next and complete the BOOT write at edge 11 to 14.
+       The new boot must judge its own window. TONE ends no sooner than
+       488 cycles and the window after the release, and no later than 536
+       cycles, the window and ``QMAX_SHORT`` + 64 cycles for the check (24
+       and 64 are the test's own figures). ``TONE_SHORT`` lies within one
+       of the ideal as TONE ends and in DONE, and the boot matches the
+       calibration reference with ``BOOT_DONE`` alone and all 13 tables
+       valid. Two pulses, each after a power-on
+   * - ``boot_reset_qmax``
+     - as ``boot_reset_pulse``, but the access begun inside the pulse sets
+       ``QMAX_SHORT`` to 511 and the BOOT write follows in the next access,
+       so the check of the cut window outlasts the wait of about 512
+       cycles after the reset. TONE ends no later than the window and
+       twice 575 cycles, for the check of the cut window and the boot's
+       own. At 511 orders every count within one of the ideal fails the
+       short ratio check, so the boot must raise ``TONE_RATIO`` from its
+       own window and nothing else, sweep nothing and leave every table
+       invalid. Three pulses, each after a power-on
    * - ``cal_wdog_fallback``
      - a calibration budget of 2,000 to 7,000 cycles that every attempt
        outlasts, with 0, 1 or 3 retries: ``WDOG_STATUS`` bit 0 alone,
@@ -1830,8 +1855,9 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
 ``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
-boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``). The
-lists hold 162 top-level tests.
+boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``,
+``boot_reset_pulse`` and ``boot_reset_qmax``). The lists hold 164 top-level
+tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
