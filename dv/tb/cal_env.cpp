@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <stdexcept>
 #include <string>
 
@@ -21,6 +22,9 @@ const uint64_t kRecheckCycles = 400000;  // short window of a tone at 20 MHz
 const double kMeasureSteps = 0.25;
 const double kSpanSteps = 2.0;
 const int kFreqCountSlack = 2;
+const uint64_t kBootEdge = 4;       // first access cycle after a release
+const uint64_t kFirstCheckCycles = 300000;
+const double kFirstCountSlack = 2.0;
 
 bool bit(uint32_t word, int n) { return word >> n & 1u; }
 
@@ -499,4 +503,55 @@ bool sram_flip(Bench &bench, int word, int bit_number) {
     return true;
   }
   return false;
+}
+
+// BOOT AT A RELEASE
+FirstBoot boot_at_release(CalEnv &env, const char *when,
+                          const std::function<void()> &release,
+                          uint32_t settle) {
+  Bench &b = env.bench;
+  FirstBoot times;
+  env.probe.clear();
+  env.cal_end_seen = false;
+  release();
+  uint64_t released = b.clk_cycles;
+  b.run_clk(kBootEdge - 2);
+  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+  env.boot_tone_start = b.tone_cycles;
+  times.write = b.clk_cycles - released;
+  if (times.write != kBootEdge || b.apb_cycles != 1)
+    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
+            "expected edge %llu in one",
+            when, (unsigned long long)times.write, b.apb_cycles,
+            (unsigned long long)kBootEdge);
+  if (settle) b.apb_write(PMR_SETTLE, settle);
+
+  uint64_t limit = b.clk_cycles + kFirstCheckCycles;
+  while (b.clk_cycles < limit) {
+    uint32_t state = PMR_STATUS_STATE(b.apb_read(PMR_STATUS));
+    if (state == PMR_BOOT_TONE && !times.tone)
+      times.tone = b.clk_cycles - released;
+    if (state != PMR_BOOT_TONE && state != PMR_BOOT_IDLE) {
+      times.left = b.clk_cycles - released;
+      times.count = b.apb_read(PMR_TONE_SHORT);
+      break;
+    }
+    if (state == PMR_BOOT_IDLE && times.tone) {
+      b.error("%s: STATUS back in IDLE after TONE", when);
+      break;
+    }
+  }
+  b.info("%s: from the release, BOOT written at edge %llu, first poll in "
+         "TONE at %llu, first poll past TONE at %llu, TONE_SHORT %u then",
+         when, (unsigned long long)times.write, (unsigned long long)times.tone,
+         (unsigned long long)times.left, times.count);
+  if (!times.tone) b.error("%s: no STATUS poll in TONE", when);
+  if (!times.left)
+    b.error("%s: still in TONE %llu cycles after the release", when,
+            (unsigned long long)kFirstCheckCycles);
+  double ideal = short_ideal(b);
+  if (times.left && std::fabs(double(times.count) - ideal) > kFirstCountSlack)
+    b.error("%s: TONE_SHORT %u as TONE ended, ideal %.2f", when, times.count,
+            ideal);
+  return times;
 }

@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <random>
 #include <vector>
@@ -137,3 +138,20 @@ bool sram_flip(Bench &bench, int word, int bit);
 inline double short_ideal(const Bench &b) {
   return std::ldexp(b.cfg.clk_mhz / b.cfg.tone_mhz, calref::kShortLog2);
 }
+
+// edges counted from the release of a reset
+struct FirstBoot {
+  uint64_t write = 0;   // the BOOT write completed
+  uint64_t tone = 0;    // first STATUS poll in TONE, 0 if none
+  uint64_t left = 0;    // first STATUS poll past TONE, 0 if none
+  uint32_t count = 0;   // TONE_SHORT read right after that poll
+};
+
+// Releases a reset through release(), then writes CTRL.BOOT with its setup
+// phase ending at edge 3, so that it completes at edge 4 with no wait state.
+// SETTLE is written in the next access when settle is not 0. STATUS is then
+// polled back to back until the boot has left TONE, and TONE_SHORT is read
+// once it has.
+FirstBoot boot_at_release(CalEnv &env, const char *when,
+                          const std::function<void()> &release,
+                          uint32_t settle);

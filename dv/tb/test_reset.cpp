@@ -305,75 +305,10 @@ const uint64_t kShortCalBoot = 400000;
 const uint64_t kResetCalBoot = 2700000;
 const uint64_t kToneCheckCycles = 300000;
 const uint32_t kLargeSettle = 255;
-const uint64_t kBootEdge = 4;       // first access cycle after a release
 const uint64_t kCutFirst = 2000;    // cut of the short window, cycles into TONE
 const uint64_t kCutSpread = 8000;
 const uint64_t kIdlePolls = 200;
-const double kLowToneMhz = 42.0;
 const double kCountSlack = 2.0;
-
-// edges counted from the release of a reset
-struct FirstBoot {
-  uint64_t write = 0;   // the BOOT write completed
-  uint64_t tone = 0;    // first STATUS poll in TONE, 0 if none
-  uint64_t left = 0;    // first STATUS poll past TONE, 0 if none
-  uint32_t count = 0;   // TONE_SHORT read right after that poll
-};
-
-// Releases a reset through release(), then writes CTRL.BOOT with its setup
-// phase ending at edge 3, so that it completes at edge 4 with no wait state.
-// SETTLE is written in the next access when settle is not 0. STATUS is then
-// polled back to back until the boot has left TONE, and TONE_SHORT is read
-// once it has.
-FirstBoot boot_at_release(CalEnv &env, const char *when,
-                          const std::function<void()> &release,
-                          uint32_t settle) {
-  Bench &b = env.bench;
-  FirstBoot times;
-  env.probe.clear();
-  env.cal_end_seen = false;
-  release();
-  uint64_t released = b.clk_cycles;
-  b.run_clk(kBootEdge - 2);
-  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
-  env.boot_tone_start = b.tone_cycles;
-  times.write = b.clk_cycles - released;
-  if (times.write != kBootEdge || b.apb_cycles != 1)
-    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
-            "expected edge %llu in one",
-            when, (unsigned long long)times.write, b.apb_cycles,
-            (unsigned long long)kBootEdge);
-  if (settle) b.apb_write(PMR_SETTLE, settle);
-
-  uint64_t limit = b.clk_cycles + kToneCheckCycles;
-  while (b.clk_cycles < limit) {
-    uint32_t state = PMR_STATUS_STATE(b.apb_read(PMR_STATUS));
-    if (state == PMR_BOOT_TONE && !times.tone)
-      times.tone = b.clk_cycles - released;
-    if (state != PMR_BOOT_TONE && state != PMR_BOOT_IDLE) {
-      times.left = b.clk_cycles - released;
-      times.count = b.apb_read(PMR_TONE_SHORT);
-      break;
-    }
-    if (state == PMR_BOOT_IDLE && times.tone) {
-      b.error("%s: STATUS back in IDLE after TONE", when);
-      break;
-    }
-  }
-  b.info("%s: from the release, BOOT written at edge %llu, first poll in "
-         "TONE at %llu, first poll past TONE at %llu, TONE_SHORT %u then",
-         when, (unsigned long long)times.write, (unsigned long long)times.tone,
-         (unsigned long long)times.left, times.count);
-  if (!times.tone) b.error("%s: no STATUS poll in TONE", when);
-  if (!times.left)
-    b.error("%s: still in TONE %llu cycles after the release", when,
-            (unsigned long long)kToneCheckCycles);
-  double ideal = short_ideal(b);
-  if (times.left && std::fabs(double(times.count) - ideal) > kCountSlack)
-    b.error("%s: TONE_SHORT %u as TONE ended, ideal %.2f", when, times.count,
-            ideal);
-  return times;
-}
 
 // A boot at the reset settings to DONE, against the calibration reference.
 // A tone whose whole short window passes the band and ratio checks must

@@ -14,6 +14,7 @@
 
 // SETTINGS
 const double kToneMhz = 77.3;
+const double kLowToneMhz = 42.0;     // short count above the reset band
 const unsigned kSampleLog2 = 6;
 // The long check at 64 samples widens its limit by q*q*2^14, which rejects
 // every tone past q = 24, so the long check stops at 16 orders.
