@@ -569,6 +569,7 @@ const int kClkSlots = 64;            // places of a tone edge within a clk perio
 const uint64_t kAlignToneCycles = 1u << 16;
 const uint64_t kPollLead = 400;      // first poll ahead of the expiry or verdict
 const uint64_t kLostClearCycles = 2000;
+const uint64_t kResetWaitCycles = 1024;  // release to a BOOT write past the wait
 const int64_t kRetryDelay = 512;     // expiry to the request of the retry
 const int64_t kRetryDelaySlack = 24; // polls and the tone synchronizers
 
@@ -651,11 +652,14 @@ int run_tone_cut_scan(const TestArgs &args, bool from_idle) {
          from_idle ? "boots from IDLE" : "recalibrations", tone_phase,
          kTonePhases, clk_slot, kClkSlots);
 
-  // rst_n, then the settings it cleared
+  // rst_n, then the settings it cleared. The first short window request
+  // after a reset waits about 512 cycles, and the time from a BOOT write
+  // inside that wait to the request is not given, so the write comes later.
   auto reach_idle = [&](int budget) -> bool {
     b.set_rst_n(false);
     b.run_clk(4);
     b.set_rst_n(true);
+    uint64_t released = b.clk_cycles;
     b.run_clk(8);
     env.configure();
     b.apb_write(PMR_RETRY_CFG, retry_cfg);
@@ -664,6 +668,8 @@ int run_tone_cut_scan(const TestArgs &args, bool from_idle) {
     while ((status & PMR_STATUS_TONE_LOST) && b.clk_cycles < limit)
       status = b.apb_read(PMR_STATUS);
     uint32_t valid = b.apb_read(PMR_TABLE_VALID);
+    if (b.clk_cycles < released + kResetWaitCycles)
+      b.run_clk(released + kResetWaitCycles - b.clk_cycles);
     if (PMR_STATUS_STATE(status) == PMR_BOOT_IDLE && valid == 0 &&
         !(status & (PMR_STATUS_BUSY | PMR_STATUS_INIT_DONE |
                     PMR_STATUS_TONE_LOST)))

@@ -10,7 +10,7 @@
 namespace {
 
 const int kCalLog2 = 7;
-const uint64_t kBootAt = 256;          // CTRL.BOOT write, cycles after power-on
+const uint64_t kBootAt = 1024;         // CTRL.BOOT write, cycles after power-on
 const uint64_t kBootCycles = 400000;   // bound on one boot of 128 samples
 const uint64_t kPollCycles = 256;
 const int kStartPolls = 8;
@@ -29,7 +29,10 @@ bool left_tone(uint32_t status) {
 // Power-on, registers, then the BOOT write at a fixed clk cycle after the
 // power-on. The tone runs on through the power-on, so its phase at the
 // write differs by boot and the tone check may move by a cycle or two.
-// Returns the cycle of the write.
+// The write comes after the wait of about 512 cycles that holds back the
+// first short window request after a reset, because the time from a BOOT
+// write inside that wait to the request is not given. Returns the cycle of
+// the write.
 uint64_t boot_after_power_on(CalEnv &env, unsigned retries, uint32_t budget) {
   Bench &b = env.bench;
   b.power_on();
