@@ -391,7 +391,8 @@ Top-level tests
        short window, found by bisection, with the retry given the reset
        budget. ``tone_cut_scan`` writes every boot in DONE, so the tone
        check runs in RECHECK, and ``boot_tone_cut_scan`` writes it in IDLE
-       after a pulse of ``rst_n``, so the check runs in TONE. Every BOOT
+       1,024 cycles or more after a pulse of ``rst_n``, past the wait of
+       the first short request, so the check runs in TONE. Every BOOT
        write is placed on one tone phase per seed. Every boot matches the
        calibration reference with a short count within two of the ideal,
        an expiry comes with ``RETRY`` except on the edge of the verdict
@@ -400,15 +401,54 @@ Top-level tests
        536 cycles later than a clean check plus its budget, timed from the
        BOOT write to the first ``STATUS`` poll past the tone check
    * - ``tone_retry_wait``
-     - boots of 128 samples whose tone budget of 2,000 cycles up to 2,500
-       below a clean tone check expires, with the retry given the reset
-       budget: ATTEMPT 0 and ``RECOV_STATE`` IDLE while the budget runs,
+     - boots of 128 samples, written 1,024 cycles after power-on, whose
+       tone budget of 2,000 cycles up to 2,500 below a clean tone check
+       expires, with the retry given the reset budget: ATTEMPT 0 and ``RECOV_STATE`` IDLE while the budget runs,
        read last within its final 1,024 cycles, the expiry in
        ``WDOG_STATUS`` within 10 cycles of the budget, ATTEMPT 1 in every
        poll of the wait that finds ``RETRY``, then ``RETRY``, ATTEMPT 1 and
        ``RECOV_STATE`` RETRY. TONE must end 488 to
        536 cycles later than in the clean boot plus the budget, and the boot
        matches the calibration reference with all 13 tables valid
+   * - ``tone_retry_qmax``
+     - a tone check at ``QMAX_SHORT`` 511, whose check runs about 504
+       cycles longer than at 8, with its first short window dropped by a
+       budget of 10,000 to 40,000 cycles. Odd seeds write the BOOT in IDLE
+       2,048 cycles after ``rst_n``, even seeds in DONE. No count passes
+       the ratio check at 511 orders, so the 77.3 MHz tone is rejected on
+       its ratio, and a late report of the dropped window would show as a
+       band failure. The retry is given ``WDOG1`` of a clean check plus 128
+       cycles, which covers it from its request but not with the wait.
+       Checked: the expiry within 12 cycles of the budget, ``TONE_SHORT``
+       within one of the ideal as the check ends, the reference verdict for
+       that count at 511, ``RETRY``, no second expiry, and the retry's
+       verdict W cycles after a clean check plus the budget, with
+       488 <= W <= max(512, T511 - T8 + 16) + 24 from the clean checks at
+       511 and at 8. A boot matches the calibration reference, and a
+       refused recalibration keeps DONE, ``init_done``, the valid flags and
+       the codes
+   * - ``tone_reset_wait``
+     - ``CTRL.BOOT`` written at edge 4 after a pulse of ``rst_n`` of 3 to
+       6 cycles in DONE, twice, at 77.3 MHz on odd seeds and 42 MHz on even
+       seeds. TONE must last 480 to 544 cycles longer than in a boot
+       written 2,048 cycles after power-on, and the two boots must agree
+       within 8 cycles. A recalibration, which follows no reset, must take
+       as long as that boot within 24 cycles. Every ``TONE_SHORT`` lies
+       within one of the ideal as the check ends, and every boot matches
+       the calibration reference
+   * - ``recheck_lost_wait``
+     - recalibrations whose first short window is dropped by a budget of
+       10,000 to 30,000 cycles, after which ``WDOG1`` is set to 1. The tone
+       is taken away 40 to 200 cycles after the expiry (stopped on odd
+       seeds, ``tone_rst_n`` on even seeds), and in a second run stopped
+       100 cycles before the expiry with ``LOST_LIMIT`` 300, so the tone
+       side keeps its short gate high. Either way the loss shows within
+       ``LOST_LIMIT`` + 24 cycles and after the expiry. RECHECK must end
+       within 488 cycles of the expiry with ``RECAL_REFUSED``,
+       ``TONE_LOST`` and ``WDOG`` and no band, ratio or table bit, with no
+       further expiry, ``init_done`` high in every cycle and the valid flags
+       and codes unchanged, also for 4,000 cycles after the tone returns. A
+       recalibration then matches the calibration reference
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
@@ -1830,8 +1870,9 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_cal_full``, shorter missions in the drift tests, fewer drops in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
 ``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
-boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``). The
-lists hold 162 top-level tests.
+boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``, one
+trial in ``tone_retry_qmax``, one pulse in ``tone_reset_wait`` with its boot
+not run to DONE). The lists hold 165 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
