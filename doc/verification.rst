@@ -2472,6 +2472,23 @@ once with a temporary probe. The mutant does not reach RECHECK, whose
 operand of the line it leaves as it is, so ``tone_cut_scan`` does not kill
 it.
 
+M102 and M103 were added after that run, for the wait of the tone check.
+M102 lets RECHECK refuse on a lost tone only outside the wait for its
+short window request. ``recheck_lost_wait`` kills it. With the tone
+stopped in the wait, RECHECK leaves 513 cycles after the expiry, once the
+retry has been requested, and with the tone side's short gate left high
+the wait never ends and RECHECK is still running 4,000 cycles after the
+expiry. M103 drops the pending short report from the idle condition of the
+tone monitor. It survived ``tone_retry_qmax``, ``tone_reset_wait`` and
+``recheck_lost_wait`` on both seeds, and the quick forms of
+``tone_retry_wait``, ``tone_cut_scan`` and ``boot_tone_cut_scan`` on seed
+1 and of ``boot_after_short_reset`` on seeds 1 and 2. We have found no
+stimulus at the ports that tells it apart from the design, so it survives
+with no killing test and is not waived. M96 now names line 383,
+to which the mend moved it, and ``tone_retry_wait`` still kills it. These
+three rows were run with ``dv/mutants/run.sh M96 M102 M103`` on the tree
+of commit ae03287.
+
 Results
 ~~~~~~~
 
