@@ -460,6 +460,46 @@ Top-level tests
        ``RECOV_STATE`` RETRY. TONE must end 488 to
        536 cycles later than in the clean boot plus the budget, and the boot
        matches the calibration reference with all 13 tables valid
+   * - ``tone_retry_qmax``
+     - a tone check at ``QMAX_SHORT`` 511, whose check runs about 504
+       cycles longer than at 8, with its first short window dropped by a
+       budget of 10,000 to 40,000 cycles. Odd seeds write the BOOT in IDLE
+       2,048 cycles after ``rst_n``, even seeds in DONE. No count passes
+       the ratio check at 511 orders, so the 77.3 MHz tone is rejected on
+       its ratio, and a late report of the dropped window would show as a
+       band failure. The retry is given ``WDOG1`` of a clean check plus 128
+       cycles, which covers it from its request but not with the wait.
+       Checked: the expiry within 12 cycles of the budget, ``TONE_SHORT``
+       within one of the ideal as the check ends, the reference verdict for
+       that count at 511, ``RETRY``, no second expiry, and the retry's
+       verdict W cycles after a clean check plus the budget, with
+       488 <= W <= max(512, T511 - T8 + 16) + 24 from the clean checks at
+       511 and at 8. A boot matches the calibration reference, and a
+       refused recalibration keeps DONE, ``init_done``, the valid flags and
+       the codes
+   * - ``tone_reset_wait``
+     - ``CTRL.BOOT`` written at edge 4 after a pulse of ``rst_n`` of 3 to
+       6 cycles in DONE, twice, at 77.3 MHz on odd seeds and 42 MHz on even
+       seeds. TONE must last 0 to 64 cycles longer than in a boot written
+       2,048 cycles after power-on (64 is the test's own bound of the wait
+       for three activity edges), and the two boots must agree
+       within 8 cycles. A recalibration, which follows no reset, must take
+       as long as that boot within 24 cycles. Every ``TONE_SHORT`` lies
+       within one of the ideal as the check ends, and every boot matches
+       the calibration reference
+   * - ``recheck_lost_wait``
+     - recalibrations whose first short window is dropped by a budget of
+       10,000 to 30,000 cycles, after which ``WDOG1`` is set to 1. The tone
+       is taken away 40 to 200 cycles after the expiry (stopped on odd
+       seeds, ``tone_rst_n`` on even seeds), and in a second run stopped
+       100 cycles before the expiry with ``LOST_LIMIT`` 300, so the tone
+       side keeps its short gate high. Either way the loss shows within
+       ``LOST_LIMIT`` + 24 cycles and after the expiry. RECHECK must end
+       within 488 cycles of the expiry with ``RECAL_REFUSED``,
+       ``TONE_LOST`` and ``WDOG`` and no band, ratio or table bit, with no
+       further expiry, ``init_done`` high in every cycle and the valid flags
+       and codes unchanged, also for 4,000 cycles after the tone returns. A
+       recalibration then matches the calibration reference
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
@@ -1882,9 +1922,10 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``maint_ack_drop`` and ``drop_sweep``, no neighbour budgets in
 ``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
 boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``,
-``boot_reset_pulse`` and ``boot_reset_qmax``, a BOOT write at edge 11 to 14
-and 128 samples in ``recheck_reset_pulse``). The lists hold 166 top-level
-tests.
+``boot_reset_pulse``, ``boot_reset_qmax`` and ``tone_reset_wait`` (its boot
+not run to DONE), a BOOT write at edge 11 to 14 and 128 samples in
+``recheck_reset_pulse``, one trial in ``tone_retry_qmax``). The lists hold
+169 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
@@ -2483,6 +2524,23 @@ M96 by these assertions. This case is argued from the RTL and was traced
 once with a temporary probe. The mutant does not reach RECHECK, whose
 operand of the line it leaves as it is, so ``tone_cut_scan`` does not kill
 it.
+
+M102 and M103 were added after that run, for the wait of the tone check.
+M102 lets RECHECK refuse on a lost tone only outside the wait for its
+short window request. ``recheck_lost_wait`` kills it. With the tone
+stopped in the wait, RECHECK leaves 513 cycles after the expiry, once the
+retry has been requested, and with the tone side's short gate left high
+the wait never ends and RECHECK is still running 4,000 cycles after the
+expiry. M103 drops the pending short report from the idle condition of the
+tone monitor. It survived ``tone_retry_qmax``, ``tone_reset_wait`` and
+``recheck_lost_wait`` on both seeds, and the quick forms of
+``tone_retry_wait``, ``tone_cut_scan`` and ``boot_tone_cut_scan`` on seed
+1 and of ``boot_after_short_reset`` on seeds 1 and 2. We have found no
+stimulus at the ports that tells it apart from the design, so it survives
+with no killing test and is not waived. M96 now names line 383,
+to which the mend moved it, and ``tone_retry_wait`` still kills it. These
+three rows were run with ``dv/mutants/run.sh M96 M102 M103`` on the tree
+of commit ae03287.
 
 Results
 ~~~~~~~

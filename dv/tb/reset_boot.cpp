@@ -8,6 +8,8 @@
 namespace {
 
 const uint64_t kIdlePolls = 200;
+const uint64_t kBootEdge = 4;  // first access cycle after a release
+const double kReleaseCountSlack = 2.0;
 
 }  // namespace
 
@@ -110,4 +112,27 @@ bool check_reset_boot(CalEnv &env, const char *when, const FirstBoot &times) {
          when, sticky, out.short_count, out.long_count, out.valid,
          (unsigned long long)out.cal_tone_cycles);
   return true;
+}
+
+FirstBoot boot_at_release(CalEnv &env, const char *when,
+                          const std::function<void()> &release,
+                          uint32_t settle) {
+  Bench &b = env.bench;
+  FirstBoot times;
+  env.probe.clear();
+  env.cal_end_seen = false;
+  release();
+  uint64_t released = b.clk_cycles;
+  b.run_clk(kBootEdge - 2);
+  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+  env.boot_tone_start = b.tone_cycles;
+  times.write = b.clk_cycles - released;
+  if (times.write != kBootEdge || b.apb_cycles != 1)
+    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
+            "expected edge %llu in one",
+            when, (unsigned long long)times.write, b.apb_cycles,
+            (unsigned long long)kBootEdge);
+  if (settle) b.apb_write(PMR_SETTLE, settle);
+  watch_tone(env, when, released, kReleaseCountSlack, times);
+  return times;
 }

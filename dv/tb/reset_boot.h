@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 
 #include "cal_env.h"
 
@@ -26,6 +27,14 @@ bool boot_into_tone(CalEnv &env, const char *when, uint64_t cycles);
 // count_slack of the ideal. released is the clk cycle count at the release.
 void watch_tone(CalEnv &env, const char *when, uint64_t released,
                 double count_slack, FirstBoot &times);
+
+// Releases a reset through release(), then writes CTRL.BOOT with its setup
+// phase ending at edge 3, so that it completes at edge 4 with no wait state.
+// SETTLE is written in the next access when settle is not 0. The boot is
+// then followed through TONE as watch_tone does, with a count slack of 2.
+FirstBoot boot_at_release(CalEnv &env, const char *when,
+                          const std::function<void()> &release,
+                          uint32_t settle);
 
 // Waits for DONE and checks the boot against the calibration reference and
 // the verdicts that the ideal short count gives under env.ref. False when

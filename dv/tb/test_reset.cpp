@@ -303,38 +303,9 @@ namespace {
 const int kShortCalLog2 = 7;
 const uint64_t kShortCalBoot = 400000;
 const uint32_t kLargeSettle = 255;
-const uint64_t kBootEdge = 4;       // first access cycle after a release
 const uint64_t kCutFirst = 2000;    // cut of the short window, cycles into TONE
 const uint64_t kCutSpread = 8000;
-const double kLowToneMhz = 42.0;
 const double kCountSlack = 2.0;
-
-// Releases a reset through release(), then writes CTRL.BOOT with its setup
-// phase ending at edge 3, so that it completes at edge 4 with no wait state.
-// SETTLE is written in the next access when settle is not 0. The boot is
-// then followed through TONE.
-FirstBoot boot_at_release(CalEnv &env, const char *when,
-                          const std::function<void()> &release,
-                          uint32_t settle) {
-  Bench &b = env.bench;
-  FirstBoot times;
-  env.probe.clear();
-  env.cal_end_seen = false;
-  release();
-  uint64_t released = b.clk_cycles;
-  b.run_clk(kBootEdge - 2);
-  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
-  env.boot_tone_start = b.tone_cycles;
-  times.write = b.clk_cycles - released;
-  if (times.write != kBootEdge || b.apb_cycles != 1)
-    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
-            "expected edge %llu in one",
-            when, (unsigned long long)times.write, b.apb_cycles,
-            (unsigned long long)kBootEdge);
-  if (settle) b.apb_write(PMR_SETTLE, settle);
-  watch_tone(env, when, released, kCountSlack, times);
-  return times;
-}
 
 }  // namespace
 

@@ -5,15 +5,13 @@
 #include "../../sw/pmr_regs.h"
 #include "Vpmr_top.h"
 #include "cal_env.h"
+#include "reset_boot.h"
 #include "train_env.h"
 
 namespace {
 
 const int kShortCalLog2 = 7;
 const uint64_t kShortCalBoot = 400000;
-// a boot at the reset settings, 16,384 samples
-const uint64_t kResetCalBoot = 2700000;
-const uint64_t kToneCheckCycles = 300000;
 const uint64_t kRecheckFirst = 2000;   // cut of RECHECK, cycles after the write
 const uint64_t kRecheckSpread = 8000;
 const uint64_t kBootEdge = 4;          // first access cycle after a release
