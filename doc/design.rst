@@ -813,6 +813,11 @@ large QMAX_SHORT is. A long window cut by a reset keeps running on the tone
 side until its end or until the next LONG command closes it, and its
 verdict is overwritten as described under Handshake commands.
 
+The wait ends only once the short gate is low, so the tone side clears
+that gate in every state but the one of the short window. A controller
+reset changes ``cc_cmd`` as the request falls, and a tone edge that takes
+both can load another state beside a high gate.
+
 RECHECK refuses on ``tm_lost`` in every step, also while it waits for
 ``quiet``. A stopped tone would otherwise keep it waiting with no watchdog
 running, because ``quiet`` needs edges of the tone.

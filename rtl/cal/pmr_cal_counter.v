@@ -116,6 +116,10 @@ module pmr_cal_counter (
   assign long_end = (long_left_q == {LONG_W{1'b0}});
 
   // HANDSHAKE AND SHORT WINDOW
+  // The short gate is cleared in every state but ST_SHORT. A request that
+  // falls with the command word changing under it (a controller reset) can
+  // load another state beside a high gate, and the tone check would then
+  // wait on that gate for ever.
   always @(posedge tone_clk or negedge tone_rst_n) begin
     if (!tone_rst_n) begin
       state_q <= ST_IDLE;
@@ -123,6 +127,10 @@ module pmr_cal_counter (
       cc_ack <= 1'b0;
       cc_gate_short <= 1'b0;
     end else begin
+      if (state_q != ST_SHORT) begin
+        cc_gate_short <= 1'b0;
+      end
+
       case (state_q)
         ST_IDLE: begin
           if (req_sync) begin
