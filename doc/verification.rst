@@ -6,10 +6,10 @@ behavioral models of the interpolators, the phase detectors, the DRAM and
 the memory controller, and a transaction-level reference model of every
 calibration and training decision. The reference model and the top-level
 tests were written from the interface note alone. Where the design and the
-model disagree, the interface note decides which one is fixed. Six units
+model disagree, the interface note decides which one is fixed. Seven units
 also have a testbench of their own: the stepper, the table builder, the
-register file, the error supervisor, the drift tracker and the training
-engines.
+register file, the error supervisor, the drift tracker, the training
+engines and the tone monitor.
 
 ``make test`` builds the testbenches and runs every unit testbench and every
 line of the test lists (``dv/tests/*.list``, a test name and a seed per
@@ -1789,6 +1789,81 @@ port busy or outside the lanes of the run, the pauses, the results of each
 lane, and that an aborted run stops its moves and commands and changes no
 result.
 
+``unit:tone_mon`` runs the tone monitor alone, with the gates, the activity
+toggle and the tone-domain reset changing half a period away from the
+clock edges. Its model, written from the design note (section Tone monitor)
+and the interface note (sections Tone check and Resets), follows these
+inputs through two-flop synchronizers that ``rst_n`` clears. It predicts
+``tm_tick`` and ``tm_short_idle`` in every cycle and ``tm_lost`` in every
+cycle in which its condition has held for four cycles. A verdict must
+carry the number of cycles in which the synchronized gate was high, and
+its band and ratio verdicts must match the calibration reference. It must
+come within the orders of every check still due, plus 44 cycles each
+(256 orders in under 300 cycles). Short and long verdicts never share a
+cycle, because they share ``tm_band_ok`` and ``tm_ratio_ok``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - case
+     - what it checks
+   * - ``short_count``
+     - 26 short windows: counts one below, on and one above both band
+       limits, counts first rejected at order Q and at Q + 1 for
+       ``QMAX_SHORT`` 1, 2, 8 and 64, late rejections and passes at 300
+       and 511, ``QMAX_SHORT`` 0, and counts near 68,000 at the reset
+       settings
+   * - ``long_count``
+     - 30 long windows under a band that no long count meets, so
+       ``tm_band_ok`` must come from the long verdict. Nine pairs of L (4
+       to 15) and ``QMAX`` (1 to 511) take a count first rejected at Q,
+       one first rejected at Q + 1 and one rejected at order 1. Also
+       ``QMAX`` 0 and two windows of a tone near the clock
+   * - ``short_idle``
+     - a short and a long window of ``QMAX`` 511, the long gate falling
+       6 cycles before to 6 cycles after the short one. Where it falls
+       first, the short count waits, and its verdict must come after the
+       long one and no sooner than 511 cycles after the long fall. Also
+       a long check alone, during which
+       ``tm_short_idle`` must stay high, short windows 1 to 3 cycles
+       apart and a short window that closes while the check of the one
+       before runs
+   * - ``tick``
+     - one ``tm_tick`` per toggle at gaps of 1 to 12 cycles, both edges
+   * - ``lost``
+     - ``LOST_LIMIT`` 40, 200, 1,000 and 65,535. A stopped toggle must
+       raise ``tm_lost`` and the next edge must clear it. Below 65,535,
+       edges ``LOST_LIMIT`` + 1 cycles apart must never raise it and edges
+       ``LOST_LIMIT`` + 2 apart must raise it in every gap. Also
+       tone-domain resets of 1 to 200 cycles, a toggle still after such a
+       reset, which must keep ``tm_lost`` high, and the reset value
+   * - ``reset_window``
+     - a short or long gate high as ``rst_n`` is released, risen before or
+       during the reset, must give one verdict counting the cycles after
+       the release, and a check cut by ``rst_n`` must give none
+
+The model takes either outcome in five places, where the notes leave the
+result open:
+
+* the level of ``tm_short_idle`` in the cycle of a short verdict (the
+  design shows it high)
+* the cycle in which ``tm_lost`` follows its condition, up to three
+  cycles. The delay after a still toggle and after an edge must not vary.
+  The design follows the count after two cycles and the tone-domain reset
+  after one
+* ``tm_lost`` after ``rst_n`` until the first edge or ``LOST_LIMIT`` + 1
+  cycles, because the notes do not say where the count starts. The design
+  shows the tone as present in some of these cycles
+* the first three cycles after a tone-domain reset in which the count has
+  passed ``LOST_LIMIT``. Because of the two delays above, a toggle that
+  has been still for ``LOST_LIMIT`` + 1 cycles as the reset ends makes
+  ``tm_lost`` drop for one cycle, although its condition holds throughout
+* the verdict of a short window when a later short window has closed
+  before it. The boot never lets this happen, because it starts a short
+  window only with ``tm_short_idle`` high. The design then shows the later
+  count and judges the band on it
+
 Netlist tests
 -------------
 
@@ -1885,7 +1960,7 @@ boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``,
 ``boot_reset_pulse`` and ``boot_reset_qmax``, a BOOT write at edge 11 to 14
 and 128 samples in ``recheck_reset_pulse``). The lists hold 166 top-level
 tests.
-Every one of the six unit testbenches runs its own cases once. The other
+Every one of the seven unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
 Toggle and expression coverage are not collected, and the testbench, the
