@@ -2559,6 +2559,14 @@ once with a temporary probe. The mutant does not reach RECHECK, whose
 operand of the line it leaves as it is, so ``tone_cut_scan`` does not kill
 it.
 
+M104 and M105 were not drawn either. They are faults of the tone monitor
+for ``unit:tone_mon``. M104 lets ``tm_short_idle`` rise in the cycle after
+the synchronized short gate falls, before the count is marked as waiting,
+and M105 lets ``tm_tick`` mark only the rising edges of the toggle.
+``dv/mutants/run.sh M104 M105``, one row at a time with two jobs, killed
+both. M104 fails ``short_count``, ``short_idle`` and ``reset_window`` and
+M105 fails every case. The results below predate both rows.
+
 Results
 ~~~~~~~
 
