@@ -535,8 +535,10 @@ Aborted runs
 
 The error supervisor aborts a run of either engine when its watchdog
 expires. From the cycle after the abort the engine offers no command and
-requests no move. A command already handed to the port stays on ``trn_req``
-until ``trn_gnt`` takes it. Each interpolator with a move in progress gets a
+requests no move. A command offered in the cycle of the abort can still be
+taken by the port, and is then on ``trn_req`` from the edge that ends that
+cycle. A command already handed to the port stays on ``trn_req`` until
+``trn_gnt`` takes it. Each interpolator with a move in progress gets a
 move abort, and its walk ends once the steps it has launched have landed.
 The run ends when every read in flight has retired, no write burst is left
 to send and the steppers of its lanes are idle. An aborted run sends no
@@ -1520,8 +1522,14 @@ with ``init_done`` high. ``TONE_OK`` is cleared as RECHECK starts.
 
 * The check passes: ``TONE_OK`` is set, every table is marked invalid, and
   in the next cycle ``init_done`` falls and ``STATUS.STATE`` reads CAL. The
-  queue is emptied and a slice in progress is stopped as on an expiry. The
-  tracker ends a window in progress by the abort rule. The sweep of CAL
+  queue is emptied and a slice in progress is stopped as on an expiry
+  (section Write leveling, Aborted runs), with the abort in the second
+  cycle in which ``init_done`` is low. The slice can therefore still put a
+  command on ``trn_req`` up to the second edge after ``init_done`` falls,
+  and none after that edge. The exception is a slice whose slot starts at
+  the edge at which ``init_done`` falls. It is aborted one cycle later and
+  can put its first command, MPR_EXIT, on ``trn_req`` at the third edge.
+  The tracker ends a window in progress by the abort rule. The sweep of CAL
   starts only once that window has ended and every interpolator is
   settled, so CAL can show while the window is still granted. A tone lost
   before the sweep starts sends the boot to START, whose moves wait for

@@ -359,13 +359,14 @@ Weaknesses:
   whose final move had steps. Which drops leave those fields as they were,
   and the edge for a final move that changes no code, come from the RTL
   alone, and no test checks the fields after such a drop.
-- When a recalibration passes RECHECK during a read-eye slice and the
-  controller holds the grant of an MPR_READ, the slice's later MPR_READs
-  are still taken after `init_done` has fallen, each offered at the edge
-  that takes the one before. `recal_exit_slice` accepts them as commands
-  already handed to the port (interface note, Write leveling, Aborted
-  runs), which is a reading of that rule, and FINISH closes MPR mode after
-  them.
+- No test checks the edge up to which a slice stopped by a recalibration
+  can still put a command on `trn_req` (interface note, Requests during a
+  boot, a retrain or a window). `recal_exit_slice` accepts any number of
+  MPR_READs behind the one that waited for its grant, each put on
+  `trn_req` at the edge that takes the one before, where the rule allows
+  them up to the second edge after `init_done` falls. No test starts a
+  slot at the edge at which `init_done` falls, the one case that reaches
+  the third edge. Both edges were seen in runs with a temporary probe.
 - A watchdog 5 expiry on the grant of the exit that follows an aborted
   slice is charged to the tracker and fails the tracking step of every lane
   tracked in the window, although their steps had passed, as after any
