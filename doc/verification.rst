@@ -865,11 +865,12 @@ Top-level tests
        second or third MPR_READ (by seed) of a read-eye slice, and CTRL is
        written with BOOT and no enable, so RECHECK passes with MPR mode
        open. The grants return 0 to 15 cycles after ``init_done`` falls.
-       Up to FINISH the block may take only the waiting MPR_READ and the
-       MPR_READs queued behind it, each presented at the edge that takes
-       the one before. We read these as commands already
-       handed to the port (interface note, section Write leveling, Aborted
-       runs). FINISH must take MPR_EXIT alone, ``init_done`` must rise
+       Up to FINISH the block may take only the waiting MPR_READ and
+       further MPR_READs of the slice, each presented at the edge that
+       takes the one before. The test does not bound them by the edge up to
+       which the stopped slice may offer commands (interface note, section
+       Requests during a boot, a retrain or a window). FINISH must take
+       MPR_EXIT alone, ``init_done`` must rise
        after it with the DRAM in neither mode, no training state may show,
        and the new boot must leave every lane tracked and none faulty or in
        a retrain. The application traffic after DONE must meet no open mode

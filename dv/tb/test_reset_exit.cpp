@@ -755,8 +755,8 @@ void check_lanes_cleared(MissionEnv &env, const char *when) {
 // is then written with BOOT and no training enable, with the tone present,
 // so RECHECK passes while the slice holds MPR mode open. The grants return
 // 0 to 15 cycles after init_done has fallen. Up to FINISH the block may
-// take the command that waited, and MPR_READs already handed to the port
-// behind it, back to back, but no other command. FINISH must take MPR_EXIT
+// take the command that waited, and further MPR_READs that the slice
+// offered before its abort, back to back, but no other command. FINISH must take MPR_EXIT
 // alone, and init_done must rise after it with the DRAM in neither mode.
 // No training state may run, and the new boot clears the retrain. The
 // application traffic after DONE must meet no open mode.
@@ -833,8 +833,8 @@ PMR_TEST(recal_exit_slice) {
     env.fail("%s: %s may be open at CTRL.BOOT, the case needs MPR mode alone", when,
              dram::mode_name(owed.mode()));
   FinishOutcome out = check_finish(b, ports, trace, from, written, owed, when);
-  // The waiting MPR_READ is taken once the grants return. MPR_READs of the
-  // slice already handed to the port may follow it back to back, each
+  // The waiting MPR_READ is taken once the grants return. MPR_READs that the
+  // slice offered before its abort may follow it back to back, each
   // requested at the edge that took the one before. Nothing else may come
   // outside FINISH.
   std::vector<PortCommand> queued, late;

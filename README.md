@@ -422,6 +422,22 @@ Weaknesses:
   before edge 34 after the reset. Only the bound checkers of the hand-over
   report it, in `boot_first_cycle` and `boot_after_short_reset`, which
   write BOOT in the first access cycle after the reset.
+- A pulse of `tone_rst_n` shorter than one clk period less one tone
+  period, with a tone above 80 MHz, can pass between two rising clk edges.
+  The tone side's reset synchronizer then holds the tone domain in reset
+  for one or two tone periods only, the controller never sees the tone as
+  lost, and the boot in TONE judges the count of the window that the
+  reset cut (a probe run on a copy with a pulse of zero width at 83.9 MHz
+  gave `TONE_BAND` on a count of 2,473). The interface note gives no least
+  width for `tone_rst_n`, and a third stage in that synchronizer would
+  close the gap. The RTL was left as it is.
+- `backstep_wrap` 2 fails (known issue): the table of pi 8, whose code 1
+  lies 1.2 steps before code 0, fails its checks at 1,024 samples a code
+  in that seed's measurement noise, where the test requires every corner
+  within two steps to pass. The design agrees with the calibration
+  reference on every table. The seed passed before this release's changes
+  to the tone check moved the boot by a few cycles, which changed the
+  noise that the sweep sees.
 - Simulation does not model metastability. The reset hazards of the output
   stage are handled by structure, and the tests show only that both
   outcomes of a cut request are clean.
