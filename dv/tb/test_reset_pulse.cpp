@@ -154,11 +154,10 @@ void check_edge(Bench &b, const char *when, const char *what,
 // QMAX_SHORT cycles after the release, and no later than 64 cycles for the
 // wait, the window and QMAX_SHORT + 64 cycles for the check. TONE_SHORT
 // lies within one of the ideal as TONE ends and in DONE, and the boot
-// matches the calibration
-// reference with BOOT_DONE alone and all 13 tables valid. Printed: the
-// pulse width, the time from the fall to the next rising tone edge and the
-// edge of the BOOT write. Two pulses, each after a power-on, and one with
-// --quick.
+// matches the calibration reference with BOOT_DONE alone and all 13 tables
+// valid. Printed: the pulse width, the time from the fall to the next
+// rising tone edge and the edge of the BOOT write. Two pulses, each after a
+// power-on, and one with --quick.
 PMR_TEST(boot_reset_pulse) {
   std::mt19937_64 rng(args.seed);
   BenchConfig config;
