@@ -2599,31 +2599,29 @@ and seed 1 of each (``boot_after_short_reset`` in its quick form) failed on
 M96 by these assertions. This case is argued from the RTL and was traced
 once with a temporary probe. The mutant does not reach RECHECK, whose
 operand of the line it leaves as it is, so ``tone_cut_scan`` does not kill
-it.
+it. Since ``quiet`` also holds the first window after a reset, the mutant
+requests that window without waiting for the tone's activity edges and
+the idle tone monitor too, and so can take the report of a window that
+the reset cut. That is argued from the RTL and was not run.
 
-M102 and M103 were added after that run, for the wait of the tone check.
-M102 lets RECHECK refuse on a lost tone only outside the wait for its
-short window request. ``recheck_lost_wait`` kills it. With the tone
-stopped in the wait, RECHECK leaves 513 cycles after the expiry, once the
-retry has been requested, and with the tone side's short gate left high
-the wait never ends and RECHECK is still running 4,000 cycles after the
-expiry. M103 drops the pending short report from the idle condition of the
-tone monitor. It survived ``tone_retry_qmax``, ``tone_reset_wait`` and
-``recheck_lost_wait`` on both seeds, and the quick forms of
-``tone_retry_wait``, ``tone_cut_scan`` and ``boot_tone_cut_scan`` on seed
-1 and of ``boot_after_short_reset`` on seeds 1 and 2. We have found no
-stimulus at the ports that tells it apart from the design, so it survives
-with no killing test and is not waived. M96 now names line 383,
-to which the mend moved it, and ``tone_retry_wait`` still kills it. These
-three rows were run with ``dv/mutants/run.sh M96 M102 M103`` on the tree
-of commit ae03287.
-M104 and M105 were not drawn either. They are faults of the tone monitor
-for ``unit:tone_mon``. M104 lets ``tm_short_idle`` rise in the cycle after
-the synchronized short gate falls, before the count is marked as waiting,
-and M105 lets ``tm_tick`` mark only the rising edges of the toggle.
-``dv/mutants/run.sh M104 M105``, one row at a time with two jobs, killed
-both. M104 fails ``short_count``, ``short_idle`` and ``reset_window`` and
-M105 fails every case. The results below predate both rows.
+M97 to M105 were not drawn either. They came with the wait of the tone
+check after an abort or a reset, and each breaks one of its terms:
+
+* M98 drops the idle tone monitor from ``quiet``, so after a short
+  ``rst_n`` pulse with ``QMAX_SHORT`` 511 the new boot requests its window
+  while the check of the cut window still runs and takes its count of 1.
+  ``boot_reset_qmax`` kills it.
+* M99, M103 and M104 each drop one term of ``tm_short_idle`` (the check
+  of a short count, the count waiting for the checker, the gate falling).
+  ``unit:tone_mon`` kills all three, since its idle case checks the level
+  cycle by cycle. No top-level test found M103: the count waits for the
+  checker only behind a long check or for one cycle.
+* M105 lets ``tm_tick`` mark only the rising edges of the activity toggle,
+  and ``unit:tone_mon`` kills it.
+* M102 lets RECHECK refuse on a lost tone only once it has requested its
+  window. ``recheck_lost_wait`` kills it. With the tone stopped in the wait
+  RECHECK leaves only once the retry has been requested, and with the short
+  gate left high the wait never ends.
 
 Results
 ~~~~~~~
