@@ -147,13 +147,13 @@ unless the row says otherwise.
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
 | drift tracking, near-ideal interpolators | read DQS within one step of the eye center | worst read DQS 0.92, 0.89 and 0.88 step on seeds 1 to 3 | `make test`, `drift_target_ideal` |
 | drift tracking, up to 4 steps of INL | read DQS within one step of the eye center | worst read DQS 1.11, 1.10 and 1.20 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target` |
-| window length | at most 300 cycles at reset settings, 40-step eye | not met: 9 to 48 of 1,500 windows per seed above 300 cycles, longest 314 (seed 2, a read window with a move in step 1), median 276 to 278, on seeds 1 to 4 with grants at probability 0.7 per cycle and no bound on the wait, read latency 4 to 32 cycles, drift of one step per 20,000 cycles | `make test`, `window_length` (known issue) |
+| window length | at most 300 cycles at reset settings, 40-step eye | not met: 19 to 36 of 1,500 windows per seed above 300 cycles, longest 311 (seeds 2 and 3, read windows with a move in step 1), median 276 to 277, on seeds 1 to 4 with grants at probability 0.7 per cycle and no bound on the wait, read latency 4 to 32 cycles, drift of one step per 20,000 cycles | `make test`, `window_length`, `window_budget` 1 (known issues) |
 | window rate | a window every `TRK_INTERVAL` cycles (1,000) | every one of 39 rises one interval after the one before | `make test`, `window_budget`, `track_window_budget` |
 | channel time taken by maintenance | none given | 28.7 % at reset settings with 40-step eyes | `make test`, `window_budget` |
-| still eyes | a still eye never moves its lane's code | not met: 238 to 773 moves in 2,000 windows with half the centers half-way between two indices | `make test`, `still_eyes` (known issue) |
+| still eyes | a still eye never moves its lane's code | not met: 229 to 888 moves in 2,000 windows with half the centers half-way between two indices | `make test`, `still_eyes` (known issue) |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, lookup parity error and grant stall 0; every injected fault is flagged | `make test`, fault list |
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
-| other lanes during a recovery | read DQS within one step of the eye center | up to about 1.9 steps on drifting eyes | `make test`, `fault_isolation` (known issue) |
+| other lanes during a recovery | read DQS within one step of the eye center | up to 1.82 steps on drifting eyes | `make test`, `fault_isolation`, `fault_eye_vanish` 2 (known issues) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz at reset settings | `make test`, `tone_sweep` |
 | synthesis, slow corner, 80 MHz | no negative slack | met: worst setup slack +0.087 ns (`p7_pair_sum_q[25]` of the table merge), no negative slack; 107,325 cells, 18,045 flops, 1.85 mm² with the SRAM macro (commit 6130c03) | `make synth` |
 | layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.131 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
@@ -282,21 +282,23 @@ Targets missed:
   the two targets. Only `HYST` 240 with `PERSIST` 4 holds a half-way eye,
   and it puts the read DQS up to 1.23 steps from its center.
 - While another lane is retrained or falls back, tracked lanes on drifting
-  eyes reach about 1.9 steps (read DQS) and 2.3 (write DQ) from their
-  centers, against one step for read DQS (`fault_isolation` 1 and 2). Every
+  eyes reach up to 1.82 steps (read DQS) and 3.12 (write DQ) from their
+  centers, against one step for read DQS (`fault_isolation` 1 and 2,
+  `fault_eye_vanish` 2). Every
   window of these lanes agrees with the tracking reference, so the lag
   comes from the rules and the spacing of the windows, not from a wrong
   move.
-- After a retrain the write DQ can sit 1.6 to 2.4 steps from its drifting
-  eye center (`fault_stuck_bit` 1, `fault_second_lane` 1, against the
-  tests' 1.5). A write edge is probed once in eight windows, so tracking
-  takes long to pull it in. The read DQS comes back on the index nearest
-  its center or a neighbour, up to 1.37 steps from the center where the raw
-  gap beside it is wide.
+- After a retrain the write DQ can sit up to 2.4 steps from its drifting
+  eye center (`fault_second_lane` 1, against the test's 1.5). A write edge
+  is probed once in eight windows, so tracking takes long to pull it in.
+  The read DQS comes back on the index nearest its center or a neighbour,
+  up to 1.51 steps from the center (`fault_isolation` 2, against the
+  test's 1.5).
 - The window length target is not met. Under the controller model, which
   grants each command with probability 0.7 in a cycle and so puts no bound
-  on the wait, 9 to 48 of 1,500 windows per seed last more than 300 cycles,
-  the longest 314 (`window_length` 1 to 4). Each of them is a read window
+  on the wait, 19 to 36 of 1,500 windows per seed last more than 300
+  cycles, the longest 311 (`window_length` 1 to 4), and two windows of
+  `window_budget` 1 last 302 and 306 cycles. Each of them is a read window
   with a move in step 1. The design note (Drift tracking, Window length)
   derives 302 cycles for that case, assuming every grant within two cycles
   and probe walks of 20 codes out and 21 back, and the runs exceed both. No
