@@ -683,22 +683,22 @@ negative distance lies behind the drift.
    * - figure
      - value
    * - windows with a slot, mean and longest
-     - 543 to 545 and 797 to 833 cycles (90 % at most 564)
+     - 543 to 545 and 797 to 835 cycles (90 % at most 564)
    * - rise to rise after a window with a slot and after one without, mean
-     - 1,013 and 1,002 cycles (seed 1), 1,014 and 1,000 cycles (seed 2)
+     - 1,011 and 1,002 cycles (seed 1), 1,017 and 1,003 cycles (seed 2)
    * - lanes outside the fault, mean distance from center in the direction
        of the drift (read, write)
-     - -0.07 and -0.08 step (seed 1), 0.01 and -0.01 step (seed 2), -0.15
-       and -0.29 step (``fault_parity`` 1)
+     - -0.05 and -0.09 step (seed 1), 0.03 and -0.11 step (seed 2), -0.14
+       and -0.30 step (``fault_parity`` 1)
    * - lanes outside the fault, largest distance from center (read, write)
-     - 1.90 and 2.25 steps (seed 1), 1.87 and 2.05 steps (seed 2), 2.09 and
+     - 1.69 and 2.21 steps (seed 1), 1.79 and 1.69 steps (seed 2), 2.09 and
        2.49 steps (``fault_parity`` 1)
    * - retried lane of ``fault_parity`` 1 at ``RETRAIN_OK`` (read, write)
      - -0.07 and -0.08 step
    * - retrains that pass at attempt 0 (``fault_stuck_bit``)
      - 68 to 73 windows
 
-A window with a slot is followed by the next rise 11 to 14 cycles later
+A window with a slot is followed by the next rise 9 to 14 cycles later
 on average than one without. The largest distances of the lanes outside
 the fault come during retrains and the fallback, and they are above the
 limits of ``fault_isolation`` (one step for read DQS, 1.63 steps for write
@@ -710,10 +710,10 @@ their end always runs. The first slice of a run walks from the lane's code
 to the first point, up to 64 codes, and the last slice searches the sweep
 (up to 256 cycles on a full circle) and walks to the center, up to 64 codes
 at the walk rate of section Code stepper, Walk rate. In the runs of the
-table, 8 or 9 of the 268 to 298 windows with a slot last more than 600
-cycles. The longest rise to rise after a window with a slot is 1,391
-cycles (``fault_isolation`` 1) and 1,358 cycles (seed 2), so such a window
-delays the next rise by up to about 390 cycles. Moving the search and the
+table, 6 to 9 of the 269 to 297 windows with a slot last more than 600
+cycles. The longest rise to rise after a window with a slot is 1,384
+cycles (``fault_isolation`` 1) and 1,593 cycles (seed 2), so such a window
+delays the next rise by up to about 590 cycles. Moving the search and the
 final walk into a slot of their own would remove this, and is not built.
 
 Checks
@@ -1510,12 +1510,12 @@ The window length target is therefore not met at reset settings.
 
 ``window_length`` (``make test``) measures 1,500 windows on each of seeds 1
 to 4 under the controller model, with 40-step eyes drifting one step per
-20,000 cycles. The median window lasts 276 to 278 cycles, and 9 to 48
+20,000 cycles. The median window lasts 276 to 277 cycles, and 19 to 36
 windows of each seed last more than 300. Every one of them is a read window
-with a move in step 1. The longest lasts 314 cycles (seed 2), with walks
-of 22 codes out and 23 back and grants that waited 12 cycles in all and at
-most 4 at a time. Over about 40 windows each, ``window_budget`` measures
-296, 299 and 298 cycles on seeds 1 to 3 (seeds 2 and 3 run by hand) and
+with a move in step 1. The longest lasts 311 cycles (seeds 2 and 3), on
+seed 3 with walks of 21 codes out and 22 back and grants that waited 9
+cycles in all and at most 5 at a time. Over 39 windows ``window_budget``
+measures 306 cycles on seed 1 (two windows above 300, a known issue), and
 ``track_window_budget`` 294 cycles over 24 windows, with every window
 rising exactly one interval after the one before.
 
