@@ -18,6 +18,18 @@ module pmr_gate_probe (
 
   import "DPI-C" function void pmr_probe_count_end();
 
+  import "DPI-C" function void pmr_probe_request(
+    input int level,
+    input int cmd
+  );
+
+  import "DPI-C" function void pmr_probe_tone_side(
+    input int req,
+    input int cmd,
+    input int gate_short,
+    input int gate_long
+  );
+
 endmodule
 
 bind pmr_top pmr_gate_probe u_pmr_probe (.clk(clk));

@@ -10,6 +10,7 @@ namespace {
 
 // the DPI call arrives on the thread that evaluates the model
 thread_local CalProbe *active_probe = nullptr;
+thread_local ToneProbe *active_tone_probe = nullptr;
 
 // COUNT BOUND
 // A count of n samples must lie within 6 binomial sigmas of n times the
@@ -33,6 +34,15 @@ void pmr_probe_result(int pi, int code, int xcount, int ecount) {
 
 void pmr_probe_count_end() {
   if (active_probe) active_probe->count_end();
+}
+
+void pmr_probe_request(int level, int cmd) {
+  if (active_tone_probe) active_tone_probe->request(level, cmd);
+}
+
+void pmr_probe_tone_side(int req, int cmd, int gate_short, int gate_long) {
+  if (active_tone_probe)
+    active_tone_probe->tone_side(req, cmd, gate_short, gate_long);
 }
 
 // INTERPOLATOR PORT MONITOR
@@ -380,4 +390,61 @@ void CalProbe::check_counts(int log2n) {
         bench.error("pi %d code %d: E %u, model %.1f, bound %.1f", pi, c,
                     early_count[pi][c], n * early, early_bound);
     }
+}
+
+// HANDSHAKE PROBE
+ToneProbe::ToneProbe(Bench &bench_ref) : bench(bench_ref) {
+  active_tone_probe = this;
+}
+
+ToneProbe::~ToneProbe() {
+  if (active_tone_probe == this) active_tone_probe = nullptr;
+}
+
+void ToneProbe::forget() {
+  req_rise = req_fall = 0;
+  tone_req_rise = tone_req_fall = 0;
+  short_req_rise = long_req_rise = 0;
+  short_rise = short_fall = long_rise = long_fall = 0;
+  long_rise_ps = long_fall_ps = 0.0;
+}
+
+// The bench counts an edge once its evaluation is over, so a call made
+// during it belongs to the next count.
+void ToneProbe::request(int level, int cmd) {
+  bool high = level != 0;
+  if (high && !req) req_rise = bench.clk_cycles + 1;
+  if (!high && req) req_fall = bench.clk_cycles + 1;
+  req = high;
+  req_cmd = cmd;
+}
+
+void ToneProbe::tone_side(int req_level, int cmd, int short_level,
+                          int long_level) {
+  uint64_t edge = bench.tone_cycles + 1;
+  bool high = req_level != 0;
+  if (high && !tone_req) {
+    tone_req_rise = edge;
+    if (cmd == kCmdShort) short_req_rise = edge;
+    if (cmd == kCmdLong) long_req_rise = edge;
+  }
+  if (!high && tone_req) tone_req_fall = edge;
+  tone_req = high;
+  tone_cmd = cmd;
+
+  high = short_level != 0;
+  if (high && !gate_short) short_rise = edge;
+  if (!high && gate_short) short_fall = edge;
+  gate_short = high;
+
+  high = long_level != 0;
+  if (high && !gate_long) {
+    long_rise = edge;
+    long_rise_ps = bench.now_ps;
+  }
+  if (!high && gate_long) {
+    long_fall = edge;
+    long_fall_ps = bench.now_ps;
+  }
+  gate_long = high;
 }

@@ -136,3 +136,46 @@ class CalProbe {
   int taken_code[kPiNum][kCodeNum];
   double worst = 0.0;
 };
+
+// Follows the handshake to the tone side through the bound probe: the
+// request as clk samples it, and the request and both frequency gates as
+// the tone side samples them. Every field holds the edge at which the probe
+// saw the new level, so a gate changed at tone edge e shows at e + 1, and a
+// request changed at clk edge c shows at c + 1.
+class ToneProbe {
+ public:
+  static const int kCmdShort = 1;
+  static const int kCmdLong = 2;
+
+  explicit ToneProbe(Bench &bench);
+  ~ToneProbe();
+
+  // clk side
+  bool req = false;
+  int req_cmd = 0;
+  uint64_t req_rise = 0;        // clk edges, 0 until seen
+  uint64_t req_fall = 0;
+
+  // tone side
+  bool tone_req = false;
+  int tone_cmd = 0;
+  bool gate_short = false;
+  bool gate_long = false;
+  uint64_t tone_req_rise = 0;   // tone edges, 0 until seen
+  uint64_t tone_req_fall = 0;
+  uint64_t short_req_rise = 0;  // the last rise with a SHORT command
+  uint64_t long_req_rise = 0;   // the last rise with a LONG command
+  uint64_t short_rise = 0;
+  uint64_t short_fall = 0;
+  uint64_t long_rise = 0;
+  uint64_t long_fall = 0;
+  double long_rise_ps = 0.0;    // time of the edge that showed it
+  double long_fall_ps = 0.0;
+
+  void forget();
+  void request(int level, int cmd);
+  void tone_side(int req_level, int cmd, int short_level, int long_level);
+
+ private:
+  Bench &bench;
+};

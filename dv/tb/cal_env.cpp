@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <stdexcept>
@@ -449,8 +450,8 @@ void CalEnv::check_starts(const BootExpect &expect, const BootOutcome &out) {
 
 // STIMULUS HELPERS
 double pick_tone(const calref::Config &cfg, double clk_mhz,
-                 std::mt19937_64 &rng) {
-  std::uniform_real_distribution<double> band(72.0, 82.0);
+                 std::mt19937_64 &rng, double low_mhz, double high_mhz) {
+  std::uniform_real_distribution<double> band(low_mhz, high_mhz);
   int long_log2 = calref::effective_log2(cfg.sample_log2) +
                   calref::kLongExtraLog2;
   for (int attempt = 0; attempt < 100000; attempt++) {
@@ -466,7 +467,11 @@ double pick_tone(const calref::Config &cfg, double clk_mhz,
     }
     if (good) return tone;
   }
-  throw std::runtime_error("no tone in 72-82 MHz passes the tone checks");
+  char text[96];
+  std::snprintf(text, sizeof text,
+                "no tone in %.1f to %.1f MHz passes the tone checks", low_mhz,
+                high_mhz);
+  throw std::runtime_error(text);
 }
 
 void random_models(PiBank &bank, double inl_steps, std::mt19937_64 &rng) {

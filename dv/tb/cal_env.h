@@ -122,10 +122,11 @@ class CalEnv {
   size_t streams_checked = 0;
 };
 
-// a tone in MHz whose ideal window counts, give or take two, pass the band
-// and both ratio checks of cfg
+// a tone in MHz, from low_mhz to high_mhz, whose ideal window counts, give
+// or take two, pass the band and both ratio checks of cfg
 double pick_tone(const calref::Config &cfg, double clk_mhz,
-                 std::mt19937_64 &rng);
+                 std::mt19937_64 &rng, double low_mhz = 72.0,
+                 double high_mhz = 82.0);
 // random INL up to inl_steps and a random offset on every interpolator
 void random_models(PiBank &bank, double inl_steps, std::mt19937_64 &rng);
 
