@@ -460,6 +460,45 @@ Top-level tests
        ``RECOV_STATE`` RETRY. TONE must end 488 to
        536 cycles later than in the clean boot plus the budget, and the boot
        matches the calibration reference with all 13 tables valid
+   * - ``tone_pause_retry``
+     - boots of 128 samples on a tone of 83.5 to 83.9 MHz, so that a short
+       window fits in ``WDOG1`` 63,000, with ``RETRY_MAX`` 1 and
+       ``LOST_LIMIT`` 64,000 (odd seeds) or 65,535 (even seeds). The bound
+       probe reports the calibration request and both frequency gates as
+       the tone side samples them, and the tone is stopped one tone edge
+       before the edge at which a clean boot opens the short gate, so the
+       tone side holds the synchronized request with the gate closed.
+       Watchdog 1 expires in the pause and the tone comes back 505 to 515
+       cycles after the request fell, each case after a power-on. The
+       retry must count its own window: TONE ends no sooner than a short
+       window after the tone came back, CAL follows, ``TONE_SHORT`` lies
+       within one of the ideal, ``TONE_BAND`` and ``TONE_RATIO`` stay
+       clear, and the boot matches the calibration reference with all 13
+       tables valid
+   * - ``lost_limit_top``
+     - ``LOST_LIMIT`` 65,535, ``RETRY_MAX`` 1 and ``WDOG1`` 20,000, with the
+       tone stopped 1,000 to 9,000 cycles after the probe sees the short
+       gate open, in TONE (odd seeds) or RECHECK (even seeds). Watchdog 1
+       expires and the retry waits for a tone that does not come back.
+       ``irq`` and ``STATUS.TONE_LOST`` must rise within ``LOST_LIMIT`` + 24
+       cycles of the last tone edge, with 2 cycles for the read, and not
+       before ``LOST_LIMIT`` - 8. Up to then every poll reads TONE or
+       RECHECK. TONE then ends calibration with ``TONE_LOST`` and goes on to
+       START, and the boot reaches DONE with invalid tables. RECHECK
+       refuses with ``RECAL_REFUSED`` and returns to DONE with the valid
+       flags, ``CODE`` and ``WORK`` unchanged and ``init_done`` high
+       throughout
+   * - ``long_window_merge``
+     - boots of 1,024 samples on a tone of 80 to 84 MHz, with a pulse of
+       ``rst_n`` in CAL placed so that the cut long window ends one tone
+       cycle (seed 1), no cycle (seed 2) or two cycles (seed 3) before the
+       tone side takes the LONG request of the next boot, as the probe
+       shows the gate and the request. For one cycle the seed and a tone of
+       83 to 84 MHz are drawn, up to 120 times, until no rising ``clk``
+       edge falls in the low between the two windows. ``TONE_LONG`` must
+       lie within two of the ideal count of the new boot's own window, with
+       ``BOOT_DONE`` alone in ``STICKY`` and the verdicts and all 13 tables
+       as the calibration reference gives them
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
@@ -1883,8 +1922,9 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 ``boot_tone_cut_scan``, one budget in ``tone_retry_wait``, no power-on
 boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``,
 ``boot_reset_pulse`` and ``boot_reset_qmax``, a BOOT write at edge 11 to 14
-and 128 samples in ``recheck_reset_pulse``). The lists hold 166 top-level
-tests.
+and 128 samples in ``recheck_reset_pulse``, three returns of the tone in
+``tone_pause_retry`` and one draw of the seed in ``long_window_merge``).
+The lists hold 169 top-level tests.
 Every one of the six unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
