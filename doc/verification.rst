@@ -493,12 +493,14 @@ Top-level tests
        ``rst_n`` in CAL placed so that the cut long window ends one tone
        cycle (seed 1), no cycle (seed 2) or two cycles (seed 3) before the
        tone side takes the LONG request of the next boot, as the probe
-       shows the gate and the request. For one cycle the seed and a tone of
-       83 to 84 MHz are drawn, up to 120 times, until no rising ``clk``
-       edge falls in the low between the two windows. ``TONE_LONG`` must
-       lie within two of the ideal count of the new boot's own window, with
-       ``BOOT_DONE`` alone in ``STICKY`` and the verdicts and all 13 tables
-       as the calibration reference gives them
+       shows the gate and the request. The pulse moves a cycle at a time,
+       and the seed and tone are drawn anew, up to 120 times, while two
+       neighbouring pulse times give gaps on either side of the one
+       wanted. For one cycle the tone is of 83 to 84 MHz and is drawn until
+       no rising ``clk`` edge falls in the low between the two windows as
+       well. ``TONE_LONG`` must lie within two of the ideal count of the
+       new boot's own window, with ``BOOT_DONE`` alone in ``STICKY`` and the
+       verdicts and all 13 tables as the calibration reference gives them
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``

@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
 #include <iterator>
 #include <random>
@@ -51,7 +53,7 @@ const double kMergeLowMhz = 80.0;
 const double kMissLowMhz = 83.0;
 const double kMergeHighMhz = 84.0;
 const int kMergeTrials = 120;
-const int kMergeAttempts = 12;
+const int kMergeAttempts = 16;
 const uint64_t kDrawCycles = 100000;     // power-on to the long gate of boot 1
 const uint64_t kAttemptCycles = 300000;  // and on to the next LONG request
 const uint64_t kPulseCycles = 3;
@@ -536,13 +538,15 @@ PMR_TEST(lost_limit_top) {
 // tone side takes the LONG request, as many edges after the probe sees it
 // there as a short request takes to open its gate in boot 1. Seed 1 places
 // the pulse for a gap of one tone cycle, and seeds 2, 3 and 4 for gaps of
-// 0, 2 and 3. For a gap of one, seeds are drawn until the one-cycle low
-// between the two windows falls between two rising clk edges (120 draws
-// at most, one with --quick). The pulse is moved until the gap is reached,
-// in 12 attempts at most, each from a new power-on. The new boot must
-// count its own long window: TONE_LONG within two of the ideal, TONE_SHORT
-// within two, STICKY BOOT_DONE alone, and the verdicts and all 13 tables
-// as the calibration reference gives them.
+// 0, 2 and 3. The pulse is moved a cycle at a time until the gap is
+// reached, each attempt from a new power-on (16 attempts in all). Seeds
+// and tones are drawn anew while two neighbouring pulse times give gaps on
+// either side of the one wanted, and for a gap of one also until the
+// one-cycle low between the two windows falls between two rising clk edges
+// (120 draws at most, and that second condition dropped with --quick).
+// The new boot must count its own long window: TONE_LONG within two of
+// the ideal, TONE_SHORT within two, STICKY BOOT_DONE alone, and the
+// verdicts and all 13 tables as the calibration reference gives them.
 PMR_TEST(long_window_merge) {
   calref::Config ref;
   ref.sample_log2 = kMergeLog2;
@@ -552,114 +556,132 @@ PMR_TEST(long_window_merge) {
   pmr_set_watchdog(uint64_t(kMergeTrials) * kDrawCycles +
                    uint64_t(kMergeAttempts) * kAttemptCycles + kMergeBoot);
   std::mt19937_64 rng(args.seed);
+  int attempt = 0;
 
-  // a seed and tone whose cut window ends where the gap shows
-  BenchConfig cfg;
-  uint64_t model_seed = 0;
-  FirstLong first;
-  int trial = 0;
-  for (; trial < kMergeTrials; trial++) {
+  for (int draw = 1; draw <= kMergeTrials; draw++) {
+    // a seed and tone whose cut window ends where the gap shows
+    BenchConfig cfg;
     cfg.seed = rng();
     cfg.tone_mhz = spread_tone(ref, cfg.clk_mhz, rng,
                                gap_want == 1 ? kMissLowMhz : kMergeLowMhz,
                                kMergeHighMhz);
-    model_seed = rng();
-    CalEnv env(cfg, model_seed);
-    env.ref = ref;
-    ideal_models(env);
-    ToneProbe tone(env.bench);
-    first = boot_to_long(env, tone);
-    if (!first.ok) return int(pmr_total_errors());
-    if (gap_want != 1 || args.quick) break;
-    double period = 1.0e6 / cfg.tone_mhz;
-    double fall_ps = first.gate_ps - period + double(window) * period;
-    if (low_missed(env.bench, fall_ps)) break;
-  }
-  if (trial == kMergeTrials) {
-    std::printf("ERROR: no seed in %d whose one-cycle low falls between clk "
-                "edges\n", kMergeTrials);
-    return 1;
-  }
-  double ratio = cfg.clk_mhz / cfg.tone_mhz;
-  double long_ideal = std::ldexp(ratio, kMergeLog2 + calref::kLongExtraLog2);
-  uint64_t cut_end = first.gate - 1 + window;
-  std::printf("INFO: draw %d: tone %.4f MHz, gap %d, long gate seen open at "
-              "tone edge %llu, cut window ends at %llu, long ideal %.2f\n",
-              trial + 1, cfg.tone_mhz, gap_want,
-              (unsigned long long)first.gate, (unsigned long long)cut_end,
-              long_ideal);
+    uint64_t model_seed = rng();
+    FirstLong first;
+    {
+      CalEnv env(cfg, model_seed);
+      env.ref = ref;
+      ideal_models(env);
+      ToneProbe tone(env.bench);
+      first = boot_to_long(env, tone);
+      if (!first.ok) return int(pmr_total_errors());
+      double period = 1.0e6 / cfg.tone_mhz;
+      double fall_ps = first.gate_ps - period + double(window) * period;
+      if (gap_want == 1 && !args.quick && !low_missed(env.bench, fall_ps))
+        continue;
+    }
+    double ratio = cfg.clk_mhz / cfg.tone_mhz;
+    double long_ideal = std::ldexp(ratio, kMergeLog2 + calref::kLongExtraLog2);
+    uint64_t cut_end = first.gate - 1 + window;
+    std::printf("INFO: draw %d: tone %.4f MHz, gap %d, long gate seen open "
+                "at tone edge %llu, cut window ends at %llu, long ideal "
+                "%.2f\n",
+                draw, cfg.tone_mhz, gap_want, (unsigned long long)first.gate,
+                (unsigned long long)cut_end, long_ideal);
 
-  uint64_t reset_at = first.gate_clk + uint64_t(double(window) * ratio) -
-                      first.setup - kPulseCycles - kPulseRecovery;
-  for (int attempt = 0; attempt < kMergeAttempts; attempt++) {
-    CalEnv env(cfg, model_seed);
-    env.ref = ref;
-    ideal_models(env);
-    Bench &b = env.bench;
-    ToneProbe tone(b);
-    FirstLong again = boot_to_long(env, tone);
-    if (!again.ok) return int(pmr_total_errors());
-    if (again.gate != first.gate) {
-      b.error("boot 1 opened its long gate at tone edge %llu, before at %llu",
-              (unsigned long long)again.gate, (unsigned long long)first.gate);
+    // The gap grows with the pulse time, so the pulse is kept between the
+    // latest time known to give less and the earliest known to give more.
+    uint64_t reset_at = first.gate_clk + uint64_t(double(window) * ratio) -
+                        first.setup - kPulseCycles - kPulseRecovery;
+    uint64_t below = 0, above = UINT64_MAX;
+    while (attempt < kMergeAttempts) {
+      attempt++;
+      CalEnv env(cfg, model_seed);
+      env.ref = ref;
+      ideal_models(env);
+      Bench &b = env.bench;
+      ToneProbe tone(b);
+      FirstLong again = boot_to_long(env, tone);
+      if (!again.ok) return int(pmr_total_errors());
+      if (again.gate != first.gate) {
+        b.error("boot 1 opened its long gate at tone edge %llu, before at "
+                "%llu",
+                (unsigned long long)again.gate,
+                (unsigned long long)first.gate);
+        return int(pmr_total_errors());
+      }
+      if (b.clk_cycles + 8 > reset_at) {
+        b.error("pulse due at cycle %llu, already at %llu",
+                (unsigned long long)reset_at,
+                (unsigned long long)b.clk_cycles);
+        return int(pmr_total_errors());
+      }
+      b.run_clk(reset_at - 8 - b.clk_cycles);
+      if (env.state() != PMR_BOOT_CAL)
+        b.error("boot 1 not in CAL ahead of the pulse");
+      b.run_clk(reset_at - b.clk_cycles);
+      b.set_rst_n(false);
+      b.run_clk(kPulseCycles);
+      b.set_rst_n(true);
+      b.run_clk(kPulseRecovery);
+      tone.forget();
+      env.configure();
+      env.start_boot(0);
+
+      uint64_t limit = b.clk_cycles + kMergeBoot;
+      while (!tone.long_req_rise && b.clk_cycles < limit) b.run_clk(1);
+      if (!tone.long_req_rise) {
+        b.error("no LONG request at the tone side in %llu cycles",
+                (unsigned long long)kMergeBoot);
+        return int(pmr_total_errors());
+      }
+      int64_t taken = int64_t(tone.long_req_rise + first.lead) - 1;
+      int64_t gap = taken - int64_t(cut_end);
+      while (b.tone_cycles < uint64_t(taken) + kLeadMax) b.step();
+      std::printf("INFO: attempt %d, pulse at cycle %llu: LONG taken at "
+                  "tone edge %lld, gap %lld, long gate seen closed at %llu "
+                  "and open at %llu\n",
+                  attempt, (unsigned long long)reset_at, (long long)taken,
+                  (long long)gap, (unsigned long long)tone.long_fall,
+                  (unsigned long long)tone.long_rise);
+      if (gap != gap_want) {
+        if (gap < gap_want)
+          below = std::max(below, reset_at);
+        else
+          above = std::min(above, reset_at);
+        if (above == below + 1) {
+          std::printf("INFO: pulses at cycles %llu and %llu miss gap %d, "
+                      "next draw\n",
+                      (unsigned long long)below, (unsigned long long)above,
+                      gap_want);
+          break;
+        }
+        int64_t shift = std::llround(double(gap_want - gap) * ratio);
+        if (shift == 0) shift = gap < gap_want ? 1 : -1;
+        reset_at = uint64_t(int64_t(reset_at) + shift);
+        if (reset_at <= below) reset_at = below + 1;
+        if (reset_at >= above) reset_at = above - 1;
+        continue;
+      }
+
+      // the new boot to DONE
+      if (!env.wait_done(kMergeBoot)) return int(pmr_total_errors());
+      BootExpect expect;
+      BootOutcome out;
+      env.check_boot(expect, out);
+      std::printf("INFO: TONE_LONG %u ideal %.2f, TONE_SHORT %u, TABLE_VALID "
+                  "0x%04x\n",
+                  out.long_count, long_ideal, out.short_count, out.valid);
+      if (out.valid != PMR_PI_MASK)
+        b.error("TABLE_VALID 0x%04x, the ideal long count passes",
+                out.valid);
+      flags_as_expected(b, "new boot", PMR_STK_BOOT_DONE,
+                        PMR_STK_ALL & ~PMR_STK_BOOT_DONE);
       return int(pmr_total_errors());
     }
-    if (b.clk_cycles + 8 > reset_at) {
-      b.error("pulse due at cycle %llu, already at %llu",
-              (unsigned long long)reset_at, (unsigned long long)b.clk_cycles);
-      return int(pmr_total_errors());
-    }
-    b.run_clk(reset_at - 8 - b.clk_cycles);
-    if (env.state() != PMR_BOOT_CAL)
-      b.error("boot 1 not in CAL ahead of the pulse");
-    b.run_clk(reset_at - b.clk_cycles);
-    b.set_rst_n(false);
-    b.run_clk(kPulseCycles);
-    b.set_rst_n(true);
-    b.run_clk(kPulseRecovery);
-    tone.forget();
-    env.configure();
-    env.start_boot(0);
-
-    uint64_t limit = b.clk_cycles + kMergeBoot;
-    while (!tone.long_req_rise && b.clk_cycles < limit) b.run_clk(1);
-    if (!tone.long_req_rise) {
-      b.error("no LONG request at the tone side in %llu cycles",
-              (unsigned long long)kMergeBoot);
-      return int(pmr_total_errors());
-    }
-    int64_t taken = int64_t(tone.long_req_rise + first.lead) - 1;
-    int64_t gap = taken - int64_t(cut_end);
-    while (b.tone_cycles < uint64_t(taken) + kLeadMax) b.step();
-    std::printf("INFO: attempt %d, pulse at cycle %llu: LONG taken at tone "
-                "edge %lld, gap %lld, long gate seen closed at %llu and "
-                "open at %llu\n",
-                attempt + 1, (unsigned long long)reset_at, (long long)taken,
-                (long long)gap, (unsigned long long)tone.long_fall,
-                (unsigned long long)tone.long_rise);
-    if (gap != gap_want) {
-      int64_t shift = std::llround(double(gap_want - gap) * ratio);
-      if (shift == 0) shift = gap < gap_want ? 1 : -1;
-      reset_at = uint64_t(int64_t(reset_at) + shift);
-      continue;
-    }
-
-    // the new boot to DONE
-    if (!env.wait_done(kMergeBoot)) return int(pmr_total_errors());
-    BootExpect expect;
-    BootOutcome out;
-    env.check_boot(expect, out);
-    std::printf("INFO: TONE_LONG %u ideal %.2f, TONE_SHORT %u, TABLE_VALID "
-                "0x%04x\n",
-                out.long_count, long_ideal, out.short_count, out.valid);
-    if (out.valid != PMR_PI_MASK)
-      b.error("TABLE_VALID 0x%04x, the ideal long count passes",
-              out.valid);
-    flags_as_expected(b, "new boot", PMR_STK_BOOT_DONE,
-                      PMR_STK_ALL & ~PMR_STK_BOOT_DONE);
-    return int(pmr_total_errors());
+    if (attempt == kMergeAttempts) break;
   }
-  std::printf("ERROR: gap of %d tone cycles not reached in %d attempts\n",
-              gap_want, kMergeAttempts);
+  std::printf("ERROR: gap of %d tone cycles not placed in %d draws and %d "
+              "attempts\n",
+              gap_want, kMergeTrials, attempt);
   return 1;
 }
