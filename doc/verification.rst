@@ -500,6 +500,47 @@ Top-level tests
        further expiry, ``init_done`` high in every cycle and the valid flags
        and codes unchanged, also for 4,000 cycles after the tone returns. A
        recalibration then matches the calibration reference
+   * - ``tone_pause_retry``
+     - boots of 128 samples on a tone of 83.5 to 83.9 MHz, so that a short
+       window fits in ``WDOG1`` 63,000, with ``RETRY_MAX`` 1 and
+       ``LOST_LIMIT`` 64,000 (odd seeds) or 65,535 (even seeds). The bound
+       probe reports the calibration request and both frequency gates as
+       the tone side samples them, and the tone is stopped one tone edge
+       before the edge at which a clean boot opens the short gate, so the
+       tone side holds the synchronized request with the gate closed.
+       Watchdog 1 expires in the pause and the tone comes back 505 to 515
+       cycles after the request fell, each case after a power-on. The
+       retry must count its own window: TONE ends no sooner than a short
+       window after the tone came back, CAL follows, ``TONE_SHORT`` lies
+       within one of the ideal, ``TONE_BAND`` and ``TONE_RATIO`` stay
+       clear, and the boot matches the calibration reference with all 13
+       tables valid
+   * - ``lost_limit_top``
+     - ``LOST_LIMIT`` 65,535, ``RETRY_MAX`` 1 and ``WDOG1`` 20,000, with the
+       tone stopped 1,000 to 9,000 cycles after the probe sees the short
+       gate open, in TONE (odd seeds) or RECHECK (even seeds). Watchdog 1
+       expires and the retry waits for a tone that does not come back.
+       ``irq`` and ``STATUS.TONE_LOST`` must rise within ``LOST_LIMIT`` + 24
+       cycles of the last tone edge, with 2 cycles for the read, and not
+       before ``LOST_LIMIT`` - 8. Up to then every poll reads TONE or
+       RECHECK. TONE then ends calibration with ``TONE_LOST`` and goes on to
+       START, and the boot reaches DONE with invalid tables. RECHECK
+       refuses with ``RECAL_REFUSED`` and returns to DONE with the valid
+       flags, ``CODE`` and ``WORK`` unchanged and ``init_done`` high
+       throughout
+   * - ``long_window_merge``
+     - boots of 1,024 samples on a tone of 80 to 84 MHz, with a pulse of
+       ``rst_n`` in CAL placed so that the cut long window ends one tone
+       cycle (seed 1), no cycle (seed 2) or two cycles (seed 3) before the
+       tone side takes the LONG request of the next boot, as the probe
+       shows the gate and the request. The pulse moves a cycle at a time,
+       and the seed and tone are drawn anew, up to 120 times, while two
+       neighbouring pulse times give gaps on either side of the one
+       wanted. For one cycle the tone is of 83 to 84 MHz and is drawn until
+       no rising ``clk`` edge falls in the low between the two windows as
+       well. ``TONE_LONG`` must lie within two of the ideal count of the
+       new boot's own window, with ``BOOT_DONE`` alone in ``STICKY`` and the
+       verdicts and all 13 tables as the calibration reference gives them
    * - ``boot_train_full``
      - all four lanes trained; training time against 300,000 cycles
    * - ``wl_chatter``, ``wl_edge_wrap``
@@ -2000,8 +2041,9 @@ has one (``--quick``: fewer boots in ``lin_target``, 4,096 samples in
 boot in ``boot_first_cycle``, one pulse in ``boot_after_short_reset``,
 ``boot_reset_pulse``, ``boot_reset_qmax`` and ``tone_reset_wait`` (its boot
 not run to DONE), a BOOT write at edge 11 to 14 and 128 samples in
-``recheck_reset_pulse``, one trial in ``tone_retry_qmax``). The lists hold
-169 top-level tests.
+``recheck_reset_pulse``, one trial in ``tone_retry_qmax``, three returns
+of the tone in ``tone_pause_retry`` and one draw of the seed in
+``long_window_merge``). The lists hold 172 top-level tests.
 Every one of the seven unit testbenches runs its own cases once. The other
 seeds and the full forms run in ``make test`` only, and their coverage is
 not counted. Known issues still run and count.
@@ -2607,6 +2649,10 @@ the reset cut. That is argued from the RTL and was not run.
 M97 to M105 were not drawn either. They came with the wait of the tone
 check after an abort or a reset, and each breaks one of its terms:
 
+* M97 keeps the count of activity edges at an abort, so a retry after a
+  tone that paused with a short request in the tone side's synchronizer
+  takes the one-cycle gate the tone side opens as it resumes.
+  ``tone_pause_retry`` kills it.
 * M98 drops the idle tone monitor from ``quiet``, so after a short
   ``rst_n`` pulse with ``QMAX_SHORT`` 511 the new boot requests its window
   while the check of the cut window still runs and takes its count of 1.
@@ -2618,6 +2664,13 @@ check after an abort or a reset, and each breaks one of its terms:
   checker only behind a long check or for one cycle.
 * M105 lets ``tm_tick`` mark only the rising edges of the activity toggle,
   and ``unit:tone_mon`` kills it.
+* M100 compares the lost-tone count without its top bit, so at
+  ``LOST_LIMIT`` 65535 a stopped tone is never lost and the wait holds TONE
+  for ever. ``lost_limit_top`` kills it.
+* M101 lets a LONG command that finds the gate low start its window at
+  once. ``long_window_merge`` kills it by a long count four cycles off the
+  ideal. The merged count of two windows that the four low cycles prevent
+  shows only in the run before the mend (commit a355da0).
 * M102 lets RECHECK refuse on a lost tone only once it has requested its
   window. ``recheck_lost_wait`` kills it. With the tone stopped in the wait
   RECHECK leaves only once the retry has been requested, and with the short
