@@ -155,8 +155,8 @@ unless the row says otherwise.
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
 | other lanes during a recovery | read DQS within one step of the eye center | up to 1.82 steps on drifting eyes | `make test`, `fault_isolation`, `fault_eye_vanish` 2 (known issues) |
 | tones rejected by the ratio check | none given | 23.8 % of 70 to 84 MHz at reset settings | `make test`, `tone_sweep` |
-| synthesis, slow corner, 80 MHz | no negative slack | met: worst setup slack +0.087 ns (`p7_pair_sum_q[25]` of the table merge), no negative slack; 107,325 cells, 18,045 flops, 1.85 mm² with the SRAM macro (commit 6130c03) | `make synth` |
-| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.131 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
+| synthesis, slow corner, 80 MHz | no negative slack | met: worst setup slack +0.084 ns (`visit_q[1]` of the tracker's step sequencer, from `span_q[1]` of lane 0), no negative slack; 107,399 cells, 18,048 flops, 1.85 mm² with the SRAM macro (commit eac07c6) | `make synth` |
+| layout of the 16 units and of the whole block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack (clk 80 MHz, tone_clk 84 MHz) | met by every unit: worst setup slack +3.544 ns (`move_mux`, slow), worst hold slack +0.151 ns (whole block, fast); figures per unit under Layout and sign-off | `make pnr` |
 | equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
@@ -166,7 +166,7 @@ unless the row says otherwise.
 
 ## Layout and sign-off
 
-The block has about 106,000 cells, so `make pnr` lays it out unit by unit,
+The block has about 107,000 cells, so `make pnr` lays it out unit by unit,
 from one flow configuration (`syn/config.mk`) and one SDC
 (`syn/pmr_top.sdc`). Each unit is a module directly below `pmr_top`, or the
 whole block. It is synthesized alone with that module as top, and the flow
@@ -208,7 +208,7 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 
 | unit | modules | RTL | cells, synthesis | area, µm² | setup slack slow, ns | setup slack fast, ns | hold slack slow, ns | hold slack fast, ns | equivalence |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `cal_counter` | `pmr_cal_counter` (tone domain) | 72488c7 | 3,438 | 88,762 | 6.722 | 7.997 | 0.291 | 0.202 | equivalent |
+| `cal_counter` | `pmr_cal_counter` (tone domain) | eac07c6 | 3,379 | 88,662 | 6.750 | 8.015 | 0.301 | 0.204 | equivalent |
 | `cal_ctrl` | `pmr_cal_ctrl` | 3054f4f | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
 | `tone_mon` | `pmr_tone_mon` | 0fbb9e3 | 2,536 | 44,643 | 4.401 | 7.929 | 0.436 | 0.197 | equivalent |
 | `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 0fbb9e3 | 26,968 | 469,801 | 5.370 | 5.888 | 0.315 | 0.194 | equivalent |
@@ -224,31 +224,37 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3054f4f | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 72488c7 | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
 | `drift_tracker` | `pmr_drift_tracker` and the `pmr_track_*` and `pmr_window_ctrl` modules | 236cf03 | 40,213 | 649,582 | 4.360 | 5.442 | 0.311 | 0.196 | equivalent |
-| `top` | the whole block | 6130c03 | 107,325 | 1,939,033 | 3.807 | 5.576 | 0.285 | 0.131 | equivalent |
+| `top` | the whole block | eac07c6 | 107,399 | 1,933,033 | 3.818 | 5.519 | 0.314 | 0.151 | equivalent |
 
 Areas are those of the placed standard cells and the macro. Every unit was
 routed with no unrouted net, no router DRC violation and no slew,
 capacitance or fanout violation in the final metrics. Without `top`, the
-units hold 107,095 synthesized cells, counting the stepper and its output
+units hold 107,036 synthesized cells, counting the stepper and its output
 stage 13 times. The proofs compare the macro at its pins and, with two
 clocks in a unit, leave glitches and crossings unchecked.
 
 The RTL column gives the commit each unit was laid out from. The release
-RTL is that of commit 6130c03. On 3054f4f, 72488c7, c0276f1, 236cf03 and
-0fbb9e3 the modules of the units laid out there, the include files, the
-SDC and the layout scripts are the same as on 6130c03. After c0276f1 the
-step sequencer of the tracker (`pmr_track_seq`), the table merge and the
-tone monitor changed, and the units that hold them were laid out again:
-`drift_tracker` on 236cf03, `lin_builder` and `tone_mon` on 0fbb9e3. After
-0fbb9e3 the command port and the boot sequencer changed (the exits sent in
-FINISH), and `train_port`, `boot_seq` and `top` were laid out on 6130c03.
+RTL is that of commit eac07c6. On 3054f4f, 72488c7, c0276f1, 236cf03,
+0fbb9e3, 6130c03 and 8e1b229 the modules of the units laid out there, the
+include files, the SDC and the layout scripts are the same as on eac07c6.
+After c0276f1 the step sequencer of the tracker (`pmr_track_seq`) and the
+table merge changed, and `drift_tracker` was laid out again on 236cf03 and
+`lin_builder` on 0fbb9e3. After 0fbb9e3 the command port and the boot
+sequencer changed (the exits sent in FINISH), and `train_port` was laid out
+on 6130c03. After 6130c03 the tone check changed in the calibration
+counter, the tone monitor, the boot sequencer and the wiring of `pmr_top`.
+`tone_mon` and `boot_seq` were laid out on 8e1b229, and `cal_counter` and
+`top` on eac07c6, where the calibration counter changed once more.
+
 The paths from the `maint_ack` pin to the command-port withdrawal and to
-the tracker's move abort are timed in the `drift_tracker` and `top`
-layouts (worst +4.36 ns and +5.13 ns at the slow corner). The two bundled
-crossings have +9.41 ns (command) and +10.09 ns (count) at the slow corner
-of the whole block. These four figures come from a timing report on the
-routed databases of `make pnr`, run by hand and not part of the target
-(`drift_tracker` on 236cf03, the others on 6130c03).
+the tracker's move abort are timed in the `drift_tracker` and `top` layouts
+(worst +4.36 ns and +5.13 ns at the slow corner). The two bundled crossings
+have +9.41 ns (command) and +10.09 ns (count) at the slow corner of the
+whole block. These four figures come from a timing report on the routed
+databases of `make pnr`, run by hand and not part of the target
+(`drift_tracker` on 236cf03, the others on the `top` layout of 6130c03).
+The report is not kept in the tree, and the three figures of the whole
+block have not been measured again on its layout of eac07c6.
 
 The synthesized netlist of the whole block is also simulated. `make
 gatesim` runs the top-level harness around it in Verilator, with each cell
