@@ -210,7 +210,7 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `cal_counter` | `pmr_cal_counter` (tone domain) | eac07c6 | 3,379 | 88,662 | 6.750 | 8.015 | 0.301 | 0.204 | equivalent |
 | `cal_ctrl` | `pmr_cal_ctrl` | 3054f4f | 847 | 17,914 | 7.080 | 8.405 | 0.356 | 0.199 | equivalent |
-| `tone_mon` | `pmr_tone_mon` | 0fbb9e3 | 2,536 | 44,643 | 4.401 | 7.929 | 0.436 | 0.197 | equivalent |
+| `tone_mon` | `pmr_tone_mon` | 8e1b229 | 2,546 | 44,672 | 4.131 | 8.110 | 0.320 | 0.198 | equivalent |
 | `lin_builder` | `pmr_lin_builder`, `pmr_lin_merge` | 0fbb9e3 | 26,968 | 469,801 | 5.370 | 5.888 | 0.315 | 0.194 | equivalent |
 | `table` | `pmr_table`, `pmr_table_ram`, SRAM macro | 3054f4f | 520 | 154,464 | 4.086 | 7.391 | 0.200 | 0.197 | equivalent |
 | `move_mux` | `pmr_move_mux` | 72488c7 | 820 | 15,987 | 3.544 | 4.947 | 0.407 | 0.173 | equivalent |
@@ -219,7 +219,7 @@ netlist against the routed one. Only a proof that ends equivalent passes.
 | `train_port` | `pmr_train_port`, `pmr_match_count` | 6130c03 | 2,794 | 54,216 | 4.392 | 5.476 | 0.379 | 0.200 | equivalent |
 | `wl_engine` | `pmr_wl_engine`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | 72488c7 | 4,365 | 80,480 | 6.673 | 8.229 | 0.376 | 0.195 | equivalent |
 | `eye_trainer` | `pmr_eye_trainer`, `pmr_sweep_seq`, `pmr_run_search`, `pmr_lane_moves` | c0276f1 | 6,620 | 122,926 | 4.717 | 5.610 | 0.308 | 0.197 | equivalent |
-| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 6130c03 | 1,195 | 34,581 | 5.835 | 7.890 | 0.461 | 0.199 | equivalent |
+| `boot_seq` | `pmr_boot_seq`, `pmr_boot_cal`, `pmr_boot_train` | 8e1b229 | 1,185 | 34,673 | 5.715 | 7.838 | 0.470 | 0.198 | equivalent |
 | `recovery` | `pmr_recovery` | c0276f1 | 1,525 | 31,912 | 3.803 | 5.220 | 0.344 | 0.198 | equivalent |
 | `watchdog` | `pmr_watchdog`, `pmr_wdog_count` | 3054f4f | 3,094 | 52,396 | 6.396 | 8.133 | 0.493 | 0.204 | equivalent |
 | `apb_regs` | `pmr_apb_regs`, `pmr_reg_config`, `pmr_reg_status` | 72488c7 | 4,581 | 109,573 | 3.882 | 5.239 | 0.443 | 0.197 | equivalent |
