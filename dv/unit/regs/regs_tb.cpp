@@ -13,6 +13,7 @@
 #include "pmr_regs.h"
 #include "coverage_file.h"
 #include "verilated.h"
+#include "unit_report.h"
 
 namespace {
 
@@ -51,23 +52,6 @@ void set_field(Words &words, int lsb, int width, uint32_t value) {
     word = ((value >> bit) & 1u) ? (word | one) : (word & ~one);
   }
 }
-
-// ERROR REPORT
-struct Report {
-  uint64_t now = 0;
-  int errors = 0;
-
-  void error(const char *fmt, ...) {
-    errors++;
-    if (errors > kMaxPrinted) return;
-    char text[512];
-    va_list args;
-    va_start(args, fmt);
-    std::vsnprintf(text, sizeof text, fmt, args);
-    va_end(args);
-    std::printf("  ERROR cycle %llu: %s\n", static_cast<unsigned long long>(now), text);
-  }
-};
 
 // READ-WRITE REGISTERS, as the interface note gives them
 struct RwSpec {

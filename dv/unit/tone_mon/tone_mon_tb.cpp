@@ -16,6 +16,7 @@
 #include "verilated.h"
 
 #include "unit_runner.h"
+#include "unit_report.h"
 
 namespace {
 
@@ -31,25 +32,7 @@ const int kActivityDivide = 8;  // tone cycles per edge of the toggle
 // tm_lost may trail a change of its condition by this many cycles. The note
 // gives the condition, not the cycle in which the output follows it.
 const int kLostSlack = 3;
-const int kMaxPrinted = 30;
 const int kGiveUpErrors = 200;
-
-// ERROR REPORT
-struct Report {
-  uint64_t now = 0;
-  int errors = 0;
-
-  void error(const char *fmt, ...) {
-    errors++;
-    if (errors > kMaxPrinted) return;
-    char text[512];
-    va_list args;
-    va_start(args, fmt);
-    std::vsnprintf(text, sizeof text, fmt, args);
-    va_end(args);
-    std::printf("  ERROR cycle %llu: %s\n", static_cast<unsigned long long>(now), text);
-  }
-};
 
 // SIGNALS OF ONE CYCLE
 struct Inputs {
