@@ -807,9 +807,9 @@ low even where the tone paused with a stale request in its synchronizer.
 The first edge after a reset can be false, because the monitor's edge
 detector resets low. A gate still high at the release shows at the
 monitor from edge 4, before a boot written in the first access cycle can
-request its window, so the 511 cycles are not needed after a reset. Each short window and each sweep starts only with
-``quiet``, so no late short verdict is taken for the next window, however
-large QMAX_SHORT is. A long window cut by a reset keeps running on the tone
+request its window, so the 511 cycles are not needed after a reset. Each
+short window and each sweep starts only with ``quiet``, so no late short
+verdict is taken for the next window, however large QMAX_SHORT is. A long window cut by a reset keeps running on the tone
 side until its end or until the next LONG command closes it, and its
 verdict is overwritten as described under Handshake commands.
 
