@@ -2075,9 +2075,8 @@ must match a point, and a point that it excludes must never run.
 Results
 ~~~~~~~
 
-The run of ``.ci/run`` on a clean clone of commit 6df9de6 (8 cores, with
-a test run of three jobs beside it) gave the figures below for ``make
-coverage``.
+The run of ``.ci/run`` on a clean clone of commit b984342 (8 cores) gave
+the figures below for ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -2087,17 +2086,17 @@ coverage``.
      - measured
    * - lines of ``rtl/``
      - at least 90 %
-     - 3,303 of 3,313, 99.7 %
+     - 3,306 of 3,316, 99.7 %
    * - branches of ``rtl/``
      - at least 90 %
-     - 1,610 of 1,621, 99.3 %
+     - 1,612 of 1,624, 99.3 %
    * - cover points hit
      - all
-     - 43 of 43, 6 points excluded by 6 entries, 285 coverage files
+     - 43 of 43, 6 points excluded by 6 entries, 306 coverage files
    * - run time
      - none given
      - 30 minutes on commit 8182846 at four jobs, 21 of them for the
-       instrumented builds; not timed apart in the run on 6df9de6
+       instrumented builds; not timed apart in the run on b984342
 
 Cover points
 ~~~~~~~~~~~~
@@ -2117,32 +2116,32 @@ cycle.
      - counts
    * - ``c_wrap_up``, ``c_wrap_down``
      - an output stage walks from raw code 127 to 0 and from 0 to 127
-     - 7,158, 3,667
+     - 7,316, 3,677
    * - ``c_abort_in_walk``, ``c_abort_in_lookup``
      - ``mv_abort`` while a stepper walks and while its lookup is in flight
-     - 824, 52
+     - 824, 51
    * - ``c_drop_move``, ``c_drop_center``, ``c_drop_save``, ``c_drop_out``,
        ``c_drop_read_probe``, ``c_drop_write_probe``, ``c_drop_return``,
        ``c_drop_read_back``
      - an early drop of ``maint_ack`` in window steps 1 to 7 (step 2 with
        its drain, step 5 of a read and of a write window with its commands,
        drains and steps, step 7 with its commands and drain)
-     - 27, 60, 9, 101, 21, 6, 19, 3
+     - 31, 59, 9, 101, 21, 5, 21, 5
    * - ``c_drop_slot``
      - an early drop in the slot of a retrain
-     - 83
+     - 85
    * - ``c_slot_exit``
      - an exit taken after a slot that an aborted slice left in MPR mode
      - 57
    * - ``c_finish_exit``
      - an exit taken in FINISH for a mode that may be open
-     - 176
+     - 206
    * - ``c_retrain_lane0`` to ``c_retrain_lane3``
      - the read eye of a retrain of each lane
-     - 732,262, 546,386, 801,353, 735,297
+     - 698,718, 545,446, 812,004, 736,794
    * - ``c_retrain_write_eye``, ``c_retrain_fallback``
      - the write eye of a retrain, and the walk of a lane that falls back
-     - 1,530,967, 290
+     - 1,660,240, 286
    * - ``c_cal_attempt1`` to ``3``, ``c_wl_attempt1`` to ``3``,
        ``c_eye_attempt1`` to ``3``
      - each widened retry of the calibration sweep, of write leveling and of
@@ -2156,7 +2155,7 @@ cycle.
        ``c_tone_ratio_long``
      - a tone rejected below and above the band and by the ratio check on
        the short and on the long count
-     - 7, 6, 9, 17
+     - 43, 27, 33, 55
    * - ``c_w1c_sticky``, ``c_w1c_parity_pi``, ``c_w1c_lane_fail``,
        ``c_w1c_wdog_status``, ``c_w1c_lane_fallback``, ``c_w1c_pi_fallback``
      - a clearing write of a bit in the cycle its event sets it, for every
@@ -2176,7 +2175,7 @@ note, section Mission. A change of that encoding must be followed there.
 Gaps
 ~~~~
 
-These lines and branches ran in no test of the run on commit 6df9de6. The
+These lines and branches ran in no test of the run on commit b984342. The
 reading of why the tests miss them is ours and has not been checked by a
 run. The tests written for the earlier list of gaps reach the rest of it:
 ``cal_wdog_fallback``, ``recheck_wdog_refused``, ``boot_skip_rdeye``,
@@ -2202,6 +2201,10 @@ run. The tests written for the earlier list of gaps reach the rest of it:
        between the slot request and the slot
      - ``recal_before_slot`` withholds the grants, so no slot comes; RECHECK
        would have to pass within a few cycles of a slot
+   * - ``pmr_tone_mon``: the lost-tone count saturated at 2^17 - 1
+     - no test leaves the tone stopped for 131,071 cycles with the
+       controller out of reset; ``lost_limit_top`` stops it for
+       ``LOST_LIMIT`` 65535 and a little more
    * - ``pmr_recovery``: ``refresh_count`` saturated at 128
      - no refresh sweep is long enough, with the margin of its attempt,
        to reach 256 points

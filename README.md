@@ -160,7 +160,7 @@ unless the row says otherwise.
 | equivalence of each routed unit to its RTL | equivalent | 17 of 17 equivalent, the whole block among them | `make pnr`, `make eqcheck` |
 | synthesized netlist, top-level test | passes | `track_smoke` seed 1 (quick) passes: boot with calibration, leveling and both eyes, then 30 tracking windows; the routed netlist of the whole block passes it too | `make gatesim` |
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
-| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.7 % (3,303 of 3,313), branches 99.3 % (1,610 of 1,621), 43 of 43 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
+| line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.7 % (3,306 of 3,316), branches 99.3 % (1,612 of 1,624), 43 of 43 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | formal proofs | every proof passes | 8 of 8: 7 unbounded (status, watchdogs, one watchdog counter, move ownership, window, stepper, boot order of the tone verdict), the count crossing bounded at 140 steps only | `make formal` |
 | mutants | every one killed, at most two waived | 83 rows in the table (the others have left it with their lines): 82 killed, M52 waived as equivalent (proved), 0 not killed | `make mutants-ci` |
 
