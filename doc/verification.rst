@@ -2682,9 +2682,9 @@ check after an abort or a reset, and each breaks one of its terms:
 Results
 ~~~~~~~
 
-The table holds 96 rows: 83 live rows and 13 ``#left`` rows. ``make
-mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit 6df9de6
-gave 82 killed, 1 waived and 0 not killed of 83. M52 is the waived row
+The table holds 105 rows: 92 live rows and 13 ``#left`` rows. ``make
+mutants-ci`` in the run of ``.ci/run`` on a clean clone of commit b984342
+gave 91 killed, 1 waived and 0 not killed of 92. M52 is the waived row
 (section Equivalent rows). The table below gives the verdict of every live
 row.
 
@@ -2758,6 +2758,21 @@ row.
    * - M96
      - ``top:tone_retry_wait:1``
      - killed
+   * - M97
+     - ``top:tone_pause_retry:1``
+     - killed
+   * - M98
+     - ``top:boot_reset_qmax:1``
+     - killed
+   * - M100
+     - ``top:lost_limit_top:1``
+     - killed
+   * - M101
+     - ``top:long_window_merge:1``
+     - killed
+   * - M102
+     - ``top:recheck_lost_wait:1``
+     - killed
    * - M45, M47, M60
      - ``top:window_requests_status:1``
      - killed
@@ -2775,6 +2790,9 @@ row.
      - killed
    * - M02, M12, M13, M16
      - ``unit:stepper``
+     - killed
+   * - M99, M103, M104, M105
+     - ``unit:tone_mon``
      - killed
    * - M40, M41, M42, M55, M65, M69, M70, M74, M80, M81, M82, M84, M85,
        M86, M88

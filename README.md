@@ -118,9 +118,10 @@ and checks that the tools are present. `make synth`, `make pnr`,
 `LOOP_SET`) run outside CI. The tools behind each target are listed in
 `tools/README.rst`.
 
-On the 8-core machine of this release `.ci/run` took 24 minutes on a clean
-clone of commit 6df9de6, with a test run of three jobs beside it.
-`make test` gave 282 passed, 0 failed and 13 known issues there.
+On the 8-core machine of this release `.ci/run` took 50 minutes on a clean
+clone of commit b984342, with layout and gate-level runs beside it for its
+first 17 minutes. `make test` gave 307 passed, 0 failed and 14 known
+issues there.
 
 ## Layout
 
@@ -162,7 +163,7 @@ unless the row says otherwise.
 | synthesized netlist from X | every control output known after reset | known in every one of 400 cycles after the resets are released | `make xstart` |
 | line and branch coverage | at least 90 % of RTL lines and branches, every cover point of the test plan hit | lines 99.7 % (3,306 of 3,316), branches 99.3 % (1,612 of 1,624), 43 of 43 cover points, 6 points excluded with reasons (each test once, shorter forms) | `make coverage` |
 | formal proofs | every proof passes | 8 of 8: 7 unbounded (status, watchdogs, one watchdog counter, move ownership, window, stepper, boot order of the tone verdict), the count crossing bounded at 140 steps only | `make formal` |
-| mutants | every one killed, at most two waived | 83 rows in the table (the others have left it with their lines): 82 killed, M52 waived as equivalent (proved), 0 not killed | `make mutants-ci` |
+| mutants | every one killed, at most two waived | 92 rows in the table (the others have left it with their lines): 91 killed, M52 waived as equivalent (proved), 0 not killed | `make mutants-ci` |
 
 ## Layout and sign-off
 
