@@ -143,14 +143,14 @@ unless the row says otherwise.
 | figure | target | measured | target and test |
 | --- | --- | --- | --- |
 | calibration boot time | at most 2,300,000 tone cycles | 2,166,485 tone cycles (seed 1) | `make test`, `boot_cal_full` |
-| write leveling and both eyes | at most 300,000 cycles | 26,422 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
+| write leveling and both eyes | at most 300,000 cycles | 26,568 cycles (seed 1, 70 % grant) | `make test`, `boot_train_full` |
 | walk rate with the window open | one code every SETTLE + 1 cycles | 3 cycles per code at the reset SETTLE of 2 (64 codes in 199 cycles), 5 at SETTLE 4, 9 at SETTLE 8 | `make test`, `unit:stepper` (`pace`) |
 | linearization | INL at most 0.5 step and strictly monotonic | 18 of 208 models meet it; worst INL 1.35 step; every table within 0.09 step of its model's floor | `make test`, `lin_target` |
-| drift tracking, near-ideal interpolators | read DQS within one step of the eye center | worst read DQS 0.92, 0.89 and 0.88 step on seeds 1 to 3 | `make test`, `drift_target_ideal` |
-| drift tracking, up to 4 steps of INL | read DQS within one step of the eye center | worst read DQS 1.11, 1.10 and 1.20 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target` |
+| drift tracking, near-ideal interpolators | read DQS within one step of the eye center | worst read DQS 0.86, 0.95 and 0.82 step on seeds 1 to 3 | `make test`, `drift_target_ideal` |
+| drift tracking, up to 4 steps of INL | read DQS within one step of the eye center | worst read DQS 1.00, 1.20 and 1.14 step on seeds 1 to 3, each within its floor plus the design note's budget | `make test`, `drift_target` |
 | window length | at most 300 cycles at reset settings, 40-step eye | not met: 19 to 36 of 1,500 windows per seed above 300 cycles, longest 311 (seeds 2 and 3, read windows with a move in step 1), median 276 to 277, on seeds 1 to 4 with grants at probability 0.7 per cycle and no bound on the wait, read latency 4 to 32 cycles, drift of one step per 20,000 cycles | `make test`, `window_length`, `window_budget` 1 (known issues) |
 | window rate | a window every `TRK_INTERVAL` cycles (1,000) | every one of 39 rises one interval after the one before | `make test`, `window_budget`, `track_window_budget` |
-| channel time taken by maintenance | none given | 28.7 % at reset settings with 40-step eyes | `make test`, `window_budget` |
+| channel time taken by maintenance | none given | 29.1 % at reset settings with 40-step eyes | `make test`, `window_budget` |
 | still eyes | a still eye never moves its lane's code | not met: 229 to 888 moves in 2,000 windows with half the centers half-way between two indices | `make test`, `still_eyes` (known issue) |
 | fault detection | within two windows | worst of each kind: stuck sampler bit 2 windows, vanished eye 2, second lane 2, missing bursts 2, tracker window budget 1, lost tone, lookup parity error and grant stall 0; every injected fault is flagged | `make test`, fault list |
 | recovery time | within the bound of the interface note (2,050 windows at reset settings) | retrains that pass 68 to 73 windows, 113 for one retried after a parity error; fallbacks 155 to 185 windows | `make test`, fault list |
