@@ -118,10 +118,10 @@ and checks that the tools are present. `make synth`, `make pnr`,
 `LOOP_SET`) run outside CI. The tools behind each target are listed in
 `tools/README.rst`.
 
-On the 8-core machine of this release `.ci/run` took 50 minutes on a clean
-clone of commit b984342, with layout and gate-level runs beside it for its
-first 17 minutes. `make test` gave 307 passed, 0 failed and 14 known
-issues there.
+On the 8-core machine of this release `.ci/run` took 48 minutes on a clean
+clone of commit 2a72f38, with nothing else running. `make test` gave 307
+passed, 0 failed and 14 known issues there, the same as in the run on
+b984342 that the figures below come from.
 
 ## Layout
 
