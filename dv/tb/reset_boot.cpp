@@ -114,24 +114,36 @@ bool check_reset_boot(CalEnv &env, const char *when, const FirstBoot &times) {
   return true;
 }
 
+void write_boot_at(CalEnv &env, const char *when, uint64_t released,
+                   uint64_t edge) {
+  Bench &b = env.bench;
+  if (b.clk_cycles + 2 > released + edge) {
+    b.error("%s: edge %llu already passed before the BOOT write", when,
+            (unsigned long long)(b.clk_cycles - released));
+    return;
+  }
+  b.run_clk(released + edge - 2 - b.clk_cycles);
+  env.probe.clear();
+  env.cal_end_seen = false;
+  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
+  env.boot_tone_start = b.tone_cycles;
+  uint64_t seen = b.clk_cycles - released;
+  if (seen != edge || b.apb_cycles != 1)
+    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
+            "expected edge %llu in one",
+            when, (unsigned long long)seen, b.apb_cycles,
+            (unsigned long long)edge);
+}
+
 FirstBoot boot_at_release(CalEnv &env, const char *when,
                           const std::function<void()> &release,
                           uint32_t settle) {
   Bench &b = env.bench;
   FirstBoot times;
-  env.probe.clear();
-  env.cal_end_seen = false;
   release();
   uint64_t released = b.clk_cycles;
-  b.run_clk(kBootEdge - 2);
-  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
-  env.boot_tone_start = b.tone_cycles;
+  write_boot_at(env, when, released, kBootEdge);
   times.write = b.clk_cycles - released;
-  if (times.write != kBootEdge || b.apb_cycles != 1)
-    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
-            "expected edge %llu in one",
-            when, (unsigned long long)times.write, b.apb_cycles,
-            (unsigned long long)kBootEdge);
   if (settle) b.apb_write(PMR_SETTLE, settle);
   watch_tone(env, when, released, kReleaseCountSlack, times);
   return times;

@@ -28,6 +28,12 @@ bool boot_into_tone(CalEnv &env, const char *when, uint64_t cycles);
 void watch_tone(CalEnv &env, const char *when, uint64_t released,
                 double count_slack, FirstBoot &times);
 
+// Writes CTRL.BOOT with its setup phase ending one edge before the given
+// edge after the release, so that it must complete at that edge with no
+// wait state. The sweep results of the probe are cleared before it.
+void write_boot_at(CalEnv &env, const char *when, uint64_t released,
+                   uint64_t edge);
+
 // Releases a reset through release(), then writes CTRL.BOOT with its setup
 // phase ending at edge 3, so that it completes at edge 4 with no wait state.
 // SETTLE is written in the next access when settle is not 0. The boot is

@@ -75,30 +75,6 @@ Pulse pulse_of_cycles(Bench &b, unsigned cycles) {
   return pulse;
 }
 
-// Writes CTRL.BOOT with its setup phase ending one edge before the given
-// edge after the release, so that it must complete at that edge with no
-// wait state.
-void write_boot_at(CalEnv &env, const char *when, uint64_t released,
-                   uint64_t edge) {
-  Bench &b = env.bench;
-  if (b.clk_cycles + 2 > released + edge) {
-    b.error("%s: edge %llu already passed before the BOOT write", when,
-            (unsigned long long)(b.clk_cycles - released));
-    return;
-  }
-  b.run_clk(released + edge - 2 - b.clk_cycles);
-  env.probe.clear();
-  env.cal_end_seen = false;
-  b.apb_write(PMR_CTRL, PMR_CTRL_BOOT);
-  env.boot_tone_start = b.tone_cycles;
-  uint64_t seen = b.clk_cycles - released;
-  if (seen != edge || b.apb_cycles != 1)
-    b.error("%s: BOOT write completed at edge %llu in %u access cycles, "
-            "expected edge %llu in one",
-            when, (unsigned long long)seen, b.apb_cycles,
-            (unsigned long long)edge);
-}
-
 // STATUS, and STICKY when asked, in IDLE after a reset
 void check_idle(Bench &b, const char *when, bool read_sticky) {
   uint32_t status = b.apb_read(PMR_STATUS);
